@@ -1,0 +1,1442 @@
+Hatchel-RSP interface specification
+===================================
+
+Hatchel-RSP turns the sample streams of four MMICs into a radar cube in DRAM
+and a detection list for every radar frame. The ingest stage checks the
+incoming chirp fragments, aligns them into chirps, conditions the samples,
+runs the range FFT and writes range rows into one of two cube buffers. The
+post stage reads a complete cube buffer, runs the Doppler FFTs with
+non-coherent power integration, detects targets with a two-dimensional CFAR,
+estimates azimuth and elevation, and writes the detection list. Both stages
+run at once on different frames.
+
+This document is normative. It gives every port, register, descriptor field,
+memory layout and arithmetic step that you can observe from outside the block,
+so that you can write a bit-exact model of the block from it.
+
+Conventions
+-----------
+
+* All registers, descriptor words and DRAM structures are little-endian.
+* Sizes: ``N`` samples per chirp, ``K`` kept range bins, ``T`` TX slots per
+  Doppler period, ``D`` Doppler bins, ``V = 16 T`` virtual channels, ``A``
+  azimuth bins, ``C`` list capacity in records. A chirp index ``c`` runs from
+  0 to ``T D - 1`` within a frame. Its slot position is ``p = c mod T`` and its
+  Doppler index is ``d = c div T``.
+* A range group ``g`` holds the 16 range bins ``16 g`` to ``16 g + 15``, so a
+  frame has ``K / 16`` groups.
+* A virtual channel is ``v = 16 p + rx`` with ``rx`` from 0 to 15.
+* "Cycle" means a cycle of ``clk``.
+
+Top level
+=========
+
+Parameters
+----------
+
+``hr_top`` takes the maximum sizes as parameters. The full build uses the
+values of the product. The reduced build is used for layout and fast tests.
+Run-time sizes in a descriptor must not exceed the build's maxima, or the
+descriptor is refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Full build
+     - Reduced build
+   * - ``RANGE_LEN_MAX``
+     - Largest ``N``
+     - 1024
+     - 256
+   * - ``KEPT_BINS_MAX``
+     - Largest ``K``
+     - 512
+     - 128
+   * - ``DOPPLER_LEN_MAX``
+     - Largest ``D``
+     - 256
+     - 64
+   * - ``TX_MAX``
+     - Largest ``T``
+     - 12
+     - 4
+   * - ``AZIMUTH_LEN_MAX``
+     - Largest ``A``
+     - 128
+     - 64
+   * - ``MAP_CELLS_MAX``
+     - Largest ``K D``
+     - 65536
+     - 8192
+   * - ``LIST_RECORDS_MAX``
+     - Largest ``C``
+     - 4096
+     - 1024
+
+The MMIC count (4), RX per MMIC (4), elevation length (16) and bus widths are
+fixed.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 360 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously and released through an
+       internal synchronizer. It is also ARESETn of every AXI4 and AXI4-Stream
+       interface of the block.
+   * - ``s<m>_axis_tdata``
+     - in
+     - 128
+     - Ingress port ``m`` (0 to 3) data, one sample time of four RX
+   * - ``s<m>_axis_tvalid``, ``s<m>_axis_tready``, ``s<m>_axis_tlast``
+     - in, out, in
+     - 1 each
+     - Ingress handshake, ``tlast`` on the trailer beat
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32 each
+     - APB4 data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``pready``, ``pslverr``
+     - out
+     - 1 each
+     - APB4 response
+   * - ``frame_start``, ``chirp_trigger``
+     - in
+     - 1 each
+     - One-cycle pulses from the radar timing block
+   * - ``m_axi_aw*``
+     - out / in
+     - see below
+     - AXI4 write address: ``awid`` (4), ``awaddr`` (40), ``awlen`` (8),
+       ``awsize`` (3, always 5), ``awburst`` (2, always INCR), ``awcache``
+       (4, 0b0011), ``awprot`` (3, 0), ``awvalid``, ``awready``
+   * - ``m_axi_w*``
+     - out / in
+     - see below
+     - AXI4 write data: ``wdata`` (256), ``wstrb`` (32, all ones), ``wlast``,
+       ``wvalid``, ``wready``
+   * - ``m_axi_b*``
+     - in / out
+     - see below
+     - AXI4 write response: ``bid`` (4), ``bresp`` (2), ``bvalid``, ``bready``
+   * - ``m_axi_ar*``
+     - out / in
+     - see below
+     - AXI4 read address: ``arid``, ``araddr``, ``arlen``, ``arsize``,
+       ``arburst``, ``arcache``, ``arprot`` as for writes, ``arvalid``,
+       ``arready``
+   * - ``m_axi_r*``
+     - in / out
+     - see below
+     - AXI4 read data: ``rid`` (4), ``rdata`` (256), ``rresp`` (2), ``rlast``,
+       ``rvalid``, ``rready``
+   * - ``irq_frame_done``, ``irq_error``
+     - out
+     - 1 each
+     - Level interrupts
+
+The block uses no lock, QoS, region or user signals. Every burst is INCR with
+full 32-byte beats, starts on a 32-byte boundary and never crosses a 4 KB
+boundary. Up to 64 reads and 32 writes can be outstanding.
+
+Reset
+-----
+
+While ``rst_n`` is low, ``tready``, ``pready``, ``awvalid``, ``wvalid``,
+``arvalid``, ``rready`` and ``bready`` are low, every interrupt is low, and no
+transfer is accepted on any port. Because ``rst_n`` is the ARESETn of the
+memory and stream interfaces, the interconnect and the link deframers reset
+with the block, so no beat or response from before a reset arrives after it.
+
+After ``rst_n`` rises, the internal synchronized reset is released two cycles
+later. From the third rising edge of ``clk`` with ``rst_n`` high, the block
+accepts an APB access and asserts ``tready`` on every ingress port. You can
+issue an APB access in the first cycle after reset ends. It completes with
+``pready`` once the synchronized reset has been released. A ``frame_start``
+or ``chirp_trigger`` pulse that arrives before the synchronized reset is
+released is ignored.
+
+Reset returns every register to its reset value, empties the descriptor ring,
+frees both cube buffers and clears every counter, log and histogram. Table
+RAM contents are undefined after reset, so you must write every table entry
+that a descriptor uses.
+
+Abort
+-----
+
+Writing 1 to ``CTRL.ABORT`` stops both stages at transaction boundaries.
+While the abort runs:
+
+* every ingress port keeps ``tready`` high and discards its beats;
+* no new AXI transaction is issued, and every outstanding one is allowed to
+  complete with its response discarded;
+* ``frame_start`` and ``chirp_trigger`` are ignored.
+
+When the last outstanding transaction has completed, both cube buffers and
+the spare region are free, both ingest contexts are closed, the descriptor
+ring is empty (the consumer index is set equal to the producer index), and
+every frame in flight is dropped without a frame-done interrupt.
+``STATUS.ABORT_DONE`` and ``IRQ_STATUS.ABORT_DONE`` are then set and
+``CTRL.ABORT`` reads 0. The next ``frame_start`` starts a clean frame whose
+number is ``EXPECTED_FRAME``. Counters, logs and histograms keep their
+values across an abort.
+
+Ingress fragments
+=================
+
+Each MMIC sends one fragment per chirp on its own port: a header beat, ``N``
+payload beats and a trailer beat with ``tlast``. A payload beat carries one
+sample time of the MMIC's four RX channels. RX ``4 m + j`` of MMIC ``m`` sits
+in ``tdata[32 j + 31 : 32 j]`` with I in the low 16 bits and Q in the high 16
+bits, both signed.
+
+Header beat
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Check
+   * - 31:0
+     - Sync word, 0x4852_5346
+     - Must match
+   * - 47:32
+     - Frame number
+     - Must equal the frame number of an open ingest context
+   * - 57:48
+     - Chirp index ``c``
+     - Must be below ``T D`` of that context and below the number of
+       ``chirp_trigger`` pulses that context has received
+   * - 63:58
+     - Reserved
+     - Ignored
+   * - 67:64
+     - TX index
+     - Must equal entry ``c mod T`` of the context's TX slot sequence
+   * - 69:68
+     - MMIC ID
+     - Must equal the port number
+   * - 71:70
+     - Reserved
+     - Ignored
+   * - 82:72
+     - Sample count
+     - Must equal ``N`` of the context
+   * - 95:83
+     - Reserved
+     - Ignored
+   * - 103:96
+     - Status
+     - ``status & STATUS_MASK`` must be zero
+   * - 127:104
+     - Reserved
+     - Ignored
+
+The trigger-count check bounds the damage of an undetected bit error in the
+header, which the CRC does not cover. A chirp index that has not yet been
+triggered cannot be genuine, so such a header is refused instead of opening a
+chirp far ahead and forcing earlier chirps closed.
+
+Trailer beat
+------------
+
+The trailer carries the CRC-32 of the payload in ``tdata[31:0]``. The other
+bits are ignored. The CRC is defined under Fixed-point arithmetic.
+
+Checks and outcomes
+-------------------
+
+The ingress checker of each port applies the checks in this order. The first
+failing check decides the outcome. Every outcome is counted in the port's
+counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - Any header check fails
+     - Bad header. The fragment is dropped up to and including its ``tlast``
+       beat. It is not recorded in any fragment map.
+   * - Chirp index below the next expected index of this port and context,
+       or equal to one already received
+     - Late or duplicate. Counted, logged and dropped.
+   * - Chirp index above the next expected index
+     - Sequence gap. Counted once per event, and the fragment is accepted.
+   * - ``tlast`` on a beat other than beat ``N + 1``, or no ``tlast`` by beat
+       ``N + 1``
+     - Length error. The fragment is marked bad at its trailer (or at beat
+       ``N + 1`` when ``tlast`` is missing, after which beats are discarded
+       up to the next ``tlast``).
+   * - CRC mismatch
+     - CRC error. The fragment is marked bad and logged with its frame and
+       chirp numbers.
+   * - The aligner has already closed the chirp
+     - Late. Counted and dropped by the aligner.
+
+The next expected index of a port starts at 0 for each context and becomes
+``c + 1`` after a fragment with index ``c`` is accepted. A fragment marked bad
+is treated as missing: its channels are not read out and its fragment-map bit
+stays 0.
+
+Skid FIFO
+---------
+
+Each port has a 64-beat skid FIFO that accepts one beat per cycle.
+``tready`` is low only while the FIFO is full, while ``rst_n`` is low, or
+while the synchronized reset has not been released. The FIFO drains at one
+beat per cycle except while the head fragment waits for a ring slot that is
+still being read out.
+
+Event building
+==============
+
+The aligner assembles the fragments of each chirp in a ring of three chirp
+slots. Every chirp of every frame receives a running chirp sequence number
+that continues across frames, and its slot is that number modulo 3, so the
+last chirp of one frame and the first chirp of the next never share a slot.
+
+Ingest contexts
+---------------
+
+At each accepted ``frame_start`` the frame sequencer opens an ingest context
+(0 or 1) that holds the frame number, the descriptor, the cube buffer, the
+table banks and the fragment map of the new frame. A chirp carries its
+context from the moment it opens until its last row has been written, and
+every unit switches parameters when the first chirp of a new context reaches
+it. The last chirps of one frame can therefore still be in flight while the
+next frame starts. A context closes when the end-of-frame marker of its frame
+has passed the cube writer. If both contexts are still open at a
+``frame_start``, the new frame is skipped.
+
+Opening and closing chirps
+--------------------------
+
+A chirp opens when the first accepted header of any of its fragments reaches
+the aligner, or when a later chirp opens while it has not. Opening starts the
+chirp's timer, which runs for the descriptor's chirp timeout in cycles.
+Chirps open and close in sequence order. A chirp is ready to close when:
+
+* all four fragments have ended (good or bad);
+* its timer has expired;
+* a fragment of a later chirp needs its slot (the chirp is closed as timed
+  out);
+* the frame-end timer of its frame has expired.
+
+A ready chirp closes once every earlier chirp has closed. A fragment that
+needs a slot still being read out waits in its skid FIFO until the slot is
+free. A fragment of a chirp that has already closed is late.
+
+Frame end
+---------
+
+Every context has a frame-end timer that runs for the descriptor's frame-end
+timeout in cycles. It starts at the context's own ``frame_start`` and
+restarts at each ``chirp_trigger`` that the context receives (the newest open
+context receives every trigger). When it expires, every chirp of the frame
+that has not yet closed is closed: open chirps as timed out, chirps that never
+opened as empty. A frame whose triggers stop early therefore ends and is
+processed with its missing chirps reported. You must program the frame-end
+timeout longer than the largest gap between two triggers plus the time that
+a fragment takes to arrive after its trigger. A ``frame_start`` never closes
+a chirp.
+
+Fragment map
+------------
+
+Each context keeps one bit per (chirp, MMIC). A bit is set exactly when the
+fragment arrived complete with a good CRC and length before its chirp
+closed. When a chirp closes, every fragment that is not set is counted once
+as missing. The map is written with the detection list of the frame.
+
+Readout
+-------
+
+Closed chirps are read out in sequence order into two lanes. Lane 0 reads RX
+0 to 7 and lane 1 reads RX 8 to 15, one channel after the other in RX order,
+each channel as ``N`` samples in sample order, one sample per cycle per lane.
+Channels of a fragment that is missing or bad are skipped. A chirp without any
+good fragment produces an empty marker, and an end-of-frame marker follows
+the last chirp of each frame, so that order is kept without data. No cube row
+is written for a skipped channel. The post stage substitutes zeros for those
+rows from the fragment map. This is exact because every step of the chain
+maps a zero input to a zero output.
+
+While a fragment is written into the ring, the aligner adds up the I and Q
+values of each RX for the DC removal.
+
+Sample chain
+============
+
+The conditioner, range FFT and cube writer process the two lanes side by side
+with the parameters and table banks of the chirp's context. For a sample
+``x`` (16-bit complex) at index ``n`` of RX ``rx`` of chirp ``c``:
+
+DC removal
+  ``m = rnd(sum_rx, log2 N)`` per part, where ``sum_rx`` is the exact sum of
+  the ``N`` samples of that RX and chirp. ``x1 = x - m`` (17 bits, exact).
+
+Calibration
+  ``x2 = sat(rnd(cmul(x1, cal[rx]), 14), 16)`` per part, with ``cal[rx]``
+  the RX calibration entry (Q2.14). Saturation events are counted.
+
+ADC saturation and interference
+  When the detector is enabled, a sample is flagged when either part of the
+  raw input ``x`` has magnitude at or above ``ADC_LEVEL`` (``x >= level`` or
+  ``x <= -level``), or when ``16 env > est ratio`` where
+  ``env = max(|x2.re|, |x2.im|) + (min(|x2.re|, |x2.im|) >> 1)``, ``ratio``
+  is the descriptor's Q4.4 ratio and ``est`` the running estimate of the RX.
+  The estimate starts at ``EST_INIT`` for sample 0 of every RX of every chirp
+  and is updated after each sample that is not flagged:
+  ``est = est + ((env - est) >> tc)`` (arithmetic shift). A flagged sample
+  becomes zero. A sample at distance ``d`` from the nearest flagged sample of
+  the same RX and chirp, with ``1 <= d <= 7``, is tapered:
+  ``x3 = rnd(x2 * 4096 d, 15)`` per part. Other samples pass unchanged
+  (``x3 = x2``). With the detector disabled, ``x3 = x2``.
+
+Window
+  ``x4 = sat(rnd(x3 * w[n], 15), 16)`` per part, with ``w[n]`` entry ``n`` of
+  the range window (signed Q1.15).
+
+Range FFT
+  ``X = fft(x4, log2 N, RANGE_SCALE)``. Saturation events are counted.
+
+Cube conversion
+  For each bin ``k < K``: ``y = sat(rnd(X[k], RANGE_SHIFT), 16)`` per part.
+  Saturation events are counted. ``y`` is written to the cube row of chirp
+  ``c`` and virtual channel ``v = 16 p + rx``.
+
+Fixed-point arithmetic
+======================
+
+Every step of the chain is defined here exactly, so that a model written from
+this section alone matches the hardware bit for bit. Integers are two's
+complement unless called unsigned. A complex value is a pair (re, im) of equal
+width. ``>>`` on a signed value is an arithmetic shift (floor division by a
+power of two).
+
+Common operations
+-----------------
+
+Convergent rounding
+  ``rnd(v, s)`` divides an integer ``v`` by ``2**s`` and rounds to nearest,
+  ties to even. With ``s = 0`` it returns ``v``. Otherwise let
+  ``q = v >> s`` and ``r = v - (q << s)``. The result is ``q + 1`` when
+  ``r > 2**(s-1)``, ``q`` when ``r < 2**(s-1)``, and ``q + (q & 1)`` when
+  ``r == 2**(s-1)``.
+
+Saturation
+  ``sat(v, w)`` clamps ``v`` to the signed ``w``-bit range
+  ``[-2**(w-1), 2**(w-1) - 1]``. ``usat(v, w)`` clamps to ``[0, 2**w - 1]``.
+  A step that saturates raises a saturation event when the clamped value
+  differs from ``v``. For a complex value one event is raised when either part
+  differs.
+
+Complex multiply
+  ``cmul(a, b)`` returns ``(a.re*b.re - a.im*b.im, a.re*b.im + a.im*b.re)``
+  computed without loss. Every rounding and saturation is applied afterwards
+  by the step that uses it.
+
+Twiddle factors
+  ``W(M, k)`` for a power of two ``M`` is the 18-bit complex constant
+  ``(rha(cos(2*pi*k/M) * 65536), rha(-sin(2*pi*k/M) * 65536))`` where ``rha``
+  rounds half away from zero and the cosine and sine are evaluated in IEEE
+  double precision. The value 1.0 is therefore 65,536 and fits the 18-bit
+  signed field. ``W(M, k)`` equals ``W(Mmax, k * Mmax / M)`` for any larger
+  power of two ``Mmax``, so one table of the largest length serves every
+  shorter one.
+
+Checksums, logarithm and division
+---------------------------------
+
+CRC-32
+  The trailer CRC is the CRC-32 of IEEE 802.3 (the one of zlib): polynomial
+  0x04C11DB7 processed reflected (0xEDB88320 in LSB-first form), initial
+  value 0xFFFFFFFF, final XOR 0xFFFFFFFF. It covers the payload beats only,
+  header and trailer excluded. Each 128-bit beat enters as 16 bytes, byte 0
+  being ``tdata[7:0]`` and byte 15 ``tdata[127:120]``, and beats enter in
+  arrival order. The CRC of the ASCII string ``123456789`` is 0xCBF43926.
+
+Log2
+  ``lg(x)`` maps an unsigned 32-bit power to an unsigned 16-bit value in
+  Q5.11 (log2 units, 2,048 per octave). ``lg(0) = 0``. Otherwise let ``e`` be
+  the position of the leading one (0 to 31) and ``f`` the 11 bits that follow
+  it, zero-filled on the right when fewer exist, so
+  ``f = ((x << (31 - e)) >> 20) & 0x7FF``. Then
+  ``lg(x) = usat((e << 11) + f + C[f >> 7], 16)`` with the 16-entry
+  correction table
+  ``C = 27, 73, 109, 137, 156, 169, 175, 176, 171, 161, 147, 128, 106, 80, 50, 17``,
+  where ``C[i] = rha(2048 * (log2(1 + (i + 0.5)/16) - (i + 0.5)/16))``. The
+  error against the exact log2 stays below 0.014 octave (0.04 dB).
+
+Divider
+  The pipelined divider returns ``floor(a / b)`` for unsigned ``a`` and ``b``,
+  clamped to the largest value of its quotient width. Division by zero
+  returns that largest value. Where a step uses the divider, this section
+  states the operands and widths.
+
+FFT
+---
+
+Every transform of the block (range, Doppler, azimuth and elevation) is the
+same radix-2^2 decimation-in-frequency algorithm with 24-bit complex data.
+An ``N``-point transform, ``N = 2**n`` with ``n`` from 4 to 10, takes 24-bit
+inputs ``x[0..N-1]`` (a 16-bit input is sign-extended), a scaling schedule
+``S`` of ``n`` bits, and produces ``x[0..N-1]`` in bit-reversed order: output
+position ``i`` holds bin ``bitrev_n(i)``.
+
+The algorithm runs in place. Stage ``s`` counts from 1 at the input. The
+helpers are:
+
+* ``bf(v, s)``: ``sat(rnd(v, 1), 24)`` when bit ``s-1`` of ``S`` is set,
+  otherwise ``sat(v, 24)``. The sum or difference ``v`` is formed exactly
+  (25 bits).
+* ``negj(a)``: multiplication by ``-j``, ``(a.im, sat(-a.re, 24))``.
+* ``tw(a, w)``: ``(sat(rnd(p.re, 16), 24), sat(rnd(p.im, 16), 24))`` with
+  ``p = cmul(a, w)``.
+
+Each of ``bf``, ``negj`` and ``tw`` can raise a saturation event, counted
+once per complex output value.
+
+.. code-block:: text
+
+   s = 1
+   if n is odd:                                  # lone radix-2 stage
+       L = N/2
+       for j in 0 .. L-1:
+           u = x[j];  v = x[j+L]
+           x[j]   = bf(u + v, 1)
+           x[j+L] = tw(bf(u - v, 1), W(N, j))
+       s = 2
+   while s <= n:                                 # stage pair s, s+1
+       L1 = N >> s;  L2 = L1/2
+       for b in 0 .. N-1 step 2*L1:
+           for j in 0 .. L1-1:                   # first stage of the pair
+               u = x[b+j];  v = x[b+j+L1]
+               x[b+j]    = bf(u + v, s)
+               x[b+j+L1] = bf(u - v, s)
+           for j in 0 .. L2-1:                   # trivial rotation
+               x[b+L1+L2+j] = negj(x[b+L1+L2+j])
+           for h in 0, 1:                        # second stage of the pair
+               for j in 0 .. L2-1:
+                   u = x[b+h*L1+j];  v = x[b+h*L1+j+L2]
+                   x[b+h*L1+j]    = bf(u + v, s+1)
+                   x[b+h*L1+j+L2] = bf(u - v, s+1)
+           if s + 1 < n:                         # twiddles between pairs
+               for h in 0, 1:
+                   for m in 0, 1:
+                       for j in 0 .. L2-1:
+                           i = b + h*L1 + m*L2 + j
+                           x[i] = tw(x[i], W(2*L1, (h + 2*m) * j))
+       s = s + 2
+
+The saturation count of a transform is the number of events raised in it.
+Note that ``tw`` is applied even where the twiddle is 1.0 or ``-j``, which
+changes nothing because such a product is exact.
+
+The pipeline that carries out this algorithm is a single-delay-feedback
+(SDF) chain of ``n`` butterfly stages. A run-time length below the largest
+one uses the last stages of the chain.
+
+Post stage
+==========
+
+The post stage processes one frame at a time with the descriptor that
+travelled with its cube buffer.
+
+Doppler engine
+--------------
+
+The Doppler engine takes range groups in order and, within a group, virtual
+channels in order. For group ``g`` and channel ``v`` it reads the ``D`` rows
+of the channel from slot ``g`` (``16 D 4`` bytes, contiguous) in bursts of
+up to 64 beats. A row whose fragment-map bit is 0 (chirp ``c = d T + p`` and
+MMIC ``rx div 4``) is replaced by zeros. The row data is not read for such a
+row's burst position, but the burst layout is free.
+
+For range bin ``b`` of the group (0 to 15) and Doppler index ``d``, with input
+``x`` (16-bit complex from the cube):
+
+Doppler window
+  ``x1 = sat(rnd(x * wd[d], 15), 16)`` per part, with ``wd[d]`` entry ``d``
+  of the Doppler window (Q1.15).
+
+Doppler FFT
+  ``X = fft(x1, log2 D, DOPPLER_SCALE)``. Saturation events are counted.
+
+Output conversion
+  ``z[k] = sat(rnd(X[k], DOPPLER_SHIFT), 16)`` per part, for Doppler bin
+  ``k``. Saturation events are counted. ``z`` is written to the Doppler
+  output.
+
+Power
+  ``q = (z.re * z.re + z.im * z.im) >> ACC_PRESHIFT`` (unsigned, at most
+  2**31 before the shift).
+
+Accumulator
+  ``acc = q`` for ``v = 0`` and ``acc = usat(acc + q, 32)`` for later
+  channels. After channel ``V - 1``, ``map[r D + k] = lg(acc)`` with
+  ``r = 16 g + b``.
+
+The engine writes the output of group ``g`` only after every read of slot
+``g - 1`` has returned its data, because that slot receives the output. The
+map entry of a cell is written exactly once per frame.
+
+CFAR
+----
+
+CFAR reads the log2 map ``M[r][k]`` (``r`` below ``K``, ``k`` below ``D``).
+It starts range group ``g`` when the Doppler engine has finished group
+``g + 2`` or the last group. It tests cells in map order (range bin ``r``
+ascending and, within it, Doppler bin ``k`` ascending), so detections leave
+CFAR in that order.
+
+OS estimate along range
+  The training set is the ``TR`` cells on each side of the cell beyond ``GR``
+  guard cells: ``M[r - GR - TR .. r - GR - 1][k]`` and
+  ``M[r + GR + 1 .. r + GR + TR][k]``. A training position outside
+  ``0 .. K - 1`` takes the value 65,535. The ``2 TR`` values are sorted in
+  ascending order and ``os`` is the one at rank ``RANK`` (1 is the smallest).
+
+CA estimate along Doppler
+  The training set is ``TD = 2**TD_LOG2`` cells on each side beyond ``GD``
+  guard cells, with wraparound: ``M[r][(k - GD - TD .. k - GD - 1) mod D]``
+  and ``M[r][(k + GD + 1 .. k + GD + TD) mod D]``.
+  ``ca = (sum of the 2 TD values) >> (TD_LOG2 + 1)``.
+
+Decision
+  A cell is detected when all of these hold:
+
+  * ``M[r][k] >= os + OFFSET_RANGE``;
+  * ``M[r][k] >= ca + OFFSET_DOPPLER``;
+  * ``M[r][k] >= M[r'][k']`` for each of its eight neighbours, with
+    ``k' = (k + dk) mod D`` and neighbours whose ``r'`` falls outside
+    ``0 .. K - 1`` ignored. Ties pass.
+
+  The sums on the right are formed without overflow (17 bits).
+
+SNR
+  ``snr = usat(rnd((M[r][k] - max(os, ca)) * 24660, 16), 16)`` in Q8.8 dB.
+  The constant is ``10 log10(2) * 256 / 2048`` in Q0.16.
+
+CFAR forwards at most ``C`` detections per frame. The detections beyond that
+are counted as CFAR overflow and not forwarded.
+
+Angle engine
+------------
+
+The angle engine takes the detections in CFAR order. For detection
+``(r, k)`` in group ``g = r div 16`` it reads the ``V`` channel values of the
+cell (one burst of ``V / 8`` beats) from the Doppler output, once every
+Doppler output write of group ``g`` has its response.
+
+Doppler phase correction
+  ``ks = k - D`` when ``k >= D / 2``, otherwise ``ks = k``.
+  ``step = (ks * RECIPROCAL) mod 2**32``, where the descriptor's
+  ``RECIPROCAL`` is ``round(2**32 / (T D))``. The phase of slot position
+  ``p`` is ``phase[p] = (p * step) mod 2**32``, built by accumulation.
+  ``y = sat(rnd(cmul(x, W(1024, phase[p] >> 22)), 16), 16)`` per part.
+
+Virtual-array calibration
+  ``y2 = sat(rnd(cmul(y, vacal[v]), 14), 16)`` per part, with ``vacal[v]``
+  the virtual-array calibration entry (Q2.14).
+
+Grid mapping
+  The antenna-table entry of ``v`` gives an enable bit, an azimuth column
+  ``a`` below ``A`` and an elevation row ``e`` below 16. The grid
+  ``G[e][a]`` starts at zero. For each enabled channel in ascending ``v``:
+  ``G[e][a] = sat(G[e][a] + y2, 16)`` per part, so two channels on one grid
+  point are summed. A row is occupied when at least one enabled channel maps
+  to it, whatever the data.
+
+Azimuth FFT
+  For each occupied row ``e``: ``Y[e] = fft(G[e], log2 A, AZ_SCALE)`` and
+  ``Z[e][a] = sat(rnd(Y[e][a], AZ_SHIFT), 16)`` per part.
+
+Power profile
+  ``P[a] = usat(sum over occupied e of (Z[e][a].re**2 + Z[e][a].im**2), 32)``,
+  with the sum formed exactly before the clamp.
+
+Peaks
+  The first peak ``a1`` is the index of the largest ``P``, the lowest index on
+  a tie. A second-peak candidate is an index ``a`` with
+  ``P[a] > P[(a - 1) mod A]`` and ``P[a] >= P[(a + 1) mod A]`` that is not
+  ``a1`` or adjacent to it (modulo ``A``). The second peak ``a2`` is the
+  candidate with the largest ``P``, lowest index on a tie. It is kept when
+  ``SECOND_THRESHOLD`` is not zero and
+  ``256 P[a2] >= SECOND_THRESHOLD * P[a1]``.
+
+Interpolation
+  For a peak at ``a`` with ``Pm = P[(a - 1) mod A]``, ``P0 = P[a]`` and
+  ``Pp = P[(a + 1) mod A]``: ``num = Pp - Pm`` and
+  ``den = 2 (2 P0 - Pm - Pp)``. The fraction is 0 when ``den`` is 0.
+  Otherwise the divider computes ``q = floor(256 |num| / den)`` (43-bit
+  dividend, 36-bit divisor, 8-bit quotient) and the fraction is
+  ``min(q, 127)`` with the sign of ``num``.
+
+Elevation FFT
+  For each kept peak ``a``, the column ``u[e] = Z[e][a]`` (zero for rows that
+  are not occupied) gives ``F = fft(u, 4, EL_SCALE)``,
+  ``H[e] = sat(rnd(F[e], EL_SHIFT), 16)`` per part and
+  ``Pe[e] = H[e].re**2 + H[e].im**2``. The elevation peak is the largest
+  ``Pe``, lowest index on a tie, interpolated as above with neighbours modulo
+  16.
+
+Record
+  A bin index ``i`` of an ``L``-point transform is reported signed:
+  ``i - L`` when ``i >= L / 2``, otherwise ``i``. The azimuth field is
+  ``256 as + fraction`` and the elevation field ``256 es + fraction``, both
+  16-bit two's complement (Q8.8 bins). The first peak's record comes before
+  the second peak's.
+
+Report writer
+-------------
+
+The report writer counts records. Record ``i`` (from 0) is written when
+``i < C``; later records are dropped and counted as list overflow, so drops
+follow CFAR order and a detection's first peak is kept before its second.
+Records are packed two per beat into full-beat bursts. When the record count
+is odd, the upper half of the last beat is zero. After the last record it
+writes the statistics block and the fragment map. It writes the frame header
+last, once every write of the frame (Doppler output included) has its
+response, and the frame is done when the header's write response returns.
+
+DRAM layouts
+============
+
+Every base address must be a multiple of 4,096. The block ignores the low 12
+bits of a base register.
+
+Cube buffer
+-----------
+
+A cube buffer holds ``K / 16`` group slots of ``V D 64`` bytes each, so the
+buffer is exactly ``K V D 4`` bytes (32 MB at most). Slot ``g`` holds, for
+each virtual channel ``v`` in order, the ``D`` rows of that channel in
+Doppler order. A row holds the 16 range bins of the group as 16 samples of
+4 bytes (I in bytes 0 and 1, Q in bytes 2 and 3).
+
+.. code-block:: text
+
+   row address  = base + ((g V + v) D + d) * 64
+   sample (bin b of the group) at row address + 4 b
+
+Each row is written as one two-beat burst: beat 0 holds bins 0 to 7, beat 1
+bins 8 to 15. A group of 32 rows of one channel forms a 2 KB range tile, and
+with ``D = 16`` a channel fills half a tile.
+
+Doppler output
+--------------
+
+The output of group ``g`` is written in place into slot ``g - 1`` of the same
+buffer, and the output of group 0 into the spare region (``SPARE_BASE``, one
+group slot, 1 MB at most). Within its slot the output is cell-major and
+channel-contiguous:
+
+.. code-block:: text
+
+   value (bin b, Doppler bin k, channel v) at
+       slot + ((b D + k) V + v) * 4
+
+A beat therefore holds eight consecutive channels of one cell. Slot ``K/16 -
+1`` keeps its range rows.
+
+Raw capture
+-----------
+
+When the descriptor selects chirps for capture, the readout of each captured
+chirp is also written, before any processing, to the raw region at
+``RAW_ADDRESS``. Capture ``i`` (chirp ``RAW_FIRST + i``) is laid out as
+
+.. code-block:: text
+
+   sample (rx, n) at RAW_ADDRESS + ((i * 16 + rx) * N + n) * 4
+
+Channels of missing fragments are written as zeros. Raw writes have the lowest
+write priority and a FIFO of their own. When that FIFO is full, the capture of
+the current chirp ends, the rest of that chirp is not written and its bit in
+``RAW_STATUS.INCOMPLETE`` is set. Capture never stalls the lanes.
+
+Detection list
+--------------
+
+The list region starts at ``LIST_ADDRESS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Content
+   * - 0
+     - 64
+     - Frame header
+   * - 64
+     - ``32 ceil(C / 2)``
+     - Records, 16 bytes each, record ``i`` at ``64 + 16 i``
+   * - ``S = 64 + 32 ceil(C / 2)``
+     - 256
+     - Statistics block
+   * - ``S + 256``
+     - ``32 ceil(T D / 64)``
+     - Fragment map, bit ``4 c + m`` set when the fragment of chirp ``c``
+       from MMIC ``m`` was good, bit 0 in the lowest bit of byte 0
+
+Frame header (16 words of 32 bits):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - Magic 0x4852_4448
+   * - 1
+     - Frame number
+   * - 2
+     - Descriptor tag
+   * - 3
+     - Records written
+   * - 4
+     - Detections from CFAR, including those not forwarded
+   * - 5
+     - Records dropped because the list was full
+   * - 6
+     - Status: bit 0 memory error, bit 1 fragments missing, bit 2
+       saturation, bit 3 raw capture incomplete, bit 4 CFAR overflow
+   * - 7
+     - Missing fragments
+   * - 8
+     - Saturation events in the ingest chain
+   * - 9
+     - Saturation events in the post chain
+   * - 10
+     - Detections not forwarded by CFAR
+   * - 11 to 15
+     - Zero
+
+Record (16 bytes):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0, 1
+     - Range bin ``r``
+   * - 2, 3
+     - Doppler bin ``k`` (unsigned)
+   * - 4, 5
+     - Azimuth, Q8.8 signed bins
+   * - 6, 7
+     - Elevation, Q8.8 signed bins
+   * - 8, 9
+     - SNR, Q8.8 dB
+   * - 10, 11
+     - Flags: bit 0 set for a second peak, bit 1 set when the detection has
+       a kept second peak
+   * - 12 to 15
+     - Azimuth power ``P[a]`` of the peak
+
+Statistics block (64 words): word 0 chirps closed complete, 1 chirps closed
+with missing fragments, 2 empty chirps, 3 to 6 bad headers per port, 7 to 10
+CRC errors per port, 11 to 14 length errors per port, 15 to 18 sequence gaps
+per port, 19 to 22 late or duplicate fragments per port, 23 fragments late
+at the aligner, 24 range saturation events, 25 Doppler saturation events, 26
+interference-flagged samples, 27 ADC-saturated samples, 28 CFAR detections,
+29 records written, 30 to 33 memory errors per requester (cube writer,
+Doppler, angle, report), 34 to 63 zero. Counters in the block cover the frame
+alone.
+
+Memory port and ordering
+========================
+
+Requesters and IDs
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - AXI ID
+     - Traffic
+   * - Cube writer
+     - 0
+     - Range rows (writes)
+   * - Raw capture
+     - 1
+     - Raw samples (writes)
+   * - Doppler engine
+     - 2
+     - Tile reads, output writes
+   * - Angle engine
+     - 3
+     - Gather reads
+   * - Report writer
+     - 4
+     - List, statistics, fragment map and header writes
+
+Responses of one ID return in order. The memory may reorder across IDs.
+
+Write tags
+----------
+
+Every write carries a tag for its region, and the memory port keeps an
+outstanding-write count per tag. The tags are: cube buffer A, cube buffer B,
+raw capture, report, and one per Doppler output group. A count of zero says
+nothing about writes that are not yet issued, so every tag is also closed by
+its writer after its last write is issued:
+
+* the cube writer closes the buffer tag when the frame's end-of-frame marker
+  passes its last row write;
+* the Doppler engine closes the tag of group ``g`` after the last output
+  block of that group;
+* the report writer's tag is closed before the header is written.
+
+A region is readable only when its tag is closed and its count is zero. The
+Doppler engine starts reading a buffer only after this holds for the
+buffer's tag, and the angle engine gathers a detection of group ``g`` only
+after it holds for that group's tag. No range tile is therefore read before
+all of its write responses have returned.
+
+Arbitration
+-----------
+
+Reads are arbitrated by weighted round robin on AR between the Doppler engine
+and the angle engine, with the weights of ``MEM_READ_WEIGHTS``. Writes are
+arbitrated by W beats. An AW is issued only when its whole burst is buffered
+and at most one burst of W beats is queued ahead of it. The round-robin
+weights count beats: the ingest class (cube writer, then raw capture) and the
+post class (Doppler engine and report writer, in turn) share W beats by
+``MEM_WRITE_WEIGHTS``. The defaults give ingest at least 60 % of the W beats
+whenever both classes have a burst ready. ``MEM_RESERVED.INGEST_SLOTS`` of
+the 32 write slots (14 by default) are reserved for ingest: the post class
+may hold at most ``32 - INGEST_SLOTS`` outstanding writes.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Cube writes of frame N+1 and post reads or writes of frame N
+     - Different buffers, so the order is free.
+   * - Doppler output of group ``g`` into slot ``g - 1`` and the tile reads
+       of slot ``g - 1``
+     - Every read of slot ``g - 1`` has returned its data before the first
+       write of group ``g`` is issued.
+   * - Doppler output of group ``g + 1`` into slot ``g`` and gathers of group
+       ``g`` from slot ``g - 1``
+     - Different slots, so the order is free.
+   * - Doppler writes and angle gathers of the same group
+     - A gather waits until the group's tag is closed with a zero count.
+   * - Spare region and the next frame
+     - The spare region belongs to the frame in post and is released with
+       its buffer, so the next frame's Doppler pass cannot touch it earlier.
+   * - Records and the header
+     - The header is written last, after every other write of the frame has
+       its response.
+   * - Raw capture writes and any other traffic
+     - Separate region, so the order is free.
+   * - Two writes of one requester
+     - Issued and completed in issue order (one ID).
+
+Errors
+------
+
+A write response or read beat with SLVERR or DECERR marks the frame that owns
+the transaction bad. The frame runs to completion with its data as returned,
+its header status bit 0 is set, and ``IRQ_STATUS.MEM_ERROR`` is set. The next
+frame starts clean. Responses are never retried.
+
+Frame sequencing
+================
+
+Cube buffers
+------------
+
+Each cube buffer (A at ``CUBE_A_BASE``, B at ``CUBE_B_BASE``) has exactly one
+owner: free, ingest or post. At an accepted ``frame_start`` ingest takes
+buffer A if it is free, otherwise buffer B. When the buffer's tag is closed
+with a zero count, the buffer is complete. A complete buffer passes to post
+when no other frame is in post. Post releases the buffer and the spare region
+when every Doppler group tag is closed with a zero count, every read of the
+buffer has completed and the header's write response has returned.
+``IRQ_STATUS.FRAME_DONE`` is then set.
+
+Frame start
+-----------
+
+A ``frame_start`` pulse is accepted when ``CTRL.ENABLE`` is 1 and no abort
+runs. Every accepted pulse takes the next frame number: ``EXPECTED_FRAME``
+for the first pulse after a reset or an abort, then one more than the
+previous (modulo 2**16). The frame is skipped, and ``IRQ_STATUS.FRAME_SKIPPED``
+set, when the ring is empty and the last descriptor's repeat bit is clear,
+when no buffer is free, or when both ingest contexts are open. It is skipped
+and ``IRQ_STATUS.DESC_REFUSED`` set when the descriptor breaks a limit. The
+fragments of a skipped frame fail the frame-number check and are dropped.
+
+A descriptor leaves the ring (the consumer index advances) when it is loaded
+or refused. When the ring is empty and the last loaded descriptor has its
+repeat bit set, that descriptor is used again without consuming an entry.
+
+Interrupts
+----------
+
+``irq_frame_done`` is ``IRQ_STATUS.FRAME_DONE and IRQ_ENABLE.FRAME_DONE``.
+``irq_error`` is the OR over the other bits of ``IRQ_STATUS`` and
+``IRQ_ENABLE``. Both are registered outputs.
+
+Registers
+=========
+
+The APB4 target decodes ``paddr[15:0]``. It may insert wait states, so you
+must wait for ``pready`` on every access. ``pslverr`` is raised, and a write has no effect,
+for an address that is not word aligned or not mapped, for a write to a
+read-only register, for a table write with ``pstrb`` other than 0xF, for a
+table write to a locked bank, and for a ring producer write that would
+overfill the ring. Register writes honour ``pstrb`` byte by byte. Reserved
+bits read as zero.
+
+Control and status
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4852_5350
+     - Block identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - Major in 31:16, minor in 15:0
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE``, 1 ``ABORT`` (write 1 to start, reads 1 while it runs)
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0x0000_0001
+     - 0 ``ABORT_DONE`` (also set after reset, cleared by the next accepted
+       ``frame_start``), 1 ingest busy, 2 post busy, 5:4 owner of buffer A,
+       7:6 owner of buffer B (0 free, 1 ingest, 2 post), 10:8 ring count,
+       12 context 0 open, 13 context 1 open
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ``FRAME_DONE``, 1 ``FRAME_SKIPPED``, 2 ``DESC_REFUSED``,
+       3 ``MEM_ERROR``, 4 ``LIST_OVERFLOW``, 5 ``FRAGMENT_MISSING``,
+       6 ``SATURATION``, 7 ``RAW_INCOMPLETE``, 8 ``ABORT_DONE``,
+       9 ``INGRESS_ERROR`` (bad header, CRC, length or late fragment)
+   * - 0x0014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x0018
+     - ``EXPECTED_FRAME``
+     - RW
+     - 0
+     - 15:0 frame number of the first frame after a reset or an abort
+   * - 0x001C
+     - ``STATUS_MASK``
+     - RW
+     - 0xFF
+     - 7:0 header status bits that make a header bad
+   * - 0x0020, 0x0024
+     - ``CUBE_A_BASE``
+     - RW
+     - 0
+     - Address bits 31:12 in 31:12 of the low word, 39:32 in 7:0 of the high
+       word
+   * - 0x0028, 0x002C
+     - ``CUBE_B_BASE``
+     - RW
+     - 0
+     - As ``CUBE_A_BASE``
+   * - 0x0030, 0x0034
+     - ``SPARE_BASE``
+     - RW
+     - 0
+     - As ``CUBE_A_BASE``
+   * - 0x0038
+     - ``MEM_WRITE_WEIGHTS``
+     - RW
+     - 0x0000_0406
+     - 7:0 ingest weight, 15:8 post weight (beats per turn, 1 or more)
+   * - 0x003C
+     - ``MEM_READ_WEIGHTS``
+     - RW
+     - 0x0000_0101
+     - 7:0 Doppler weight, 15:8 angle weight
+   * - 0x0040
+     - ``MEM_RESERVED``
+     - RW
+     - 14
+     - 5:0 ``INGEST_SLOTS``, 0 to 31
+   * - 0x0044
+     - ``RING_PRODUCER``
+     - RW
+     - 0
+     - 2:0 producer index (modulo 8)
+   * - 0x0048
+     - ``RING_CONSUMER``
+     - RO
+     - 0
+     - 2:0 consumer index (modulo 8)
+   * - 0x004C
+     - ``FRAME_NUMBER``
+     - RO
+     - 0
+     - 15:0 number of the last accepted frame
+   * - 0x0050
+     - ``RAW_STATUS``
+     - RO
+     - 0
+     - 15:0 ``INCOMPLETE``, one bit per capture of the last frame with
+       capture
+
+The ring holds four descriptors. Its count is
+``(RING_PRODUCER - RING_CONSUMER) mod 8``. Entry ``i mod 4`` is the one at
+index ``i``. You write the descriptor into the entry at the producer index
+and then advance ``RING_PRODUCER`` by one. A write that would make the count
+exceed 4 is refused with ``pslverr``. Entries between the consumer and the
+producer must not be rewritten.
+
+Counters
+--------
+
+Counters are 32-bit, read-only, saturate at their maximum and clear on reset.
+They count since reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Counter
+   * - 0x0100 + 4 m
+     - Bad headers of port ``m``
+   * - 0x0110 + 4 m
+     - CRC errors of port ``m``
+   * - 0x0120 + 4 m
+     - Length errors of port ``m``
+   * - 0x0130 + 4 m
+     - Sequence gaps of port ``m``
+   * - 0x0140 + 4 m
+     - Late or duplicate fragments of port ``m``
+   * - 0x0150
+     - Fragments late at the aligner
+   * - 0x0154
+     - Missing fragments
+   * - 0x0158
+     - Chirps closed
+   * - 0x015C
+     - Frames done
+   * - 0x0160
+     - Frames skipped
+   * - 0x0164
+     - Range saturation events
+   * - 0x0168
+     - Doppler saturation events
+   * - 0x016C
+     - List overflow records
+   * - 0x0170
+     - Memory errors
+
+Logs and histograms
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Content
+   * - 0x0200 + 0x40 m
+     - CRC-error log of port ``m``: 8 entries of two words (frame number in
+       15:0 and chirp index in 25:16 of the first word, cycle stamp in the
+       second), the entry after the newest is given by the pointer register
+   * - 0x0300 + 0x40 m
+     - Arrival-time log of port ``m``: the last 16 accepted headers, each as
+       the cycle offset from the chirp's opening (15:0, saturating) and the
+       chirp index (25:16)
+   * - 0x0400 + 0x40 m
+     - Skew histogram of MMIC ``m``: 16 bins of 32-bit counts of
+       ``min(offset >> SKEW_SHIFT, 15)`` where offset is the cycles from the
+       chirp's opening to the header of MMIC ``m``
+   * - 0x0500 + 4 m
+     - CRC-error log pointer of port ``m``: 2:0 next entry, 3 set once the
+       log has wrapped
+   * - 0x0510 + 4 m
+     - Arrival-time log pointer of port ``m``: 3:0 next entry, 4 set once the
+       log has wrapped
+   * - 0x0520
+     - ``SKEW_SHIFT`` (RW, 4:0, reset 4)
+
+Descriptors
+===========
+
+Descriptor entry ``e`` (0 to 3) occupies the 16 words at
+``0x0800 + 0x40 e``. Fields are written by software before the producer
+index advances and are read by the sequencer at ``frame_start``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Limits
+   * - 0
+     - 3:0
+     - ``T``, TX slots per Doppler period
+     - 1 to ``TX_MAX``
+   * - 0
+     - 7:4
+     - ``log2 D``
+     - 4 to ``log2 DOPPLER_LEN_MAX``
+   * - 0
+     - 11:8
+     - ``log2 N``
+     - 4 to ``log2 RANGE_LEN_MAX``
+   * - 0
+     - 21:12
+     - ``K``
+     - 16 to ``min(N, KEPT_BINS_MAX)``, a multiple of 16, ``K D`` at most
+       ``MAP_CELLS_MAX``
+   * - 0
+     - 22
+     - Repeat
+     -
+   * - 0
+     - 27:23
+     - Bank selects: range window, RX calibration, Doppler window,
+       virtual-array calibration, antenna table (bit 23 to 27)
+     -
+   * - 1
+     - 31:0
+     - TX indices of slot positions 0 to 7, 4 bits each (position 0 in 3:0)
+     - each below 12
+   * - 2
+     - 15:0
+     - TX indices of slot positions 8 to 11
+     -
+   * - 3
+     - 9:0
+     - ``RANGE_SCALE``
+     -
+   * - 3
+     - 13:10
+     - ``RANGE_SHIFT``
+     - 0 to 8
+   * - 3
+     - 21:14
+     - ``DOPPLER_SCALE``
+     -
+   * - 3
+     - 25:22
+     - ``DOPPLER_SHIFT``
+     - 0 to 8
+   * - 3
+     - 30:26
+     - ``ACC_PRESHIFT``
+     - 0 to 31
+   * - 4, 5
+     - 31:5 and 7:0
+     - ``LIST_ADDRESS`` (bits 39:5, 32-byte aligned)
+     -
+   * - 5
+     - 20:8
+     - ``C``, list capacity in records
+     - 1 to ``LIST_RECORDS_MAX``
+   * - 6, 7
+     - 31:12 and 7:0
+     - ``RAW_ADDRESS``
+     -
+   * - 7
+     - 17:8
+     - ``RAW_FIRST``
+     - below ``T D``
+   * - 7
+     - 22:18
+     - ``RAW_COUNT``, chirps to capture
+     - 0 to 16, ``RAW_FIRST + RAW_COUNT`` at most ``T D``
+   * - 8
+     - 19:0
+     - Chirp timeout in cycles
+     - 1 or more
+   * - 9
+     - 23:0
+     - Frame-end timeout in cycles
+     - 1 or more
+   * - 10
+     - 7:0
+     - Interference ``ratio`` (Q4.4)
+     -
+   * - 10
+     - 11:8
+     - ``tc``
+     -
+   * - 10
+     - 12
+     - Detector enable
+     -
+   * - 10
+     - 31:16
+     - ``ADC_LEVEL``
+     - 1 to 32768
+   * - 11
+     - 15:0
+     - ``EST_INIT``
+     -
+   * - 12
+     - 4:0
+     - ``GR``
+     - 0 to 16
+   * - 12
+     - 9:5
+     - ``TR``
+     - 1 to 16, ``GR + TR`` at most 32
+   * - 12
+     - 15:10
+     - ``RANK``
+     - 1 to ``2 TR``
+   * - 12
+     - 18:16
+     - ``GD``
+     - 0 to 7
+   * - 12
+     - 21:19
+     - ``TD_LOG2``
+     - 0 to 4, ``GD + 2**TD_LOG2`` below ``D / 2``
+   * - 13
+     - 15:0
+     - ``OFFSET_RANGE`` (Q5.11)
+     -
+   * - 13
+     - 31:16
+     - ``OFFSET_DOPPLER`` (Q5.11)
+     -
+   * - 14
+     - 3:0
+     - ``log2 A``
+     - 4 to ``log2 AZIMUTH_LEN_MAX``
+   * - 14
+     - 10:4
+     - ``AZ_SCALE``
+     -
+   * - 14
+     - 14:11
+     - ``AZ_SHIFT``
+     - 0 to 8
+   * - 14
+     - 18:15
+     - ``EL_SCALE``
+     -
+   * - 14
+     - 22:19
+     - ``EL_SHIFT``
+     - 0 to 8
+   * - 14
+     - 30:23
+     - ``SECOND_THRESHOLD`` (Q0.8)
+     -
+   * - 15
+     - 31:0
+     - ``RECIPROCAL``, ``round(2**32 / (T D))``
+     -
+
+Bits of a scaling schedule above the transform's own length are ignored. A
+descriptor that breaks a limit in this table, or whose ``T D`` exceeds 1,024,
+is refused at load. The sequencer does not check ``RECIPROCAL``. The
+descriptor tag in the frame header is word 15.
+
+Tables
+======
+
+Every table has two banks, written through APB as one 32-bit word per entry.
+A descriptor names the bank of each table that its frame uses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Bank 0
+     - Bank 1
+     - Entries
+     - Entry format
+   * - Range window
+     - 0x4000
+     - 0x5000
+     - 1,024, entry ``n``
+     - 15:0 signed Q1.15
+   * - Doppler window
+     - 0x6000
+     - 0x6400
+     - 256, entry ``d``
+     - 15:0 signed Q1.15
+   * - RX calibration
+     - 0x6800
+     - 0x6840
+     - 16, entry ``rx``
+     - 15:0 re, 31:16 im, signed Q2.14
+   * - Virtual-array calibration
+     - 0x7000
+     - 0x7400
+     - 192, entry ``v``
+     - 15:0 re, 31:16 im, signed Q2.14
+   * - Antenna table
+     - 0x7800
+     - 0x7C00
+     - 192, entry ``v``
+     - 3:0 elevation row, 10:4 azimuth column, 15 enable
+
+Table reads return the entry. A bank is locked while any frame in flight (in
+an ingest context or in post) or any descriptor in the ring names it, and an
+APB write to a locked bank is refused with ``pslverr``. To change a table,
+write the other bank and name it in the next descriptor.

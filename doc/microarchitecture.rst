@@ -1,0 +1,98 @@
+Microarchitecture
+=================
+
+This document describes how the units of Hatchel-RSP connect inside
+``hr_top``. The ports, registers, formats and arithmetic that you can observe
+from outside are specified in the interface specification. Types named here
+are the packed structs of ``hr_pkg``.
+
+Conventions between units
+-------------------------
+
+Every stream between units is a valid/ready pair with a packed payload. A
+transfer happens in a cycle with both valid and ready high. Valid never
+depends combinationally on ready, and the payload is stable while valid is
+high and ready is low. Pulses (counter increments, tag closes, group done)
+are single-cycle and never back-pressured.
+
+Every unit runs on ``clk`` and the synchronized ``rst_n``. Control state is
+reset. Datapath registers and RAM contents are not.
+
+Units and their streams
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Takes
+     - Gives
+   * - ``hr_ingress`` (x4)
+     - AXI4-Stream port, the two ingest contexts (``ingest_ctx_t``),
+       ``STATUS_MASK``
+     - ``frag_beat_t`` stream of accepted fragments, counter pulses, CRC-error
+       log entries
+   * - ``hr_aligner``
+     - four ``frag_beat_t`` streams, contexts, ``chirp_trigger``, context
+       open pulses
+     - two ``lane_t`` streams, fragment-map writes, chirp and fragment counter
+       pulses
+   * - ``hr_frag_map``
+     - fragment-map writes per cube buffer
+     - read ports for the Doppler engine and the report writer
+   * - ``hr_conditioner``
+     - two ``lane_t`` streams, range window and RX calibration tables
+       (``table_req_t``)
+     - two ``lane_t`` streams carrying conditioned samples, saturation pulses
+   * - ``hr_range_fft``
+     - two ``lane_t`` streams
+     - two ``range_out_t`` streams (bit-reversed order, natural bin attached),
+       saturation pulses
+   * - ``hr_cube_writer``
+     - two ``range_out_t`` streams, contexts
+     - ``wr_cmd_t`` and ``wr_beat_t`` streams, tag close pulses, saturation
+       pulses
+   * - ``hr_mem_port``
+     - write and read streams of every requester, tag close pulses
+     - AXI4 manager, read data per requester, per-tag readable status, error
+       pulses
+   * - ``hr_doppler``
+     - read data, the post descriptor and buffer, fragment-map reads, Doppler
+       window table, readable status of the buffer tag
+     - read and write streams, ``map_wr_t`` writes, group-done pulses, tag
+       close pulses
+   * - ``hr_cfar``
+     - ``map_wr_t`` writes, group-done pulses
+     - ``detection_t`` stream, overflow count
+   * - ``hr_angle``
+     - ``detection_t`` stream, read data, readable status of the group tags,
+       virtual-array calibration and antenna tables
+     - read stream, ``record_t`` stream
+   * - ``hr_report``
+     - ``record_t`` stream, end of detections, statistics, fragment-map reads
+     - write stream, frame-done pulse
+   * - ``hr_frame_seq``
+     - accepted ``frame_start``, tag status, unit done pulses, abort
+     - contexts, buffer owners, post descriptor, interrupts
+   * - ``hr_regs``
+     - APB4
+     - registers, descriptor ring, table requests
+
+Memory requester protocol
+-------------------------
+
+A requester sends a write burst as one ``wr_cmd_t`` followed by exactly
+``beats_minus_one + 1`` ``wr_beat_t`` beats, the last with ``last`` set. The
+memory port buffers the whole burst before it issues the AW, so a requester
+may send the command before, with or after its first beat. A read is one
+``rd_cmd_t``. Its beats come back in order on the requester's ``rd_beat_t``
+stream. A tag close is a pulse with the tag number, sent after the command
+of the tag's last write has been accepted. The port's readable vector has one
+bit per tag, high when the tag is closed and its count is zero. Opening a
+tag for a new frame is a pulse from the frame sequencer.
+
+Memories
+--------
+
+Every RAM is an ``hr_ram_sp`` or ``hr_ram_1r1w`` instance with one cycle of
+read latency. Arrays above 4,096 bits map to ASAP7 macros in synthesis.
