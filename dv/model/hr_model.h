@@ -64,7 +64,7 @@ struct Descriptor {
   uint32_t el_shift = 0;
   uint32_t second_threshold = 0;
   uint32_t reciprocal = 0;
-  uint32_t tag = 0;  // word 15 as written
+  uint32_t tag = 0;
 
   uint32_t samples() const { return 1u << log2_samples; }
   uint32_t doppler() const { return 1u << log2_doppler; }
@@ -170,5 +170,30 @@ ReportResult report(const DopplerOut &out, const Descriptor &desc, const Tables 
 
 // Packing of a record into 16 bytes
 void pack_record(const Record &rec, uint8_t bytes[16]);
+
+// Raw samples of a frame as read out of the aligner, value at [c][rx][n], and
+// its fragment map, bit 4 c + m at good[4 c + m]
+struct RawFrame {
+  uint32_t chirps = 0, samples = 0;
+  std::vector<Cplx> data;
+  std::vector<uint8_t> good;
+  void resize(uint32_t chirp_count, uint32_t sample_count) {
+    chirps = chirp_count;
+    samples = sample_count;
+    data.assign(size_t(chirps) * 16 * samples, Cplx{});
+    good.assign(size_t(chirps) * 4, 1);
+  }
+  Cplx &at(uint32_t c, uint32_t rx, uint32_t n) {
+    return data[(size_t(c) * 16 + rx) * samples + n];
+  }
+  const Cplx &at(uint32_t c, uint32_t rx, uint32_t n) const {
+    return data[(size_t(c) * 16 + rx) * samples + n];
+  }
+};
+
+// Sample chain over every good fragment of a frame. Rows of missing fragments
+// stay zero, as in the cube that the post stage sees.
+Cube ingest_frame(const RawFrame &raw, const Descriptor &desc, const Tables &tables,
+                  ChainCounts *counts);
 
 }  // namespace hr
