@@ -1,0 +1,336 @@
+// Radix-2^2 SDF FFT core
+
+module hr_fft_sdf #(
+    parameter int unsigned LOG2_MAX  = 10,
+    parameter int unsigned TAG_WIDTH = 8
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            enable,
+    input  logic            [          3:0] cfg_log2_len,
+    input  logic            [ LOG2_MAX-1:0] cfg_scale,
+    input  logic                            in_valid,
+    output logic                            in_ready,
+    // The core finds transform starts by counting, and the bound checker holds in_first to them
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                            in_first,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  hr_pkg::cplx24_t                 in_data,
+    input  logic            [TAG_WIDTH-1:0] in_tag,
+    output logic                            out_valid,
+    output logic                            out_first,
+    output logic                            out_last,
+    output logic            [ LOG2_MAX-1:0] out_bin,
+    output hr_pkg::cplx24_t                 out_data,
+    output logic            [TAG_WIDTH-1:0] out_tag,
+    output logic            [          3:0] sat_event_count
+);
+
+  localparam int unsigned Log2Min = 4;
+  localparam int unsigned LoneFirst = LOG2_MAX % 2;
+  localparam int unsigned TagDepth = 4;
+  localparam int unsigned TagPointerWidth = $clog2(TagDepth);
+  localparam int unsigned InFlightWidth = LOG2_MAX + 2;
+  localparam int unsigned SatSumWidth = $clog2(3 * LOG2_MAX + 1);
+  localparam int unsigned SatResidualWidth = 20;
+  localparam logic [3:0] SatCountMax = 4'd15;
+
+  // Active configuration
+  logic                                   ready_q;
+  logic            [                 3:0] length_log2_q;
+  logic            [        LOG2_MAX-1:0] stage_scale_q;
+  logic            [        LOG2_MAX-1:0] stage_active_q;
+  logic            [        LOG2_MAX-1:0] stage_first_q;
+  logic            [        LOG2_MAX-1:0] position_step_q;
+  logic            [        LOG2_MAX-1:0] position_last_q;
+
+  // Requested configuration
+  logic            [                 3:0] length_log2_request;
+  logic            [                 3:0] unused_stages_request;
+  logic            [        LOG2_MAX-1:0] stage_scale_request;
+  logic            [        LOG2_MAX-1:0] stage_active_request;
+  logic            [        LOG2_MAX-1:0] stage_first_request;
+  logic            [        LOG2_MAX-1:0] position_step_request;
+  logic                                   config_differs;
+
+  // Input side
+  logic            [        LOG2_MAX-1:0] in_position_q;
+  logic                                   in_at_first;
+  logic                                   input_accept;
+  logic                                   config_load;
+  logic                                   input_valid_q;
+  hr_pkg::cplx24_t                        input_data_q;
+  logic            [   InFlightWidth-1:0] in_flight_q;
+  logic                                   pipeline_busy;
+
+  // Tag queue
+  logic            [       TAG_WIDTH-1:0] tag_store_q           [  TagDepth];
+  logic            [ TagPointerWidth-1:0] tag_write_pointer_q;
+  logic            [ TagPointerWidth-1:0] tag_read_pointer_q;
+  logic            [   TagPointerWidth:0] tag_count_q;
+  logic                                   tag_full;
+  logic                                   tag_push;
+  logic                                   tag_pop;
+
+  // Stage chain, entry p feeds stage p + 1
+  logic            [          LOG2_MAX:0] link_valid;
+  hr_pkg::cplx24_t                        link_data             [LOG2_MAX+1];
+  logic            [        LOG2_MAX-1:0] twiddle_sat;
+  logic            [                 1:0] stage_sat_count       [  LOG2_MAX];
+
+  // Output side
+  logic                                   final_valid;
+  logic            [        LOG2_MAX-1:0] out_position_q;
+  logic                                   out_valid_q;
+  logic                                   out_first_q;
+  logic                                   out_last_q;
+  logic            [        LOG2_MAX-1:0] out_bin_q;
+  hr_pkg::cplx24_t                        out_data_q;
+  logic            [       TAG_WIDTH-1:0] out_tag_q;
+  logic            [     SatSumWidth-1:0] sat_sum;
+  logic            [     SatSumWidth-1:0] sat_sum_q;
+  logic            [SatResidualWidth-1:0] sat_pending;
+  logic            [SatResidualWidth-1:0] sat_residual_q;
+  logic            [                 3:0] sat_event_count_q;
+
+  // Clamp the requested length and align the schedule to the chain end
+  always_comb begin
+    if (cfg_log2_len < 4'(Log2Min)) begin
+      length_log2_request = 4'(Log2Min);
+    end else if (cfg_log2_len > 4'(LOG2_MAX)) begin
+      length_log2_request = 4'(LOG2_MAX);
+    end else begin
+      length_log2_request = cfg_log2_len;
+    end
+    unused_stages_request = 4'(LOG2_MAX) - length_log2_request;
+    stage_scale_request   = cfg_scale << unused_stages_request;
+    position_step_request = LOG2_MAX'(1) << unused_stages_request;
+    for (int index = 0; index < LOG2_MAX; index++) begin
+      stage_active_request[index] = (4'(index) >= unused_stages_request);
+      stage_first_request[index]  = (4'(index) == unused_stages_request);
+    end
+  end
+
+  assign config_differs = (length_log2_request != length_log2_q) ||
+      (stage_scale_request != stage_scale_q);
+  assign pipeline_busy = (in_flight_q != '0);
+  assign tag_full = (tag_count_q == (TagPointerWidth + 1)'(TagDepth));
+  assign in_at_first = (in_position_q == '0);
+
+  // Hold off a first sample only for a drain or a full tag queue
+  assign in_ready = ready_q && !(in_at_first && ((config_differs && pipeline_busy) || tag_full));
+  assign input_accept = in_valid && in_ready && enable;
+  assign config_load = input_accept && in_at_first;
+
+  // Leave reset before accepting samples
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else if (enable) begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // Load the configuration with the first sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      length_log2_q   <= 4'(LOG2_MAX);
+      stage_scale_q   <= '0;
+      stage_active_q  <= '1;
+      stage_first_q   <= LOG2_MAX'(1);
+      position_step_q <= LOG2_MAX'(1);
+      position_last_q <= '1;
+    end else if (config_load) begin
+      length_log2_q   <= length_log2_request;
+      stage_scale_q   <= stage_scale_request;
+      stage_active_q  <= stage_active_request;
+      stage_first_q   <= stage_first_request;
+      position_step_q <= position_step_request;
+      position_last_q <= '0 - position_step_request;
+    end
+  end
+
+  // Count input positions and samples in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_position_q <= '0;
+      input_valid_q <= 1'b0;
+      in_flight_q   <= '0;
+    end else if (enable) begin
+      if (input_accept) begin
+        in_position_q <= in_position_q + position_step_q;
+        if (config_load) begin
+          in_position_q <= position_step_request;
+        end
+      end
+      input_valid_q <= input_accept;
+      if (input_accept && !final_valid) begin
+        in_flight_q <= in_flight_q + 1'b1;
+      end else if (final_valid && !input_accept) begin
+        in_flight_q <= in_flight_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (input_accept) begin
+      input_data_q <= in_data;
+    end
+  end
+
+  // Queue tags from first sample to last output
+  assign tag_push = config_load;
+  assign tag_pop  = final_valid && (out_position_q == position_last_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_write_pointer_q <= '0;
+      tag_read_pointer_q  <= '0;
+      tag_count_q         <= '0;
+    end else if (enable) begin
+      if (tag_push) begin
+        tag_write_pointer_q <= tag_write_pointer_q + 1'b1;
+      end
+      if (tag_pop) begin
+        tag_read_pointer_q <= tag_read_pointer_q + 1'b1;
+      end
+      if (tag_push && !tag_pop) begin
+        tag_count_q <= tag_count_q + 1'b1;
+      end else if (tag_pop && !tag_push) begin
+        tag_count_q <= tag_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && tag_push) begin
+      tag_store_q[tag_write_pointer_q] <= in_tag;
+    end
+  end
+
+  // Build the stage chain
+  // Stage pairs end at the last stage. With an odd LOG2_MAX the first stage is
+  // a lone radix-2 stage, and with an even one the first stage in use acts as
+  // the lone stage whenever the length exponent is odd.
+  assign link_valid[0] = 1'b0;
+  assign link_data[0]  = '0;
+
+  for (genvar stage = 1; stage <= LOG2_MAX; stage++) begin : g_stage
+    localparam bit LoneStage = (LoneFirst == 1) && (stage == 1);
+    localparam bit PairFirst = !LoneStage && (((stage - LoneFirst) % 2) == 1);
+    localparam bit HasTwiddle = !PairFirst && (stage < LOG2_MAX);
+
+    logic            stage_in_valid;
+    hr_pkg::cplx24_t stage_in_data;
+    logic            stage_out_valid;
+    hr_pkg::cplx24_t stage_out_data;
+
+    // Inject samples at the first stage in use
+    assign stage_in_valid = (stage_first_q[stage-1] && input_valid_q) || link_valid[stage-1];
+    assign stage_in_data  = stage_first_q[stage-1] ? input_data_q : link_data[stage-1];
+
+    hr_fft_stage #(
+        .DELAY(1 << (LOG2_MAX - stage))
+    ) u_stage (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .enable       (enable),
+        .cfg_active   (stage_active_q[stage-1]),
+        .cfg_scale    (stage_scale_q[stage-1]),
+        .cfg_rotate   (PairFirst && stage_active_q[stage-1]),
+        .in_valid     (stage_in_valid),
+        .in_data      (stage_in_data),
+        .out_valid    (stage_out_valid),
+        .out_data     (stage_out_data),
+        .out_sat_count(stage_sat_count[stage-1])
+    );
+
+    if (HasTwiddle) begin : g_twiddle
+      hr_fft_twiddle #(
+          .QUARTER_LOG2(LOG2_MAX - stage)
+      ) u_twiddle (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .enable   (enable),
+          .cfg_lone (LoneStage || stage_first_q[stage-1]),
+          .in_valid (stage_out_valid),
+          .in_data  (stage_out_data),
+          .out_valid(link_valid[stage]),
+          .out_data (link_data[stage]),
+          .out_sat  (twiddle_sat[stage-1])
+      );
+    end else begin : g_direct
+      assign link_valid[stage]    = stage_out_valid;
+      assign link_data[stage]     = stage_out_data;
+      assign twiddle_sat[stage-1] = 1'b0;
+    end
+  end
+
+  assign final_valid = link_valid[LOG2_MAX];
+
+  // Number and tag the outputs in emission order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_position_q <= '0;
+      out_valid_q    <= 1'b0;
+      out_first_q    <= 1'b0;
+      out_last_q     <= 1'b0;
+    end else if (enable) begin
+      out_valid_q <= final_valid;
+      if (final_valid) begin
+        out_position_q <= out_position_q + position_step_q;
+        out_first_q    <= (out_position_q == '0);
+        out_last_q     <= (out_position_q == position_last_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && final_valid) begin
+      out_data_q <= link_data[LOG2_MAX];
+      out_tag_q  <= tag_store_q[tag_read_pointer_q];
+      for (int bit_index = 0; bit_index < LOG2_MAX; bit_index++) begin
+        out_bin_q[bit_index] <= out_position_q[LOG2_MAX-1-bit_index];
+      end
+    end
+  end
+
+  // Sum saturation events
+  // A butterfly stage can raise two events in one cycle and a twiddle stage
+  // one. Any excess over 15 is carried to later cycles, so the total per
+  // transform stays exact.
+  always_comb begin
+    sat_sum = '0;
+    for (int index = 0; index < LOG2_MAX; index++) begin
+      sat_sum = sat_sum + SatSumWidth'(stage_sat_count[index]) + SatSumWidth'(twiddle_sat[index]);
+    end
+  end
+
+  assign sat_pending = sat_residual_q + SatResidualWidth'(sat_sum_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_sum_q <= '0;
+      sat_residual_q <= '0;
+      sat_event_count_q <= '0;
+    end else if (enable) begin
+      sat_sum_q <= sat_sum;
+      if (sat_pending > SatResidualWidth'(SatCountMax)) begin
+        sat_event_count_q <= SatCountMax;
+        sat_residual_q <= sat_pending - SatResidualWidth'(SatCountMax);
+      end else begin
+        sat_event_count_q <= sat_pending[3:0];
+        sat_residual_q <= '0;
+      end
+    end
+  end
+
+  assign out_valid = out_valid_q;
+  assign out_first = out_first_q;
+  assign out_last = out_last_q;
+  assign out_bin = out_bin_q;
+  assign out_data = out_data_q;
+  assign out_tag = out_tag_q;
+  assign sat_event_count = sat_event_count_q;
+
+endmodule
