@@ -1,0 +1,144 @@
+// Ingress checker testbench top
+
+module hr_ingress_tb
+  import hr_pkg::*;
+#(
+    parameter int unsigned PORT_INDEX = 2
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic [     StreamWidth-1:0] s_axis_tdata,
+    input  logic                        s_axis_tvalid,
+    output logic                        s_axis_tready,
+    input  logic                        s_axis_tlast,
+    input  logic                        ctx0_open,
+    input  logic [FrameNumberWidth-1:0] ctx0_frame_number,
+    input  logic [        ChirpWidth:0] ctx0_trigger_count,
+    input  logic [         TxWidth-1:0] ctx0_tx_count,
+    input  logic [    Log2LenWidth-1:0] ctx0_log2_doppler,
+    input  logic [    Log2LenWidth-1:0] ctx0_log2_samples,
+    input  logic [   TxMax*TxWidth-1:0] ctx0_tx_sequence,
+    input  logic                        ctx1_open,
+    input  logic [FrameNumberWidth-1:0] ctx1_frame_number,
+    input  logic [        ChirpWidth:0] ctx1_trigger_count,
+    input  logic [         TxWidth-1:0] ctx1_tx_count,
+    input  logic [    Log2LenWidth-1:0] ctx1_log2_doppler,
+    input  logic [    Log2LenWidth-1:0] ctx1_log2_samples,
+    input  logic [   TxMax*TxWidth-1:0] ctx1_tx_sequence,
+    input  logic [     NumContexts-1:0] ctx_open_pulse,
+    input  logic [                 7:0] status_mask,
+    input  logic                        discard,
+    output logic                        frag_valid,
+    input  logic                        frag_ready,
+    output logic [                 1:0] frag_kind,
+    output logic [    ContextWidth-1:0] frag_ctx,
+    output logic [      ChirpWidth-1:0] frag_chirp,
+    output logic                        frag_good,
+    output logic [     StreamWidth-1:0] frag_data,
+    output logic                        bad_header_pulse,
+    output logic                        late_duplicate_pulse,
+    output logic                        sequence_gap_pulse,
+    output logic                        length_error_pulse,
+    output logic                        crc_error_pulse,
+    output logic [FrameNumberWidth-1:0] log_frame_number,
+    output logic [      ChirpWidth-1:0] log_chirp,
+    output logic [                 6:0] fifo_fill_count,
+    output logic                        header_in_checks
+);
+
+  ingest_ctx_t [NumContexts-1:0] ctx_info;
+  frag_beat_t                    frag_beat;
+
+  // Assemble the contexts
+  always_comb begin
+    ctx_info                      = '0;
+    ctx_info[0].open              = ctx0_open;
+    ctx_info[0].frame_number      = ctx0_frame_number;
+    ctx_info[0].trigger_count     = ctx0_trigger_count;
+    ctx_info[0].desc.tx_count     = ctx0_tx_count;
+    ctx_info[0].desc.log2_doppler = ctx0_log2_doppler;
+    ctx_info[0].desc.log2_samples = ctx0_log2_samples;
+    ctx_info[0].desc.tx_sequence  = ctx0_tx_sequence;
+    ctx_info[1].open              = ctx1_open;
+    ctx_info[1].frame_number      = ctx1_frame_number;
+    ctx_info[1].trigger_count     = ctx1_trigger_count;
+    ctx_info[1].desc.tx_count     = ctx1_tx_count;
+    ctx_info[1].desc.log2_doppler = ctx1_log2_doppler;
+    ctx_info[1].desc.log2_samples = ctx1_log2_samples;
+    ctx_info[1].desc.tx_sequence  = ctx1_tx_sequence;
+  end
+
+  hr_ingress #(
+      .PORT_INDEX(PORT_INDEX)
+  ) u_ingress (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axis_tdata        (s_axis_tdata),
+      .s_axis_tvalid       (s_axis_tvalid),
+      .s_axis_tready       (s_axis_tready),
+      .s_axis_tlast        (s_axis_tlast),
+      .ctx_info            (ctx_info),
+      .ctx_open_pulse      (ctx_open_pulse),
+      .status_mask         (status_mask),
+      .discard             (discard),
+      .frag_valid          (frag_valid),
+      .frag_ready          (frag_ready),
+      .frag_beat           (frag_beat),
+      .bad_header_pulse    (bad_header_pulse),
+      .late_duplicate_pulse(late_duplicate_pulse),
+      .sequence_gap_pulse  (sequence_gap_pulse),
+      .length_error_pulse  (length_error_pulse),
+      .crc_error_pulse     (crc_error_pulse),
+      .log_frame_number    (log_frame_number),
+      .log_chirp           (log_chirp)
+  );
+
+  // Flatten the output beat
+  assign frag_kind = frag_beat.kind;
+  assign frag_ctx = frag_beat.ctx;
+  assign frag_chirp = frag_beat.chirp;
+  assign frag_good = frag_beat.good;
+  assign frag_data = frag_beat.data;
+
+  // Expose the FIFO fill for the skid checks
+  assign fifo_fill_count = u_ingress.fifo_fill_count;
+
+  // Show a header between its first check and its decision
+  assign header_in_checks = (u_ingress.valid_s2_q && u_ingress.word_s2_q.header) ||
+      (u_ingress.valid_s3_q && u_ingress.word_s3_q.header) ||
+      (u_ingress.valid_s4_q && u_ingress.word_s4_q.header);
+
+  // Attach the assertions
+  bind hr_ingress hr_ingress_chk #(
+      .SKID_DEPTH(64),
+      .FILL_WIDTH(7)
+  ) u_chk (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axis_tvalid       (s_axis_tvalid),
+      .s_axis_tready       (s_axis_tready),
+      .s_axis_tlast        (s_axis_tlast),
+      .s_axis_tdata        (s_axis_tdata),
+      .discard             (discard),
+      .frag_valid          (frag_valid),
+      .frag_ready          (frag_ready),
+      .frag_beat           (frag_beat),
+      .bad_header_pulse    (bad_header_pulse),
+      .late_duplicate_pulse(late_duplicate_pulse),
+      .sequence_gap_pulse  (sequence_gap_pulse),
+      .length_error_pulse  (length_error_pulse),
+      .crc_error_pulse     (crc_error_pulse),
+      .fifo_push_valid     (fifo_push_valid),
+      .fifo_push_ready     (fifo_push_ready),
+      .fifo_pop_valid      (fifo_pop_valid),
+      .fifo_pop_ready      (fifo_pop_ready),
+      .fifo_fill_count     (fifo_fill_count),
+      .stale_count_q       (stale_count_q),
+      .skid_in_valid       (skid_in_valid),
+      .skid_in_ready       (skid_in_ready),
+      .insert_pending_q    (insert_pending_q),
+      .output_open_q       (output_open_q),
+      .pipe_enable         (pipe_enable)
+  );
+
+endmodule

@@ -1,0 +1,462 @@
+// Ingress fragment checker
+
+module hr_ingress
+  import hr_pkg::*;
+#(
+    parameter  int unsigned PORT_INDEX  = 0,
+    localparam int unsigned StatusWidth = 8
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic        [     StreamWidth-1:0] s_axis_tdata,
+    input  logic                               s_axis_tvalid,
+    output logic                               s_axis_tready,
+    input  logic                               s_axis_tlast,
+    input  ingest_ctx_t [     NumContexts-1:0] ctx_info,
+    input  logic        [     NumContexts-1:0] ctx_open_pulse,
+    input  logic        [     StatusWidth-1:0] status_mask,
+    input  logic                               discard,
+    output logic                               frag_valid,
+    input  logic                               frag_ready,
+    output frag_beat_t                         frag_beat,
+    output logic                               bad_header_pulse,
+    output logic                               late_duplicate_pulse,
+    output logic                               sequence_gap_pulse,
+    output logic                               length_error_pulse,
+    output logic                               crc_error_pulse,
+    output logic        [FrameNumberWidth-1:0] log_frame_number,
+    output logic        [      ChirpWidth-1:0] log_chirp
+);
+
+  localparam int unsigned SkidDepth = 64;
+  localparam int unsigned FillWidth = $clog2(SkidDepth + 1);
+  localparam int unsigned SampleCountWidth = 11;
+  localparam int unsigned ExpectedWidth = ChirpWidth + 1;
+  localparam int unsigned CrcWidth = 32;
+
+  typedef struct packed {
+    logic                   header;
+    logic                   last;
+    logic [StreamWidth-1:0] data;
+  } skid_word_t;
+
+  typedef enum logic [1:0] {
+    ModeIdle    = 2'd0,
+    ModeForward = 2'd1,
+    ModeDrop    = 2'd2
+  } mode_e;
+
+  logic pipe_enable;
+
+  // Track framing at the input
+  // Framing follows tlast at the input, also while discarding, so the first beat kept after a
+  // discard is known to be a header or the tail of a fragment.
+  logic input_fire;
+  logic header_next_q;
+  logic running_q;
+  logic fifo_push_valid;
+  logic fifo_push_ready;
+
+  assign s_axis_tready = fifo_push_ready || (discard && running_q);
+  assign input_fire = s_axis_tvalid && s_axis_tready;
+  assign fifo_push_valid = s_axis_tvalid && !discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_next_q <= 1'b1;
+      running_q     <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+      if (input_fire) begin
+        header_next_q <= s_axis_tlast;
+      end
+    end
+  end
+
+  // Buffer beats in the skid FIFO
+  skid_word_t fifo_push_word;
+  skid_word_t fifo_pop_word;
+  logic fifo_pop_valid;
+  logic fifo_pop_ready;
+  logic [FillWidth-1:0] fifo_fill_count;
+
+  assign fifo_push_word = '{header: header_next_q, last: s_axis_tlast, data: s_axis_tdata};
+
+  hr_fifo #(
+      .WIDTH($bits(skid_word_t)),
+      .DEPTH(SkidDepth)
+  ) u_skid_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifo_push_valid),
+      .push_ready(fifo_push_ready),
+      .push_data (fifo_push_word),
+      .pop_valid (fifo_pop_valid),
+      .pop_ready (fifo_pop_ready),
+      .pop_data  (fifo_pop_word),
+      .fill_count(fifo_fill_count)
+  );
+
+  // Flush on discard
+  // Beats held when a discard starts are counted and dropped at the head, also after the discard
+  // ends, because the FIFO has no clear.
+  logic [FillWidth-1:0] stale_count_q;
+  logic pop_drop;
+  logic pop_fire;
+  logic pop_take;
+
+  assign pop_drop = discard || stale_count_q != '0;
+  assign fifo_pop_ready = pop_drop || pipe_enable;
+  assign pop_fire = fifo_pop_valid && fifo_pop_ready;
+  assign pop_take = pop_fire && !pop_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_count_q <= '0;
+    end else if (discard) begin
+      stale_count_q <= fifo_fill_count - FillWidth'(pop_fire);
+    end else if (pop_fire && stale_count_q != '0) begin
+      stale_count_q <= stale_count_q - 1'b1;
+    end
+  end
+
+  // Advance the stage valids
+  logic valid_s1_q;
+  logic valid_s2_q;
+  logic valid_s3_q;
+  logic valid_s4_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+      valid_s2_q <= 1'b0;
+      valid_s3_q <= 1'b0;
+      valid_s4_q <= 1'b0;
+    end else if (discard) begin
+      valid_s1_q <= 1'b0;
+      valid_s2_q <= 1'b0;
+      valid_s3_q <= 1'b0;
+      valid_s4_q <= 1'b0;
+    end else if (pipe_enable) begin
+      valid_s1_q <= pop_take;
+      valid_s2_q <= valid_s1_q;
+      valid_s3_q <= valid_s2_q;
+      valid_s4_q <= valid_s3_q;
+    end
+  end
+
+  // Run the payload CRC
+  // The CRC runs one beat ahead of stage 1, so while the trailer sits in stage 1 the CRC holds
+  // exactly the beats before it.
+  logic previous_header_q;
+  logic crc_start;
+  logic crc_advance;
+  logic [CrcWidth-1:0] crc_value;
+
+  assign crc_advance = pop_take && !fifo_pop_word.header;
+  assign crc_start   = crc_advance && previous_header_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_header_q <= 1'b0;
+    end else if (pop_take) begin
+      previous_header_q <= fifo_pop_word.header;
+    end
+  end
+
+  hr_crc32_128 u_crc (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .enable (pipe_enable),
+      .start  (crc_start),
+      .advance(crc_advance),
+      .data   (fifo_pop_word.data),
+      .crc    (crc_value)
+  );
+
+  // Carry beats through the stages
+  skid_word_t word_s1_q;
+  skid_word_t word_s2_q;
+  skid_word_t word_s3_q;
+  skid_word_t word_s4_q;
+  logic crc_match_s2_q;
+  logic crc_match_s3_q;
+  logic crc_match_s4_q;
+
+  always_ff @(posedge clk) begin
+    if (pipe_enable) begin
+      word_s1_q      <= fifo_pop_word;
+      word_s2_q      <= word_s1_q;
+      word_s3_q      <= word_s2_q;
+      word_s4_q      <= word_s3_q;
+      crc_match_s2_q <= crc_value == word_s1_q.data[CrcWidth-1:0];
+      crc_match_s3_q <= crc_match_s2_q;
+      crc_match_s4_q <= crc_match_s3_q;
+    end
+  end
+
+  // Check headers
+  logic header_ok_s4;
+  logic [ContextWidth-1:0] header_ctx_s4;
+
+  hr_ingress_header #(
+      .PORT_INDEX(PORT_INDEX)
+  ) u_header (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (pipe_enable),
+      .header_data_s1(word_s1_q.data),
+      .ctx_info      (ctx_info),
+      .status_mask   (status_mask),
+      .header_ok_s4  (header_ok_s4),
+      .header_ctx_s4 (header_ctx_s4)
+  );
+
+  // Extract fields at the decision stage
+  logic [FrameNumberWidth-1:0] frame_s4;
+  logic [ChirpWidth-1:0] chirp_s4;
+  logic [SampleCountWidth-1:0] samples_s4;
+  logic [ExpectedWidth-1:0] expected_s4;
+  logic frame_still_open_s4;
+
+  assign frame_s4 = word_s4_q.data[47:32];
+  assign chirp_s4 = word_s4_q.data[57:48];
+  assign samples_s4 = word_s4_q.data[82:72];
+
+  // Recheck the frame at the decision
+  // A context reopened while the header was in the check stages must not take the header.
+  assign frame_still_open_s4 = ctx_info[header_ctx_s4].open &&
+      ctx_info[header_ctx_s4].frame_number == frame_s4 && !ctx_open_pulse[header_ctx_s4];
+
+  // Decide each beat
+  logic [NumContexts-1:0][ExpectedWidth-1:0] next_expected_q;
+  mode_e mode_q;
+  mode_e mode_d;
+  logic [SampleCountWidth-1:0] remaining_q;
+  logic [SampleCountWidth-1:0] remaining_d;
+  logic insert_pending_q;
+  logic insert_counted_q;
+  logic output_open_q;
+  logic output_open_d;
+  logic skid_fire;
+  logic [ContextWidth-1:0] fragment_ctx_q;
+  logic [ChirpWidth-1:0] fragment_chirp_q;
+  logic [FrameNumberWidth-1:0] fragment_frame_q;
+  logic consume;
+  logic emit;
+  frag_beat_t emit_beat;
+  logic accept_d;
+  logic insert_d;
+  logic bad_header_d;
+  logic late_duplicate_d;
+  logic sequence_gap_d;
+  logic length_error_d;
+  logic crc_error_d;
+  logic skid_in_valid;
+  logic skid_in_ready;
+  logic insert_done;
+
+  assign expected_s4 = next_expected_q[header_ctx_s4];
+  assign consume = valid_s4_q && pipe_enable && !discard;
+
+  always_comb begin
+    mode_d = mode_q;
+    remaining_d = remaining_q;
+    emit = 1'b0;
+    emit_beat = '{
+        kind: BeatPayload,
+        ctx: fragment_ctx_q,
+        chirp: fragment_chirp_q,
+        good: 1'b1,
+        data: word_s4_q.data
+    };
+    accept_d = 1'b0;
+    insert_d = 1'b0;
+    bad_header_d = 1'b0;
+    late_duplicate_d = 1'b0;
+    sequence_gap_d = 1'b0;
+    length_error_d = 1'b0;
+    crc_error_d = 1'b0;
+
+    if (insert_pending_q) begin
+      // Close a one-beat fragment, or one cut by a discard, with a bad trailer
+      emit = 1'b1;
+      emit_beat.kind = BeatTrailer;
+      emit_beat.good = 1'b0;
+      emit_beat.data = '0;
+    end else if (word_s4_q.header) begin
+      mode_d = word_s4_q.last ? ModeIdle : ModeDrop;
+      if (!header_ok_s4 || !frame_still_open_s4) begin
+        bad_header_d = 1'b1;
+      end else if (ExpectedWidth'(chirp_s4) < expected_s4) begin
+        late_duplicate_d = 1'b1;
+      end else begin
+        accept_d        = 1'b1;
+        sequence_gap_d  = ExpectedWidth'(chirp_s4) != expected_s4;
+        emit            = 1'b1;
+        emit_beat.kind  = BeatHeader;
+        emit_beat.ctx   = header_ctx_s4;
+        emit_beat.chirp = chirp_s4;
+        remaining_d     = samples_s4;
+        if (word_s4_q.last) begin
+          insert_d = 1'b1;
+        end else begin
+          mode_d = ModeForward;
+        end
+      end
+    end else begin
+      unique case (mode_q)
+        ModeForward: begin
+          emit = 1'b1;
+          if (remaining_q != '0 && !word_s4_q.last) begin
+            remaining_d = remaining_q - 1'b1;
+          end else if (remaining_q != '0) begin
+            // Close early at a tlast inside the payload
+            emit_beat.kind = BeatTrailer;
+            emit_beat.good = 1'b0;
+            length_error_d = 1'b1;
+            mode_d         = ModeIdle;
+          end else if (word_s4_q.last) begin
+            emit_beat.kind = BeatTrailer;
+            emit_beat.good = crc_match_s4_q;
+            crc_error_d    = !crc_match_s4_q;
+            mode_d         = ModeIdle;
+          end else begin
+            // Close at the trailer position and drop the rest up to tlast
+            emit_beat.kind = BeatTrailer;
+            emit_beat.good = 1'b0;
+            length_error_d = 1'b1;
+            mode_d         = ModeDrop;
+          end
+        end
+        ModeDrop: begin
+          if (word_s4_q.last) begin
+            mode_d = ModeIdle;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign skid_in_valid = insert_pending_q || (!discard && valid_s4_q && emit);
+  assign skid_fire = skid_in_valid && skid_in_ready;
+  assign insert_done = insert_pending_q && skid_in_ready && insert_counted_q && !discard;
+  assign pipe_enable = skid_in_ready && !insert_pending_q;
+
+  // Follow the fragment seen by the aligner
+  always_comb begin
+    output_open_d = output_open_q;
+    if (skid_fire && emit_beat.kind == BeatHeader) begin
+      output_open_d = 1'b1;
+    end else if (skid_fire && emit_beat.kind == BeatTrailer) begin
+      output_open_d = 1'b0;
+    end
+  end
+
+  // Update the fragment state
+  // A discard that cuts a forwarded fragment closes it with a bad trailer, so the aligner always
+  // sees a trailer after a header. That closing trailer is not counted as a length error.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q           <= ModeIdle;
+      remaining_q      <= '0;
+      insert_pending_q <= 1'b0;
+      insert_counted_q <= 1'b0;
+      output_open_q    <= 1'b0;
+    end else begin
+      output_open_q <= output_open_d;
+      if (discard) begin
+        mode_q           <= ModeIdle;
+        insert_pending_q <= output_open_d;
+        insert_counted_q <= 1'b0;
+      end else begin
+        if (consume) begin
+          mode_q      <= mode_d;
+          remaining_q <= remaining_d;
+        end
+        if (consume && insert_d) begin
+          insert_pending_q <= 1'b1;
+          insert_counted_q <= 1'b1;
+        end else if (insert_pending_q && skid_in_ready) begin
+          insert_pending_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Remember the accepted fragment
+  always_ff @(posedge clk) begin
+    if (consume && accept_d) begin
+      fragment_ctx_q   <= header_ctx_s4;
+      fragment_chirp_q <= chirp_s4;
+      fragment_frame_q <= frame_s4;
+    end
+  end
+
+  // Track the next expected chirp of each context
+  // An open pulse wins over an update in the same cycle, because it starts a new frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_expected_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (ctx_open_pulse[ctx]) begin
+          next_expected_q[ctx] <= '0;
+        end else if (consume && accept_d && header_ctx_s4 == ContextWidth'(ctx)) begin
+          next_expected_q[ctx] <= ExpectedWidth'(chirp_s4) + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register counter pulses and log fields
+  logic any_event_d;
+
+  assign any_event_d = insert_done ||
+      (consume && (bad_header_d || late_duplicate_d || sequence_gap_d || length_error_d ||
+                   crc_error_d));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_header_pulse     <= 1'b0;
+      late_duplicate_pulse <= 1'b0;
+      sequence_gap_pulse   <= 1'b0;
+      length_error_pulse   <= 1'b0;
+      crc_error_pulse      <= 1'b0;
+      log_frame_number     <= '0;
+      log_chirp            <= '0;
+    end else begin
+      bad_header_pulse     <= consume && bad_header_d;
+      late_duplicate_pulse <= consume && late_duplicate_d;
+      sequence_gap_pulse   <= consume && sequence_gap_d;
+      length_error_pulse   <= (consume && length_error_d) || insert_done;
+      crc_error_pulse      <= consume && crc_error_d;
+      if (any_event_d) begin
+        if (!insert_pending_q && word_s4_q.header) begin
+          log_frame_number <= frame_s4;
+          log_chirp        <= chirp_s4;
+        end else begin
+          log_frame_number <= fragment_frame_q;
+          log_chirp        <= fragment_chirp_q;
+        end
+      end
+    end
+  end
+
+  // Register the output
+  hr_skid #(
+      .WIDTH($bits(frag_beat_t))
+  ) u_out_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (skid_in_valid),
+      .in_ready (skid_in_ready),
+      .in_data  (emit_beat),
+      .out_valid(frag_valid),
+      .out_ready(frag_ready),
+      .out_data (frag_beat)
+  );
+
+endmodule
