@@ -1,0 +1,97 @@
+// Doppler FFT paths
+
+module hr_doppler_transform
+  import hr_pkg::*;
+  import hr_doppler_pkg::*;
+#(
+    parameter int unsigned LOG2_MAX = 8
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           enable,
+    input  logic           [          3:0] cfg_log2_doppler,
+    input  logic           [ LOG2_MAX-1:0] cfg_scale,
+    input  logic                           feed_valid,
+    output logic                           feed_ready,
+    input  feed_t                          feed_data,
+    output logic                           fft_valid,
+    output logic                           fft_first,
+    output logic                           fft_last,
+    output logic           [ LOG2_MAX-1:0] fft_bin,
+    output cplx24_t        [PathCount-1:0] fft_data,
+    output transform_tag_t                 fft_tag,
+    output logic           [          4:0] fft_sat_count
+);
+
+  localparam int unsigned TransformTagWidth = $bits(transform_tag_t);
+
+  logic                          skid_valid;
+  logic                          skid_ready;
+  feed_t                         skid_data;
+  logic  [                  3:0] path_sat_count[PathCount];
+  // Path 1 mirrors the control outputs of path 0, which the bound checker compares
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [        PathCount-1:0] path_ready;
+  logic  [        PathCount-1:0] path_valid;
+  logic  [        PathCount-1:0] path_first;
+  logic  [        PathCount-1:0] path_last;
+  logic  [         LOG2_MAX-1:0] path_bin      [PathCount];
+  logic  [TransformTagWidth-1:0] path_tag      [PathCount];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decouple the feeder from the FFT input handshake
+  hr_skid #(
+      .WIDTH($bits(feed_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (feed_valid),
+      .in_ready (feed_ready),
+      .in_data  (feed_data),
+      .out_valid(skid_valid),
+      .out_ready(skid_ready),
+      .out_data (skid_data)
+  );
+
+  // Both paths take the same sample slot, so they run in lockstep
+  assign skid_ready = path_ready[0] && enable;
+
+  for (genvar path = 0; path < PathCount; path++) begin : g_path
+    cplx24_t path_input;
+
+    assign path_input.re = FftDataWidth'(skid_data.sample[path].i);
+    assign path_input.im = FftDataWidth'(skid_data.sample[path].q);
+
+    hr_fft_sdf #(
+        .LOG2_MAX (LOG2_MAX),
+        .TAG_WIDTH(TransformTagWidth)
+    ) u_fft (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .enable         (enable),
+        .cfg_log2_len   (cfg_log2_doppler),
+        .cfg_scale      (cfg_scale),
+        .in_valid       (skid_valid),
+        .in_ready       (path_ready[path]),
+        .in_first       (skid_data.first),
+        .in_data        (path_input),
+        .in_tag         (skid_data.tag),
+        .out_valid      (path_valid[path]),
+        .out_first      (path_first[path]),
+        .out_last       (path_last[path]),
+        .out_bin        (path_bin[path]),
+        .out_data       (fft_data[path]),
+        .out_tag        (path_tag[path]),
+        .sat_event_count(path_sat_count[path])
+    );
+  end
+
+  // Take control from path 0, the checker compares path 1 with it
+  assign fft_valid = path_valid[0];
+  assign fft_first = path_first[0];
+  assign fft_last = path_last[0];
+  assign fft_bin = path_bin[0];
+  assign fft_tag = path_tag[0];
+  assign fft_sat_count = 5'(path_sat_count[0]) + 5'(path_sat_count[1]);
+
+endmodule
