@@ -422,13 +422,17 @@ ADC saturation and interference
   and is updated after each sample that is not flagged:
   ``est = est + ((env - est) >> tc)`` (arithmetic shift). A flagged sample
   becomes zero. A sample at distance ``d`` from the nearest flagged sample of
-  the same RX and chirp, with ``1 <= d <= 7``, is tapered:
+  the same RX and chirp, before or after it, with ``1 <= d <= 7``, is
+  tapered:
   ``x3 = rnd(x2 * 4096 d, 15)`` per part. Other samples pass unchanged
-  (``x3 = x2``). With the detector disabled, ``x3 = x2``.
+  (``x3 = x2``). With the detector disabled, ``x3 = x2`` and nothing is
+  flagged. Note that ``EST_INIT`` must lie above the envelope of the noise,
+  because the estimate does not move while samples are flagged, and that a
+  level of 32,768 still flags a raw value of -32,768.
 
 Window
-  ``x4 = sat(rnd(x3 * w[n], 15), 16)`` per part, with ``w[n]`` entry ``n`` of
-  the range window (signed Q1.15).
+  ``x4 = sat(rnd(x3 * w[n], 15), 16)`` per part, with ``w[n]`` entry ``n``
+  of the range window (signed Q1.15). No saturation event is counted here.
 
 Range FFT
   ``X = fft(x4, log2 N, RANGE_SCALE)``. Saturation events are counted.
@@ -499,7 +503,8 @@ Log2
   correction table
   ``C = 27, 73, 109, 137, 156, 169, 175, 176, 171, 161, 147, 128, 106, 80, 50, 17``,
   where ``C[i] = rha(2048 * (log2(1 + (i + 0.5)/16) - (i + 0.5)/16))``. The
-  error against the exact log2 stays below 0.014 octave (0.04 dB).
+  error against the exact log2 stays below 0.014 octave (0.04 dB). The clamp
+  takes effect for ``x`` of 0xFEF0_0000 and above.
 
 Divider
   The pipelined divider returns ``floor(a / b)`` for unsigned ``a`` and ``b``,
@@ -527,8 +532,10 @@ helpers are:
 * ``tw(a, w)``: ``(sat(rnd(p.re, 16), 24), sat(rnd(p.im, 16), 24))`` with
   ``p = cmul(a, w)``.
 
-Each of ``bf``, ``negj`` and ``tw`` can raise a saturation event, counted
-once per complex output value.
+Each call of ``bf``, ``negj`` or ``tw`` raises at most one saturation event,
+when either part of its result was clamped. Bit ``s - 1`` of ``S`` belongs to
+stage ``s`` of the transform itself, counted from its own input, whatever the
+length.
 
 .. code-block:: text
 
@@ -583,15 +590,15 @@ The Doppler engine takes range groups in order and, within a group, virtual
 channels in order. For group ``g`` and channel ``v`` it reads the ``D`` rows
 of the channel from slot ``g`` (``16 D 4`` bytes, contiguous) in bursts of
 up to 64 beats. A row whose fragment-map bit is 0 (chirp ``c = d T + p`` and
-MMIC ``rx div 4``) is replaced by zeros. The row data is not read for such a
-row's burst position, but the burst layout is free.
+MMIC ``rx div 4``) is replaced by zeros. Such a row may still be read, and its
+data is then discarded. The engine reads a buffer in ascending address order.
 
 For range bin ``b`` of the group (0 to 15) and Doppler index ``d``, with input
 ``x`` (16-bit complex from the cube):
 
 Doppler window
   ``x1 = sat(rnd(x * wd[d], 15), 16)`` per part, with ``wd[d]`` entry ``d``
-  of the Doppler window (Q1.15).
+  of the Doppler window (Q1.15). No saturation event is counted here.
 
 Doppler FFT
   ``X = fft(x1, log2 D, DOPPLER_SCALE)``. Saturation events are counted.
@@ -676,14 +683,16 @@ Virtual-array calibration
 Grid mapping
   The antenna-table entry of ``v`` gives an enable bit, an azimuth column
   ``a`` below ``A`` and an elevation row ``e`` below 16. The grid
-  ``G[e][a]`` starts at zero. For each enabled channel in ascending ``v``:
+  ``G[e][a]`` starts at zero. A column at or above ``A`` is taken modulo
+  ``A``. For each enabled channel in ascending ``v``:
   ``G[e][a] = sat(G[e][a] + y2, 16)`` per part, so two channels on one grid
   point are summed. A row is occupied when at least one enabled channel maps
   to it, whatever the data.
 
 Azimuth FFT
   For each occupied row ``e``: ``Y[e] = fft(G[e], log2 A, AZ_SCALE)`` and
-  ``Z[e][a] = sat(rnd(Y[e][a], AZ_SHIFT), 16)`` per part.
+  ``Z[e][a] = sat(rnd(Y[e][a], AZ_SHIFT), 16)`` per part, with ``a`` the
+  natural bin index. The angle engine counts no saturation events.
 
 Power profile
   ``P[a] = usat(sum over occupied e of (Z[e][a].re**2 + Z[e][a].im**2), 32)``,
@@ -736,8 +745,9 @@ response, and the frame is done when the header's write response returns.
 DRAM layouts
 ============
 
-Every base address must be a multiple of 4,096. The block ignores the low 12
-bits of a base register.
+The cube, spare and raw base addresses must be multiples of 4,096, and the
+block ignores their low 12 bits. ``LIST_ADDRESS`` must be a multiple of 32,
+and the report writer splits its bursts at 4 KB boundaries.
 
 Cube buffer
 -----------
@@ -835,13 +845,16 @@ Frame header (16 words of 32 bits):
      - Records dropped because the list was full
    * - 6
      - Status: bit 0 memory error, bit 1 fragments missing, bit 2
-       saturation, bit 3 raw capture incomplete, bit 4 CFAR overflow
+       saturation, bit 3 raw capture incomplete, bit 4 list overflow
+       (detections not forwarded or records dropped)
    * - 7
      - Missing fragments
    * - 8
-     - Saturation events in the ingest chain
+     - Saturation events in the ingest chain (calibration, range FFT and
+       cube conversion)
    * - 9
-     - Saturation events in the post chain
+     - Saturation events in the post chain (Doppler FFT and output
+       conversion)
    * - 10
      - Detections not forwarded by CFAR
    * - 11 to 15
@@ -865,8 +878,8 @@ Record (16 bytes):
    * - 8, 9
      - SNR, Q8.8 dB
    * - 10, 11
-     - Flags: bit 0 set for a second peak, bit 1 set when the detection has
-       a kept second peak
+     - Flags: bit 0 set on the second peak's record, bit 1 set on both
+       records of a detection that has a kept second peak
    * - 12 to 15
      - Azimuth power ``P[a]`` of the peak
 
@@ -875,7 +888,8 @@ with missing fragments, 2 empty chirps, 3 to 6 bad headers per port, 7 to 10
 CRC errors per port, 11 to 14 length errors per port, 15 to 18 sequence gaps
 per port, 19 to 22 late or duplicate fragments per port, 23 fragments late
 at the aligner, 24 range saturation events, 25 Doppler saturation events, 26
-interference-flagged samples, 27 ADC-saturated samples, 28 CFAR detections,
+flagged samples, 27 flagged samples that reached ``ADC_LEVEL``, 28 CFAR
+detections (including those not forwarded),
 29 records written, 30 to 33 memory errors per requester (cube writer,
 Doppler, angle, report), 34 to 63 zero. Counters in the block cover the frame
 alone.
@@ -1071,7 +1085,8 @@ Control and status
      - W1C
      - 0
      - 0 ``FRAME_DONE``, 1 ``FRAME_SKIPPED``, 2 ``DESC_REFUSED``,
-       3 ``MEM_ERROR``, 4 ``LIST_OVERFLOW``, 5 ``FRAGMENT_MISSING``,
+       3 ``MEM_ERROR``, 4 ``LIST_OVERFLOW`` (detections not forwarded or
+       records dropped), 5 ``FRAGMENT_MISSING``,
        6 ``SATURATION``, 7 ``RAW_INCOMPLETE``, 8 ``ABORT_DONE``,
        9 ``INGRESS_ERROR`` (bad header, CRC, length or late fragment)
    * - 0x0014
@@ -1261,10 +1276,14 @@ index advances and are read by the sequencer at ``frame_start``.
    * - 1
      - 31:0
      - TX indices of slot positions 0 to 7, 4 bits each (position 0 in 3:0)
-     - each below 12
+     - below 12 for every position below ``T``
    * - 2
      - 15:0
      - TX indices of slot positions 8 to 11
+     -
+   * - 2
+     - 31:16
+     - Descriptor tag, copied into the frame header
      -
    * - 3
      - 9:0
@@ -1341,7 +1360,7 @@ index advances and are read by the sequencer at ``frame_start``.
    * - 12
      - 9:5
      - ``TR``
-     - 1 to 16, ``GR + TR`` at most 32
+     - 1 to 16
    * - 12
      - 15:10
      - ``RANK``
@@ -1393,8 +1412,8 @@ index advances and are read by the sequencer at ``frame_start``.
 
 Bits of a scaling schedule above the transform's own length are ignored. A
 descriptor that breaks a limit in this table, or whose ``T D`` exceeds 1,024,
-is refused at load. The sequencer does not check ``RECIPROCAL``. The
-descriptor tag in the frame header is word 15.
+is refused at load. The sequencer does not check ``RECIPROCAL``.
+``RAW_FIRST`` must keep its limit even when ``RAW_COUNT`` is 0.
 
 Tables
 ======

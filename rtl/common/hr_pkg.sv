@@ -169,6 +169,7 @@ package hr_pkg;
     logic [3:0] el_shift;
     logic [7:0] second_threshold;
     logic [31:0] reciprocal;
+    logic [15:0] tag;
   } desc_t;
 
   // Ingest context as seen by the ingest units
