@@ -1,0 +1,128 @@
+// CFAR testbench top
+
+module hr_cfar_tb
+  import hr_pkg::*;
+#(
+    parameter int unsigned DOPPLER_LEN_MAX = 256,
+    parameter int unsigned MAP_CELLS_MAX   = 65536
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      start,
+    input  logic [  Log2LenWidth-1:0] cfg_log2_doppler,
+    input  logic [     KeptWidth-1:0] cfg_kept_bins,
+    input  logic [               4:0] cfg_guard_range,
+    input  logic [               4:0] cfg_train_range,
+    input  logic [               5:0] cfg_rank,
+    input  logic [               2:0] cfg_guard_doppler,
+    input  logic [               2:0] cfg_train_doppler_log2,
+    input  logic [              15:0] cfg_offset_range,
+    input  logic [              15:0] cfg_offset_doppler,
+    input  logic [ListCountWidth-1:0] cfg_list_capacity,
+    input  logic                      map_wr_valid,
+    input  logic [  MapAddrWidth-1:0] map_wr_address,
+    input  logic [     Log2Width-1:0] map_wr_value,
+    input  logic                      group_done_valid,
+    input  logic [    GroupWidth-1:0] group_done_group,
+    output logic                      det_valid,
+    input  logic                      det_ready,
+    output logic [      BinWidth-1:0] det_range_bin,
+    output logic [  DopplerWidth-1:0] det_doppler_bin,
+    output logic [      SnrWidth-1:0] det_snr,
+    output logic [              31:0] detections_total,
+    output logic [              31:0] detections_not_forwarded,
+    output logic                      done,
+    output logic                      busy
+);
+
+  desc_t      cfg;
+  map_wr_t    map_wr;
+  detection_t det;
+
+  // Fill the descriptor fields that CFAR reads
+  always_comb begin
+    cfg                         = '0;
+    cfg.log2_doppler            = cfg_log2_doppler;
+    cfg.kept_bins               = cfg_kept_bins;
+    cfg.cfar_guard_range        = cfg_guard_range;
+    cfg.cfar_train_range        = cfg_train_range;
+    cfg.cfar_rank               = cfg_rank;
+    cfg.cfar_guard_doppler      = cfg_guard_doppler;
+    cfg.cfar_train_doppler_log2 = cfg_train_doppler_log2;
+    cfg.cfar_offset_range       = cfg_offset_range;
+    cfg.cfar_offset_doppler     = cfg_offset_doppler;
+    cfg.list_capacity           = cfg_list_capacity;
+  end
+
+  assign map_wr.address = map_wr_address;
+  assign map_wr.value   = map_wr_value;
+
+  hr_cfar #(
+      .DOPPLER_LEN_MAX(DOPPLER_LEN_MAX),
+      .MAP_CELLS_MAX  (MAP_CELLS_MAX)
+  ) u_cfar (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .start                   (start),
+      .cfg                     (cfg),
+      .map_wr_valid            (map_wr_valid),
+      .map_wr                  (map_wr),
+      .group_done_valid        (group_done_valid),
+      .group_done_group        (group_done_group),
+      .det_valid               (det_valid),
+      .det_ready               (det_ready),
+      .det                     (det),
+      .detections_total        (detections_total),
+      .detections_not_forwarded(detections_not_forwarded),
+      .done                    (done),
+      .busy                    (busy)
+  );
+
+  assign det_range_bin   = det.range_bin;
+  assign det_doppler_bin = det.doppler_bin;
+  assign det_snr         = det.snr;
+
+  // Attach the assertions
+  bind hr_cfar hr_cfar_chk u_chk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (start),
+      .busy             (busy),
+      .done             (done),
+      .map_wr_valid     (map_wr_valid),
+      .map_wr_address   (map_wr.address),
+      .group_done_valid (group_done_valid),
+      .group_done_group (group_done_group),
+      .det_valid        (det_valid),
+      .det_ready        (det_ready),
+      .det              (det),
+      .log2_doppler     (log2_doppler_q),
+      .groups           (groups_q),
+      .groups_done      (groups_done_q),
+      .capacity         (capacity_q),
+      .write_busy       (write_busy),
+      .read_enable      (read_enable),
+      .bundle_push      (bundle_push),
+      .bundle_push_ready(bundle_push_ready),
+      .bundle_pop_valid (bundle_pop_valid),
+      .bundle_pop       (bundle_pop),
+      .pre_push         (pre_push),
+      .pre_push_ready   (pre_push_ready),
+      .pre_pop_valid    (pre_pop_valid),
+      .pre_pop          (pre_pop),
+      .ca_push          (ca_push),
+      .ca_push_ready    (ca_push_ready),
+      .ca_valid         (ca_valid),
+      .ca_pop           (ca_pop),
+      .result_valid     (result_valid),
+      .result_slot      (result_address[ResultAddrWidth-1-:SlotWidth]),
+      .emit_slot        (u_emit.slot_q),
+      .emit_forward     (u_emit.forward),
+      .emit_push_ready  (u_emit.push_ready),
+      .emit_group       (u_emit.group_q),
+      .emit_written     (u_emit.written_q),
+      .reader_active    (reader_active),
+      .engine_active    (engine_active)
+  );
+
+endmodule

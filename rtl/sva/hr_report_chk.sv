@@ -1,0 +1,193 @@
+// Report writer checker
+
+module hr_report_chk
+  import hr_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 8
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        start,
+    input logic                        busy,
+    input logic     [AxiAddrWidth-1:5] list_beat,
+    input logic     [AxiAddrWidth-6:0] stats_beat,
+    input logic     [            12:0] tail_beats,
+    input logic                        record_valid,
+    input logic                        record_ready,
+    input record_t                     record,
+    input logic                        other_writes_done,
+    input logic                        report_tag_readable,
+    input logic                        tag_close_valid,
+    input logic                        header_request,
+    input logic                        source_waiting,
+    input logic                        wr_cmd_valid,
+    input logic                        wr_cmd_ready,
+    input wr_cmd_t                     wr_cmd,
+    input logic                        wr_beat_valid,
+    input logic                        wr_beat_ready,
+    input wr_beat_t                    wr_beat,
+    input logic                        frame_done
+);
+
+  localparam int unsigned PointerWidth = $clog2(QUEUE_DEPTH);
+  localparam int unsigned BeatAddrWidth = AxiAddrWidth - 5;
+
+  logic                     cmd_fire;
+  logic                     beat_fire;
+  logic                     burst_end;
+  logic                     match;
+  logic [  AxiLenWidth-1:0] length_q       [QUEUE_DEPTH];
+  logic [  AxiLenWidth-1:0] sent_q         [QUEUE_DEPTH];
+  logic [ PointerWidth-1:0] length_write_q;
+  logic [ PointerWidth-1:0] sent_write_q;
+  logic [ PointerWidth-1:0] read_pointer_q;
+  logic [   PointerWidth:0] lengths_q;
+  logic [   PointerWidth:0] sents_q;
+  logic [  AxiLenWidth-1:0] beat_count_q;
+  logic                     closed_q;
+  logic                     header_q;
+  logic                     header_sent_q;
+  logic [BeatAddrWidth-1:0] cmd_beat;
+  logic [BeatAddrWidth-1:0] region_end;
+
+  assign cmd_fire   = wr_cmd_valid && wr_cmd_ready;
+  assign beat_fire  = wr_beat_valid && wr_beat_ready;
+  assign burst_end  = beat_fire && wr_beat.last;
+  assign match      = lengths_q != '0 && sents_q != '0;
+  assign cmd_beat   = wr_cmd.address[AxiAddrWidth-1:5];
+  assign region_end = stats_beat + BeatAddrWidth'(tail_beats);
+
+  // Pair command lengths with the beat counts of finished bursts, in order
+  // A requester may finish a burst before its command is taken, so either side can lead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      length_write_q <= '0;
+      sent_write_q   <= '0;
+      read_pointer_q <= '0;
+      lengths_q      <= '0;
+      sents_q        <= '0;
+      beat_count_q   <= '0;
+    end else begin
+      if (cmd_fire) begin
+        length_q[length_write_q] <= wr_cmd.beats_minus_one;
+        length_write_q           <= length_write_q + 1'b1;
+      end
+      if (burst_end) begin
+        sent_q[sent_write_q] <= beat_count_q;
+        sent_write_q         <= sent_write_q + 1'b1;
+        beat_count_q         <= '0;
+      end else if (beat_fire) begin
+        beat_count_q <= beat_count_q + 1'b1;
+      end
+      if (match) begin
+        read_pointer_q <= read_pointer_q + 1'b1;
+      end
+      lengths_q <= lengths_q + (PointerWidth + 1)'(cmd_fire) - (PointerWidth + 1)'(match);
+      sents_q   <= sents_q + (PointerWidth + 1)'(burst_end) - (PointerWidth + 1)'(match);
+    end
+  end
+
+  // Track the tag close and the header of the frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q      <= 1'b0;
+      header_q      <= 1'b0;
+      header_sent_q <= 1'b0;
+    end else if (start) begin
+      closed_q      <= 1'b0;
+      header_q      <= 1'b0;
+      header_sent_q <= 1'b0;
+    end else begin
+      if (tag_close_valid) begin
+        closed_q <= 1'b1;
+      end
+      if (header_request) begin
+        header_q <= 1'b1;
+      end
+      if (cmd_fire && header_q) begin
+        header_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  // Hold commands and beats until they are taken
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
+      wr_cmd
+  ));
+
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(
+      wr_beat
+  ));
+
+  // Expect the same of the record stream
+  a_record_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_valid && !record_ready |=> record_valid && $stable(
+      record
+  ));
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  a_record_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) record_ready |-> busy);
+
+  // Keep bursts whole, at most 64 beats and inside one 4 KB page
+  a_cmd_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cmd_valid |-> wr_cmd.address[4:0] == '0);
+
+  a_cmd_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_cmd_valid |-> wr_cmd.beats_minus_one < AxiLenWidth'(MaxBurstBeats));
+
+  a_cmd_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_cmd_valid |-> {1'b0, wr_cmd.address[11:5]} + wr_cmd.beats_minus_one < 8'd128);
+
+  a_cmd_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cmd_valid |-> wr_cmd.tag == TagReport);
+
+  // Write only inside the list region
+  a_cmd_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_cmd_valid |-> cmd_beat >= list_beat &&
+      cmd_beat + BeatAddrWidth'(wr_cmd.beats_minus_one) < region_end);
+
+  // Send exactly the beats of each command
+  a_burst_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    match |-> sent_q[read_pointer_q] == length_q[read_pointer_q]);
+
+  a_burst_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_fire |-> beat_count_q < AxiLenWidth'(MaxBurstBeats));
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lengths_q < (PointerWidth + 1)'(QUEUE_DEPTH) && sents_q < (PointerWidth + 1)'(QUEUE_DEPTH));
+
+  // Write the header last, after the tag close and every other response
+  a_header_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    header_request |-> closed_q && report_tag_readable && other_writes_done && source_waiting);
+
+  a_header_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_fire && header_q |-> cmd_beat < list_beat + BeatAddrWidth'(2));
+
+  a_body_before_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_fire && !header_q |-> cmd_beat >= list_beat + BeatAddrWidth'(2));
+
+  a_close_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_close_valid |-> !closed_q);
+
+  a_done_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_done |-> header_sent_q && lengths_q == '0 && sents_q == '0 && !wr_beat_valid);
+
+endmodule
