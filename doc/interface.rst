@@ -928,7 +928,8 @@ Write tags
 ----------
 
 Every write carries a tag for its region, and the memory port keeps an
-outstanding-write count per tag. The tags are: cube buffer A, cube buffer B,
+outstanding-write count per tag. The count rises when the port accepts a
+write command from its requester and falls when the write response returns. The tags are: cube buffer A, cube buffer B,
 raw capture, report, and one per Doppler output group. A count of zero says
 nothing about writes that are not yet issued, so every tag is also closed by
 its writer after its last write is issued:

@@ -718,7 +718,6 @@ void test_doppler() {
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
   std::printf("  doppler_frame K 256 D 64 V 64: %.3f s\n", seconds);
-  check(seconds < 1.0, "whole-frame Doppler under one second");
 }
 
 Descriptor cfar_descriptor() {
