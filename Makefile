@@ -1,0 +1,181 @@
+# Hatchel-RSP build and checks
+
+SHELL := /bin/bash
+
+# Design file lists and lint waivers
+RTL_LIST := rtl/hr.f
+SVA_LIST := rtl/sva/hr_sva.f
+RTL_WAIVERS := rtl/hr_lint.vlt
+SVA_WAIVERS := rtl/sva/hr_sva_lint.vlt
+RTL_SOURCES := $(wildcard rtl/*.f rtl/*.vlt rtl/*/*.sv rtl/*/*.f rtl/*/*.vlt)
+
+# Tops checked by lint and elab
+UNIT_TOPS := \
+	hr_reset_sync \
+	hr_ram_sp \
+	hr_ram_1r1w \
+	hr_fifo \
+	hr_fifo_flops \
+	hr_fifo_ram \
+	hr_skid \
+	hr_round_sat \
+	hr_crc32_128 \
+	hr_log2 \
+	hr_div_pipe \
+	hr_fft_sdf
+
+BUILD_DIR ?= build
+TEST_DIR := $(BUILD_DIR)/test
+LOG_DIR ?= $(BUILD_DIR)/log
+JOBS ?= $(shell nproc)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+
+.PHONY: ci lint elab test clean format-check test-runs FORCE
+
+# Run the unit tests last so that their summary closes the output
+ci: lint elab test
+
+# ---------------------------------------------------------------------------
+# Lint
+
+lint:
+	@failed=0; \
+	for top in $(UNIT_TOPS); do \
+	  echo "lint: $$top"; \
+	  $(VERILATOR) --lint-only --quiet-stats -Wall $(RTL_WAIVERS) -f $(RTL_LIST) --top-module $$top || failed=$$((failed + 1)); \
+	  $(VERILATOR) --lint-only --quiet-stats -Wall $(RTL_WAIVERS) $(SVA_WAIVERS) -f $(RTL_LIST) -f $(SVA_LIST) \
+	    --top-module $$top || failed=$$((failed + 1)); \
+	  $(SLANG) -q -f $(RTL_LIST) -f $(SVA_LIST) --top $$top || failed=$$((failed + 1)); \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "lint: $$failed failing runs"; exit 1; fi; \
+	echo "lint: all $(words $(UNIT_TOPS)) tops clean"
+
+# ---------------------------------------------------------------------------
+# Elaboration checks
+
+# Flatten each top, then fail on latches, loops and bad drivers
+# read_slang ties an undriven net to a constant x, which check does not report, so the netlist is
+# written out and any net tied to x fails the top.
+ELAB_SCRIPT = read_slang -f $(RTL_LIST) --top $$top; \
+	hierarchy -check -top $$top; \
+	proc; \
+	flatten; \
+	select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	check -assert; \
+	scc -select; \
+	select -assert-none %; \
+	select -clear; \
+	opt_clean; \
+	write_rtlil $(LOG_DIR)/elab_$$top.il
+
+elab:
+	@mkdir -p $(LOG_DIR)
+	@failed=0; \
+	for top in $(UNIT_TOPS); do \
+	  echo "elab: $$top"; \
+	  if ! TMPDIR=/tmp $(YOSYS) -q -l $(LOG_DIR)/elab_$$top.log -p "$(ELAB_SCRIPT)" > /dev/null; then \
+	    echo "elab: $$top FAILED, see $(LOG_DIR)/elab_$$top.log"; \
+	    grep -E 'ERROR|Warning' $(LOG_DIR)/elab_$$top.log | head -20; \
+	    failed=$$((failed + 1)); \
+	  elif grep -E "^  connect .*[0-9]+'[01xz]*x" $(LOG_DIR)/elab_$$top.il; then \
+	    echo "elab: $$top FAILED, nets above are undriven or tied to x"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "elab: $$failed failing tops"; exit 1; fi; \
+	echo "elab: all $(words $(UNIT_TOPS)) tops clean"
+
+# ---------------------------------------------------------------------------
+# Unit tests
+#
+# Every dv/unit/<name>/test.mk is a test. It sets TEST_TOP and TEST_CPP, and may set
+# TEST_SOURCES (testbench files beside the design lists), TEST_FLAGS (Verilator options),
+# TEST_ARGS (run-time arguments) and TEST_VARIANTS. Each variant builds and runs on its own
+# with TEST_FLAGS_<variant> added.
+
+VERILATOR_TEST_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
+	--prefix Vtb --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/unit/common
+RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
+
+# Cache compiled objects when ccache is present
+# Every build compiles the same Verilator runtime, which is most of its compile time.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+TEST_ENV := OBJCACHE=ccache CCACHE_DIR=$(abspath $(TEST_DIR))/ccache
+endif
+
+UNIT_TESTS := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk))
+
+define load_test
+TEST_TOP :=
+TEST_CPP :=
+TEST_SOURCES :=
+TEST_FLAGS :=
+TEST_ARGS :=
+TEST_VARIANTS := default
+include dv/unit/$(1)/test.mk
+$(1)_TOP := $$(TEST_TOP)
+$(1)_CPP := $$(addprefix dv/unit/$(1)/,$$(TEST_CPP))
+$(1)_SOURCES := $$(TEST_SOURCES)
+$(1)_FLAGS := $$(TEST_FLAGS)
+$(1)_ARGS := $$(TEST_ARGS)
+$(1)_VARIANTS := $$(TEST_VARIANTS)
+$$(foreach variant,$$(TEST_VARIANTS),$$(eval $(1)_FLAGS_$$(variant) := $$(TEST_FLAGS_$$(variant))))
+$$(foreach variant,$$(TEST_VARIANTS),$$(eval TEST_FLAGS_$$(variant) :=))
+endef
+
+define test_rules
+$(TEST_DIR)/$(1)/$(2)/obj/Vtb: $(RTL_SOURCES) $$($(1)_CPP) $$($(1)_SOURCES) dv/unit/$(1)/test.mk \
+		$(wildcard dv/unit/common/*)
+	@mkdir -p $(TEST_DIR)/$(1)/$(2)
+	@echo "build: $(1)/$(2)"
+	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TEST_DIR)/$(1)/$(2)/obj -o Vtb \
+		--top-module $$($(1)_TOP) $$($(1)_FLAGS) $$($(1)_FLAGS_$(2)) \
+		-f $(RTL_LIST) -f $(SVA_LIST) $$($(1)_SOURCES) $$(abspath $$($(1)_CPP)) \
+		> $(TEST_DIR)/$(1)/$(2)/build.log 2>&1 \
+		|| { echo "build: $(1)/$(2) FAILED, see $(TEST_DIR)/$(1)/$(2)/build.log"; \
+		     grep -E '%(Error|Warning)|error:' $(TEST_DIR)/$(1)/$(2)/build.log | head -20; exit 1; }
+
+$(TEST_DIR)/$(1)/$(2)/status: $(TEST_DIR)/$(1)/$(2)/obj/Vtb FORCE
+	@rm -f $$@
+	@echo "run: $(1)/$(2)"
+	@cd $(TEST_DIR)/$(1)/$(2) && ./obj/Vtb $(RUN_FLAGS) $$($(1)_ARGS) > run.log 2>&1; \
+	code=$$$$?; last=$$$$(tail -n 1 run.log); \
+	if [ $$$$code -eq 0 ] && [[ "$$$$last" == PASS\ * ]]; then echo pass > status; \
+	else echo fail > status; fi; \
+	echo "$(1)/$(2): $$$$last (exit $$$$code)"
+
+TEST_STATUS += $(TEST_DIR)/$(1)/$(2)/status
+endef
+
+$(foreach test,$(UNIT_TESTS),$(eval $(call load_test,$(test))))
+$(foreach test,$(UNIT_TESTS),$(foreach variant,$($(test)_VARIANTS),\
+	$(eval $(call test_rules,$(test),$(variant)))))
+
+test-runs: $(TEST_STATUS)
+
+test:
+	@rm -f $(TEST_STATUS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
+	@passed=0; failed=0; \
+	for status in $(TEST_STATUS); do \
+	  if [ -f $$status ] && [ "$$(cat $$status)" = pass ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "failed: $$(dirname $${status#$(TEST_DIR)/})"; fi; \
+	done; \
+	if [ $$((passed + failed)) -eq 0 ]; then echo "test: no unit tests found"; failed=1; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+FORCE:
+
+# ---------------------------------------------------------------------------
+# Formatting and cleanup
+
+format-check:
+	$(VERIBLE_FORMAT) --verify --inplace $(shell find rtl -name '*.sv' | sort)
+
+clean:
+	rm -rf $(TEST_DIR) $(LOG_DIR)

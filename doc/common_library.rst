@@ -1,0 +1,363 @@
+Common library
+==============
+
+The common library in ``rtl/common`` holds the building blocks that every unit
+of Hatchel-RSP shares: FIFOs and a skid buffer, the RAM wrappers, the reset
+synchronizer, convergent rounding with saturation, CRC-32, log2 and a
+pipelined divider. The FFT core and the complex multiplier live in the same
+folder and are not covered here. The arithmetic that these blocks
+compute is defined in the interface specification, section Fixed-point
+arithmetic, and is not repeated here.
+
+Conventions
+-----------
+
+Every clocked block runs on ``clk`` and resets on the active-low asynchronous
+``rst_n``. Control state is reset and datapath registers are not. A
+valid/ready transfer happens in a cycle in which both are high. The ready and
+valid outputs of ``hr_fifo`` and ``hr_skid`` come from flops, so no ready
+depends combinationally on the opposite side. They reset low, so no transfer
+is accepted while the block is in reset. The ready output rises at the first
+rising edge of ``clk`` after ``rst_n`` is released, so a transfer offered in
+the first cycle after reset waits one cycle.
+
+The pipelined blocks (``hr_crc32_128``, ``hr_log2`` and ``hr_div_pipe``)
+have a global ``enable``. While it is low every register holds, including the
+output registers. Latencies below count rising edges with ``enable`` high.
+
+.. list-table:: Blocks, parameters and latency
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Module
+     - Parameters
+     - Latency and throughput
+   * - ``hr_fifo``
+     - ``WIDTH``, ``DEPTH`` (power of two), ``RAM_STORAGE``
+     - One push and one pop per cycle. A pushed word is offered 1 cycle later
+       with flop storage and 3 cycles later with RAM storage
+   * - ``hr_skid``
+     - ``WIDTH``
+     - One transfer per cycle, 1 cycle from input to output
+   * - ``hr_ram_sp``
+     - ``WIDTH``, ``DEPTH``
+     - One access per cycle, read data in the next cycle
+   * - ``hr_ram_1r1w``
+     - ``WIDTH``, ``DEPTH``
+     - One read and one write per cycle, read data in the next cycle
+   * - ``hr_reset_sync``
+     - none
+     - Release 2 edges after ``rst_n_async`` rises
+   * - ``hr_round_sat``
+     - ``IN_WIDTH``, ``OUT_WIDTH``, ``SHIFT_WIDTH``
+     - Combinational
+   * - ``hr_crc32_128``
+     - none
+     - One 128-bit beat per cycle, ``crc`` includes a beat 2 cycles after it
+   * - ``hr_log2``
+     - none
+     - One value per cycle, 3 cycles
+   * - ``hr_div_pipe``
+     - ``DIVIDEND_WIDTH``, ``DIVISOR_WIDTH``, ``QUOTIENT_WIDTH`` (2 or more),
+       ``TAG_WIDTH``
+     - One division per cycle, ``QUOTIENT_WIDTH + 1`` cycles
+
+FIFO
+----
+
+``hr_fifo`` holds up to ``DEPTH`` words. ``push_ready`` is high when fewer
+than ``DEPTH`` words are held, and ``fill_count`` gives the number held,
+including words still on their way to the output. ``pop_data`` is valid while
+``pop_valid`` is high and stays stable until the word is popped.
+
+.. list-table:: ``hr_fifo`` ports
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Port
+     - Direction
+     - Description
+   * - ``push_valid``, ``push_ready``, ``push_data[WIDTH-1:0]``
+     - in, out, in
+     - Write side
+   * - ``pop_valid``, ``pop_ready``, ``pop_data[WIDTH-1:0]``
+     - out, in, out
+     - Read side
+   * - ``fill_count[$clog2(DEPTH+1)-1:0]``
+     - out
+     - Words held, from a flop
+
+``RAM_STORAGE`` chooses the storage. By default a FIFO above 4,096 bits uses
+RAM storage and a smaller one uses flops. Flop storage offers the head word
+straight from its register. RAM storage keeps the words in an
+``hr_ram_1r1w`` and prefetches the head words into a four-entry flop FIFO, so
+the RAM output is registered before use and the output side still runs at one
+word per cycle. The prefetch is issued from registered counts only, so
+``pop_ready`` never reaches the RAM ports. The FIFO never reads the word it
+writes in the same cycle.
+
+Skid buffer
+-----------
+
+``hr_skid`` is a two-entry buffer that breaks the valid and the ready path.
+``out_valid``, ``out_data`` and ``in_ready`` all come from flops. When the
+output stalls, one more beat is taken into the skid register and ``in_ready``
+falls in the next cycle.
+
+.. list-table:: ``hr_skid`` ports
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Description
+   * - ``in_valid``, ``in_ready``, ``in_data[WIDTH-1:0]``
+     - in, out, in
+     - Input side
+   * - ``out_valid``, ``out_ready``, ``out_data[WIDTH-1:0]``
+     - out, in, out
+     - Output side
+
+RAM wrappers
+------------
+
+Every RAM of the design is an ``hr_ram_sp`` or an ``hr_ram_1r1w``. Both have
+one cycle of read latency and no write mask. Read data holds its value until
+the next read, in the behavioural model and in the macro build alike. Read
+data is undefined before the first read.
+
+.. list-table:: ``hr_ram_sp`` ports
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``
+     - in
+     - Clock
+   * - ``enable``
+     - in
+     - Access in this cycle
+   * - ``write_enable``
+     - in
+     - With ``enable``, write ``write_data``; otherwise read
+   * - ``address[$clog2(DEPTH)-1:0]``
+     - in
+     - Word address, below ``DEPTH``
+   * - ``write_data[WIDTH-1:0]``
+     - in
+     - Word to write
+   * - ``read_data[WIDTH-1:0]``
+     - out
+     - Word read, valid in the cycle after the read
+
+.. list-table:: ``hr_ram_1r1w`` ports
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``
+     - in
+     - Clock
+   * - ``write_enable``, ``write_address``, ``write_data``
+     - in
+     - Write port
+   * - ``read_enable``, ``read_address``
+     - in
+     - Read port
+   * - ``read_data[WIDTH-1:0]``
+     - out
+     - Word read, valid in the cycle after the read
+
+Note that a read of the word that is written in the same cycle returns
+undefined data in the macro build. The behavioural model returns the old word
+there, so a design that relies on it passes simulation and fails in silicon.
+You must keep the two addresses apart in such a cycle.
+
+Macro mapping
+~~~~~~~~~~~~~
+
+Simulation uses the behavioural model. When the macro ``HR_ASAP7_MACROS`` is
+defined, as in synthesis, an array above 4,096 bits is built from ASAP7
+platform macros, tiled in depth and width. Arrays of 4,096 bits or fewer stay
+as flops in both builds. ``hr_ram_sp`` uses the single-port macros
+(``fakeram7_*`` and ``fakeram_*``) and ``hr_ram_1r1w`` the register files
+(``fakeregfile_*``).
+
+The wrapper picks the macro at elaboration. For every macro it counts the
+tiles (rows times columns) needed to cover ``DEPTH`` by ``WIDTH`` and takes the
+macro with the smallest total footprint, counting the 2 um placement halo
+around each tile. A tie goes to the fewer tiles. The upper address bits select
+the tile row. The row of the last read is registered to select the read data,
+and a hold register shows the last read word in cycles without a read, because
+the macros do not specify their output then. The register files' bit mask is
+tied high. Their enables are taken as active high, as for the single-port
+macros, because the platform's Liberty views do not state the polarity.
+
+.. list-table:: Macro chosen for typical shapes
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Depth x width
+     - ``hr_ram_sp``
+     - ``hr_ram_1r1w``
+   * - 64 x 128
+     - 6 x ``fakeram_64x22`` (1 row)
+     - 2 x ``fakeregfile_64x64``
+   * - 256 x 48
+     - 1 x ``fakeram_256x64``
+     - 2 x ``fakeregfile_128x64``
+   * - 1,024 x 32
+     - 4 x ``fakeram7_256x32``
+     - 8 x ``fakeregfile_128x64``
+   * - 1,024 x 48
+     - 4 x ``fakeram_256x64``
+     - 8 x ``fakeregfile_128x64``
+   * - 1,024 x 256
+     - 4 x ``fakeram7_256x256``
+     - 32 x ``fakeregfile_128x64``
+   * - 2,048 x 39
+     - 1 x ``fakeram7_2048x39``
+     - 16 x ``fakeregfile_128x64``
+   * - 3,072 x 128
+     - 12 x ``fakeram_256x128``
+     - 48 x ``fakeregfile_128x64`` (24 rows of 2)
+   * - 4,096 x 32
+     - 2 x ``fakeram7_2048x39``
+     - 32 x ``fakeregfile_128x64``
+   * - 65,536 x 16
+     - 256 x ``fakeram_512x8`` (128 rows of 2)
+     - 512 x ``fakeregfile_128x64``
+
+The rule never picks ``fakeram7_64x256``, whose footprint per bit is twice
+that of the others. Every other listed macro is picked for some shape. A
+shape that needs many tiles (the last row above) gives a wide read
+multiplexer, so such an array should be banked by its owner.
+
+Reset synchronizer
+------------------
+
+``hr_reset_sync`` asserts ``rst_n_sync`` as soon as ``rst_n_async`` falls and
+releases it at the second rising edge of ``clk`` after ``rst_n_async`` rises.
+
+Rounding and saturation
+-----------------------
+
+``hr_round_sat`` computes ``sat(rnd(value_in, shift), OUT_WIDTH)`` with the
+saturation flag, combinationally. ``value_in`` and ``value_out`` are signed.
+``shift`` is unsigned and may exceed ``IN_WIDTH``, in which case the result
+is zero. The user registers ``value_out`` and ``saturated``.
+
+CRC-32
+------
+
+``hr_crc32_128`` folds one 128-bit beat per cycle into the CRC-32 of the
+interface specification. The next state is an XOR network over the 32 state
+bits and the 128 data bits. Its matrices are derived at elaboration from a
+bit-serial CRC function in the same file. The data term is registered one
+cycle ahead of the state, so the feedback loop holds only the 32-bit state
+matrix.
+
+.. list-table:: ``hr_crc32_128`` ports
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Port
+     - Direction
+     - Description
+   * - ``enable``
+     - in
+     - Advance the pipeline
+   * - ``start``
+     - in
+     - Begin a new CRC. With ``advance`` the beat is the first of the new
+       message. Without it the CRC restarts on an empty message
+   * - ``advance``
+     - in
+     - Fold ``data`` into the CRC
+   * - ``data[127:0]``
+     - in
+     - Beat, byte 0 in ``data[7:0]``
+   * - ``crc[31:0]``
+     - out
+     - CRC of the beats so far, final XOR applied
+
+``crc`` includes a beat from the second enabled edge after it is presented,
+so the CRC of a message is on ``crc`` two enabled cycles after its last beat.
+A ``start`` in the cycle after the last beat keeps that value on ``crc`` for
+exactly one enabled cycle.
+
+Log2
+----
+
+``hr_log2`` computes ``lg(in_value)`` in three stages: leading-one detection,
+normalization, and the sum with the segment correction and the clamp.
+``out_valid`` follows ``in_valid`` through the same stages.
+
+Divider
+-------
+
+``hr_div_pipe`` computes ``floor(dividend / divisor)`` clamped to
+``QUOTIENT_WIDTH`` bits, with one restoring step per stage. The first stage
+registers the operands and decides the clamp: the quotient fits exactly when
+``dividend >> QUOTIENT_WIDTH`` is below ``divisor``, which also covers a zero
+divisor. Each of the following ``QUOTIENT_WIDTH`` stages subtracts the
+divisor once from a remainder of ``DIVISOR_WIDTH + 1`` bits. ``in_tag`` and
+``in_valid`` travel with the operands to ``out_tag`` and ``out_valid``.
+
+Checkers
+--------
+
+The concurrent assertions of the FIFO and the skid buffer are in
+``rtl/sva/hr_fifo_chk.sv``, ``rtl/sva/hr_fifo_ram_chk.sv`` and
+``rtl/sva/hr_skid_chk.sv``, bound in ``rtl/sva/hr_common_bind.sv``. They check
+that the output holds while stalled, that the FIFO refuses pushes when full
+and offers nothing when empty, that ``fill_count`` follows every transfer,
+that the prefetch buffer always has room for a RAM read, and that both blocks
+stay closed in reset.
+
+Verification
+------------
+
+``make test`` builds and runs every unit test. The library's tests compare
+against references written in the testbench from the interface
+specification, with fixed seeds and with state randomized at start.
+
+.. list-table:: Unit tests of the library
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Test
+     - What it drives and checks
+   * - ``fifo``
+     - Flop storage at depths 2, 4 and 16 and RAM storage at depths 4, 16
+       and 64, against a queue model: fill to full and drain to empty, full
+       rate on both sides, random traffic, resets in mid-traffic and a push
+       in the first cycle after each reset
+   * - ``skid``
+     - Queue model, full rate, random traffic, resets in mid-traffic, and a
+       check that no output follows an input in the same cycle
+   * - ``ram``
+     - 16 shapes of both wrappers, behavioural and tiled onto macro stand-ins
+       whose output is scrambled whenever the macro gives no defined data
+   * - ``reset_sync``
+     - 1,000 reset pulses of random length and phase
+   * - ``round_sat``
+     - Every value and shift at 8 to 5 and 6 to 8 bits, and corner and
+       random values at 48 to 25 and 25 to 16 bits
+   * - ``crc32``
+     - 3,200 messages of up to 40 beats with bubbles and stalls, against a
+       bit-serial CRC checked on ``123456789``
+   * - ``log2``
+     - All values below 2**16, every power of two with its neighbours and
+       200,000 random values, with bubbles and stalls
+   * - ``div``
+     - Zero divisors, quotients on both sides of the clamp, the largest
+       operands and random operands, with stalls, at three width sets
+
+The macro stand-ins in ``dv/unit/ram`` are written for simulation because the
+platform's Verilog views are black boxes or do not match their LEF. They
+model only the behaviour that the wrappers rely on, not timing.

@@ -1,0 +1,8 @@
+rtl/sva/hr_fft_delay_chk.sv
+rtl/sva/hr_fft_stage_chk.sv
+rtl/sva/hr_fft_sdf_chk.sv
+rtl/sva/hr_fft_bind.sv
+rtl/sva/hr_fifo_chk.sv
+rtl/sva/hr_fifo_ram_chk.sv
+rtl/sva/hr_skid_chk.sv
+rtl/sva/hr_common_bind.sv
