@@ -1,0 +1,162 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the budgets. Each row below is a fault that the
+review could show with a failing case, the change made to the design, and
+the test or run that covers it. A row whose test does not exist yet says so,
+and the finding stands in the known-issues list of the README until its test
+lands.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With one TX and 64 Doppler bins, chirp 62's writes all have responses
+       when chirp 63 is released. A zero write count alone would hand the
+       buffer to post, and the Doppler engine would read group 0 before chirp
+       63's rows were issued.
+     - High
+     - Every write tag is closed by its writer after its last write is
+       issued. The end-of-frame marker follows the last chirp, and the cube
+       writer closes the buffer tag when the marker passes. A region is
+       readable only with its tag closed and its count at zero.
+     - ``ingest_chain`` unit test (tag close after the last row command).
+       The top-level test with delayed responses on the last chirp does not
+       exist yet.
+   * - 2
+     - Back-to-back frames at full duty with ``frame_start`` before the last
+       trailer: closing chirps at the pulse lost every frame's last chirp and
+       put chirp 255 into chirp 0's slot with the wrong descriptor.
+     - High
+     - Two ingest contexts, each chirp carrying its context to its last row
+       write. Slots come from a chirp sequence number that runs across
+       frames. Only the frame-end timer closes a frame's remaining chirps.
+     - ``aligner`` unit test (back-to-back frames with different ``N``,
+       ``frame_start`` before the last trailer). The top-level test with
+       different descriptors does not exist yet.
+   * - 3
+     - Capacity 512 with 40 second peaks among 512 detections wrote 552
+       records, 640 bytes past the list, with an overflow count of 0.
+     - High
+     - The report writer owns the record count, the capacity and the
+       overflow count. CFAR also stops at the capacity. Records drop in CFAR
+       order, first peak before second.
+     - ``report`` unit test (capacity below the record count with two-peak
+       detections) and ``cfar`` unit test (capacity reached).
+   * - 4
+     - T = 8, D = 128, K = 512: a spare slot inside a buffer made it 33 MB,
+       so with B placed right after A, ingest of frame N overwrote the slot
+       that the angle engine gathered frame N-1 from.
+     - Medium
+     - No spare slot inside a buffer. Group 0's output goes to one spare
+       region with its own base register, owned by the frame in post.
+     - ``doppler`` unit test (writes only into slot ``g - 1`` or the spare
+       region). The top-level test with adjacent buffers does not exist yet.
+   * - 5
+     - T = 4, D = 256, 1,024 chirps: 128 KB corner-turn halves gave
+       one-beat bursts that needed 37 write slots, so the Doppler pass took
+       as long as a frame.
+     - Medium
+     - Corner-turn halves of 256 KB, ``G`` the largest multiple of 8 that
+       divides ``V`` and fits, ``G = V`` merging cells into longer bursts.
+     - ``doppler`` unit test reports cycles per group at D = 256 and D = 64.
+       The steady-state run at 1,024 chirps does not exist yet.
+   * - 6
+     - No detections in the last groups: the header's response returned
+       while the last Doppler block was still queued, so a later SLVERR was
+       charged to the next, clean frame.
+     - High
+     - The header is written, and the buffer and spare region released,
+       only when every Doppler group tag is closed with a zero count and all
+       reads are complete.
+     - ``report`` unit test (header only after all responses). The
+       top-level SLVERR test does not exist yet.
+   * - 7
+     - A short reset with reads outstanding and a write burst half sent let
+       stale beats and responses reach the restarted block.
+     - High
+     - ``rst_n`` is ARESETn of every AXI4 and AXI4-Stream port, every
+       handshake output is low in reset, and the first frame number after a
+       reset comes from a register.
+     - ``ingress`` unit test (reset in mid-fragment, a beat in the first
+       cycle after reset). The top-level reset test does not exist yet.
+   * - 8
+     - An early ``frame_start`` or a dead link made 156 empty chirps each
+       read out zero-filled for 4,096 cycles, which filled the skids of the
+       next frame.
+     - Medium
+     - Channels of missing or bad fragments are not read out and their rows
+       are not written. The Doppler engine substitutes zero rows from the
+       fragment map.
+     - ``aligner`` unit test (one MMIC dead for a frame, skid never full)
+       and ``doppler`` unit test (zero rows from the fragment map).
+   * - 9
+     - Doppler bursts queued ahead of ingest in W order starved the cube
+       writer, which fell 15 chirps behind in one post pass.
+     - High
+     - W-beat arbitration, an AW only with its burst buffered and at most one
+       burst ahead, beat-counted weights giving ingest 60 %, and 14 write
+       slots reserved for ingest.
+     - Not covered yet: the memory port and the sustained-ingest run do not
+       exist yet.
+   * - 10
+     - A 16-row antenna table at two samples per cycle needed 1,024 cycles
+       per detection and a frame latency of 1.06 M cycles.
+     - High
+     - The azimuth stage transforms eight samples per cycle, 256 cycles per
+       detection for any table.
+     - ``angle`` unit test measures cycles per detection with a 16-row
+       table. The frame-latency run does not exist yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 11
+     - One flipped bit in the chirp index of an unprotected header (5 read as
+       133, same TX slot) opened a chirp far ahead. The aligner forced
+       earlier chirps closed, dropped the real fragments of chirps 5 to 133
+       as late and stored the damaged fragment as chirp 133.
+     - High
+     - A header whose chirp index is not below the number of
+       ``chirp_trigger`` pulses its context has received is a bad header and
+       never reaches the aligner.
+     - ``ingress`` unit test (chirp index at and above the trigger count).
+   * - 12
+     - Capturing two chirps doubled their write traffic, which the budget
+       left out. At a 25 % grant with post active, the readout fell behind,
+       and a later chirp's wait for a ring slot filled the skids and lost
+       live samples.
+     - Medium
+     - Raw capture has its own FIFO and the lowest write priority. When the
+       FIFO is full the capture of that chirp ends and is flagged
+       incomplete. Capture never stalls the lanes.
+     - Not covered yet: raw capture is not built.
+   * - 13
+     - The triggers of a 256-chirp frame stopped after 200 and no further
+       ``frame_start`` came, so the frame-end timeout never started, the
+       buffer stayed with ingest and no interrupt was raised.
+     - Medium
+     - The frame-end timer starts at the frame's own ``frame_start`` and
+       restarts at each of its triggers, so a frame whose triggers stop
+       early ends and is processed with its missing chirps reported.
+     - ``aligner`` unit test (triggers stopping early).
