@@ -22,7 +22,11 @@ UNIT_TOPS := \
 	hr_crc32_128 \
 	hr_log2 \
 	hr_div_pipe \
-	hr_fft_sdf
+	hr_fft_sdf \
+	hr_ingress \
+	hr_doppler \
+	hr_cfar \
+	hr_report
 
 BUILD_DIR ?= build
 TEST_DIR := $(BUILD_DIR)/test

@@ -16,3 +16,24 @@ rtl/common/hr_fft_twiddle.sv
 rtl/common/hr_fft_delay.sv
 rtl/common/hr_fft_stage.sv
 rtl/common/hr_fft_sdf.sv
+rtl/ingest/hr_ingress_header.sv
+rtl/ingest/hr_ingress.sv
+rtl/post/hr_doppler_pkg.sv
+rtl/post/hr_doppler_reader.sv
+rtl/post/hr_doppler_window.sv
+rtl/post/hr_doppler_feeder.sv
+rtl/post/hr_doppler_transform.sv
+rtl/post/hr_doppler_accumulate.sv
+rtl/post/hr_doppler_corner_out.sv
+rtl/post/hr_doppler_writer.sv
+rtl/post/hr_doppler.sv
+rtl/post/hr_cfar_pkg.sv
+rtl/post/hr_cfar_map.sv
+rtl/post/hr_cfar_reader.sv
+rtl/post/hr_cfar_doppler_sum.sv
+rtl/post/hr_cfar_rank.sv
+rtl/post/hr_cfar_engine.sv
+rtl/post/hr_cfar_emit.sv
+rtl/post/hr_cfar.sv
+rtl/post/hr_report_source.sv
+rtl/post/hr_report.sv

@@ -6,3 +6,7 @@ rtl/sva/hr_fifo_chk.sv
 rtl/sva/hr_fifo_ram_chk.sv
 rtl/sva/hr_skid_chk.sv
 rtl/sva/hr_common_bind.sv
+rtl/sva/hr_ingress_chk.sv
+rtl/sva/hr_doppler_chk.sv
+rtl/sva/hr_cfar_chk.sv
+rtl/sva/hr_report_chk.sv
