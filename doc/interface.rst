@@ -307,7 +307,9 @@ counters.
      - Late. Counted and dropped by the aligner.
 
 The next expected index of a port starts at 0 for each context and becomes
-``c + 1`` after a fragment with index ``c`` is accepted. A fragment marked bad
+``c + 1`` when a header with index ``c`` is accepted, whatever happens later
+to the rest of that fragment. A fragment that arrives after its frame's
+context has closed fails the frame-number check and counts as a bad header. A fragment marked bad
 is treated as missing: its channels are not read out and its fragment-map bit
 stays 0.
 
@@ -666,7 +668,8 @@ Angle engine
 
 The angle engine takes the detections in CFAR order. For detection
 ``(r, k)`` in group ``g = r div 16`` it reads the ``V`` channel values of the
-cell (one burst of ``V / 8`` beats) from the Doppler output, once every
+cell (``V / 8`` beats, as one burst or as two where the cell straddles a 4 KB
+boundary) from the Doppler output, once every
 Doppler output write of group ``g`` has its response.
 
 Doppler phase correction
@@ -845,7 +848,7 @@ Frame header (16 words of 32 bits):
      - Records dropped because the list was full
    * - 6
      - Status: bit 0 memory error, bit 1 fragments missing, bit 2
-       saturation, bit 3 raw capture incomplete, bit 4 list overflow
+       saturation (word 8 or word 9 above zero), bit 3 raw capture incomplete, bit 4 list overflow
        (detections not forwarded or records dropped)
    * - 7
      - Missing fragments
@@ -1011,7 +1014,11 @@ with a zero count, the buffer is complete. A complete buffer passes to post
 when no other frame is in post. Post releases the buffer and the spare region
 when every Doppler group tag is closed with a zero count, every read of the
 buffer has completed and the header's write response has returned.
-``IRQ_STATUS.FRAME_DONE`` is then set.
+``IRQ_STATUS.FRAME_DONE`` is then set, together with ``MEM_ERROR``,
+``LIST_OVERFLOW``, ``FRAGMENT_MISSING`` and ``SATURATION`` where bits 0, 4, 1
+and 2 of the frame header's status are set. ``INGRESS_ERROR`` is set as soon
+as a port counts a bad header, CRC error, length error, late or duplicate
+fragment, and ``RAW_INCOMPLETE`` when a capture ends early.
 
 Frame start
 -----------
@@ -1203,7 +1210,8 @@ They count since reset.
    * - 0x016C
      - List overflow records
    * - 0x0170
-     - Memory errors
+     - Memory errors, one per write response and one per read burst that
+       carried SLVERR or DECERR
 
 Logs and histograms
 -------------------

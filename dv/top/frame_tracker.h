@@ -1,0 +1,94 @@
+// Frame ownership and DRAM checks
+#pragma once
+
+#include <cstdint>
+#include <unordered_map>
+#include <unordered_set>
+#include <vector>
+
+#include "axi_memory.h"
+#include "frame_plan.h"
+#include "hr_unit.h"
+
+namespace top_tb {
+
+// AXI IDs of the requesters
+constexpr uint32_t kIdCubeWriter = 0;
+constexpr uint32_t kIdDoppler = 2;
+constexpr uint32_t kIdAngle = 3;
+constexpr uint32_t kIdReport = 4;
+
+class FrameTracker : public MemoryObserver {
+ public:
+  FrameTracker(hr_unit::Checker &checker, const AxiMemory &memory) : checker_(checker), memory_(memory) {}
+
+  void set_regions(uint64_t cube_a, uint64_t cube_b, uint64_t spare);
+  void add_frame(FramePlan *plan);
+  void frame_started(uint32_t index, uint64_t cycle);
+
+  void write_issued(const Burst &burst, uint64_t cycle) override;
+  void write_completed(const Burst &burst, uint64_t cycle) override;
+  void read_issued(const Burst &burst, uint64_t cycle) override;
+  void read_completed(const Burst &burst, uint64_t cycle) override;
+
+  uint32_t completed() const;
+  bool done(uint32_t index) const { return runs_[index].stage == Stage::kDone; }
+  bool started(uint32_t index) const { return runs_[index].stage != Stage::kWaiting; }
+  bool memory_error(uint32_t index) const { return runs_[index].memory_error; }
+  uint64_t header_cycle(uint32_t index) const { return runs_[index].header_cycle; }
+  uint64_t last_record_cycle(uint32_t index) const { return runs_[index].last_record_cycle; }
+
+ private:
+  enum class Stage { kWaiting, kIngest, kPost, kDone };
+
+  struct Run {
+    FramePlan *plan = nullptr;
+    Stage stage = Stage::kWaiting;
+    uint64_t start_cycle = 0;
+    int buffer = -1;
+    uint64_t base = 0;
+    std::vector<uint8_t> row_state;
+    uint32_t rows_expected = 0;
+    uint32_t rows_answered = 0;
+    std::vector<hr::Cplx> captured;
+    std::vector<uint8_t> output_started;
+    std::vector<uint32_t> output_answered;
+    std::unordered_set<uint64_t> output_beats;
+    std::vector<uint32_t> slot_reads;
+    bool doppler_read_seen = false;
+    uint64_t last_doppler_read = 0;
+    uint32_t post_writes_pending = 0;
+    bool header_issued = false;
+    uint64_t header_cycle = 0;
+    uint64_t last_record_cycle = 0;
+    bool memory_error = false;
+  };
+
+  struct Row {
+    uint32_t group = 0;
+    uint32_t channel = 0;
+    uint32_t doppler = 0;
+  };
+
+  Row decode_row(const Run &run, uint32_t row) const;
+  bool row_expected(const Run &run, uint32_t row) const;
+  uint64_t output_base(const Run &run, uint32_t group) const;
+  int output_group(const Run &run, uint64_t address, uint64_t end) const;
+  int post_frame() const;
+  int ingest_frame_at(uint64_t address, uint64_t end) const;
+  void enter_post(uint32_t index, uint64_t cycle);
+  bool is_header(const Run &run, const Burst &burst) const;
+  void compare(uint32_t index, uint64_t cycle);
+  void compare_cube(uint32_t index);
+  void compare_doppler(uint32_t index);
+  void compare_list(uint32_t index);
+
+  hr_unit::Checker &checker_;
+  const AxiMemory &memory_;
+  uint64_t cube_base_[2] = {0, 0};
+  uint64_t spare_base_ = 0;
+  std::vector<Run> runs_;
+  std::unordered_map<uint64_t, int> burst_frame_;
+};
+
+}  // namespace top_tb

@@ -1,0 +1,93 @@
+// MMIC link driver
+#pragma once
+
+#include <verilated.h>
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "hr_unit.h"
+#include "scene.h"
+
+namespace top_tb {
+
+enum class Fault {
+  kNone,
+  kCrc,
+  kShort,
+  kLong,
+  kBadSync,
+  kBadMmic,
+  kBadStatus,
+  kDrop,
+  kDuplicate,
+  kLate,
+};
+
+const char *fault_name(Fault fault);
+
+struct StreamPins {
+  VlWide<4> *tdata = nullptr;
+  CData *tvalid = nullptr;
+  CData *tready = nullptr;
+  CData *tlast = nullptr;
+};
+
+struct FragmentOrder {
+  const Scene *scene = nullptr;
+  uint32_t frame_number = 0;
+  uint32_t chirp = 0;
+  uint64_t release_cycle = 0;
+  Fault fault = Fault::kNone;
+};
+
+struct LinkTiming {
+  double stall = 0.0;
+  uint32_t stall_max = 8;
+  // Beat period in sixteenths of a cycle (16 sends a beat every cycle, 230 is 25 Msample/s)
+  uint32_t beat_interval_x16 = 16;
+};
+
+class MmicDriver {
+ public:
+  MmicDriver(uint32_t port, hr_unit::Random &random) : port_(port), random_(random) {}
+
+  void set_timing(const LinkTiming &timing) { timing_ = timing; }
+
+  // Orders of one port go out one after the other, each no earlier than its release cycle
+  void queue(const FragmentOrder &order) { orders_.push_back(order); }
+
+  void drive(const StreamPins &pins, uint64_t cycle);
+  void sample(const StreamPins &pins, uint64_t cycle);
+
+  // Drop the fragment in flight, as the link deframer does in reset
+  void reset();
+
+  bool idle() const { return orders_.empty() && beats_.empty(); }
+  uint64_t last_trailer(uint32_t frame_number) const;
+
+ private:
+  struct Beat {
+    std::array<uint32_t, 4> words{};
+    bool last = false;
+  };
+
+  void build(const FragmentOrder &order);
+
+  uint32_t port_;
+  hr_unit::Random &random_;
+  LinkTiming timing_;
+  std::deque<FragmentOrder> orders_;
+  std::vector<Beat> beats_;
+  size_t next_beat_ = 0;
+  uint32_t frame_number_ = 0;
+  bool presenting_ = false;
+  uint64_t earliest_ = 0;
+  uint32_t phase_x16_ = 0;
+  std::map<uint32_t, uint64_t> last_trailer_;
+};
+
+}  // namespace top_tb

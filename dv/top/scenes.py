@@ -1,0 +1,186 @@
+#!/usr/bin/env python3
+# FMCW point-target scenes for the top-level tests
+
+import argparse
+import math
+import os
+import sys
+from dataclasses import dataclass
+
+import numpy as np
+
+MAGIC = 0x43535248  # "HRSC"
+VERSION = 1
+HEADER_WORDS = 16
+RX_COUNT = 16
+MMIC_COUNT = 4
+
+
+@dataclass
+class Target:
+    range_bin: float
+    doppler_bin: float
+    # Spatial frequencies in cycles per element: azimuth along RX, elevation along TX rows
+    azimuth: float = 0.0
+    elevation: float = 0.0
+    amplitude: float = 1000.0
+
+
+@dataclass
+class Frame:
+    log2_samples: int
+    tx_sequence: tuple
+    log2_doppler: int
+    targets: list
+    noise: float = 4.0
+    seed: int = 1
+
+
+def lattice(count_range, count_doppler, first_range, range_step, first_doppler, doppler_step,
+            amplitude, seed):
+    # Spread targets over a range-Doppler grid with random angles and levels
+    rng = np.random.default_rng(seed)
+    targets = []
+    for i in range(count_range):
+        for j in range(count_doppler):
+            targets.append(Target(range_bin=first_range + range_step * i,
+                                  doppler_bin=first_doppler + doppler_step * j,
+                                  azimuth=float(rng.uniform(-0.4, 0.4)),
+                                  elevation=float(rng.uniform(-0.3, 0.3)),
+                                  amplitude=float(amplitude * rng.uniform(0.6, 1.0))))
+    return targets
+
+
+def pairs(cells, first_azimuth, second_azimuth, first_level, second_level):
+    # Two targets per cell, apart in azimuth, so each detection has two peaks
+    targets = []
+    for range_bin, doppler_bin in cells:
+        targets.append(Target(range_bin, doppler_bin, first_azimuth, 0.05, first_level))
+        targets.append(Target(range_bin, doppler_bin, second_azimuth, 0.05, second_level))
+    return targets
+
+
+SMALL = dict(log2_samples=6, tx_sequence=(0, 1), log2_doppler=4)
+
+CASES = {
+    "smoke": [Frame(**SMALL, targets=[Target(9.4, 3.3, 0.13, 0.10, 2000.0)], seed=11)],
+    "backpressure": [Frame(**SMALL, targets=[Target(9.4, 3.3, 0.13, 0.10, 2000.0)], seed=11)],
+    "review-1": [Frame(log2_samples=6, tx_sequence=(0,), log2_doppler=6,
+                       targets=[Target(12.2, -7.6, -0.21, 0.0, 2000.0)], seed=21)],
+    "review-2": [
+        Frame(**SMALL, targets=[Target(17.6, -2.4, 0.08, 0.12, 1800.0)], seed=31),
+        Frame(log2_samples=7, tx_sequence=(2, 0, 1), log2_doppler=4,
+              targets=[Target(30.3, 5.1, -0.17, 0.06, 1500.0),
+                       Target(40.7, -3.2, 0.27, -0.09, 1200.0)], seed=32),
+    ],
+    "review-3": [Frame(**SMALL,
+                       targets=pairs([(5, 2), (11, -4), (17, 5), (23, -1), (28, 3), (14, -6)],
+                                     0.125, -0.25, 2000.0, 1500.0), seed=41)],
+    "review-4": [
+        Frame(**SMALL, targets=[Target(20.2, -4.7, 0.31, -0.05, 2000.0)], seed=51),
+        Frame(**SMALL, targets=[Target(7.8, 6.1, -0.06, 0.15, 1700.0)], seed=52),
+    ],
+    "ingress-faults": [Frame(**SMALL, targets=[Target(15.1, 1.4, 0.19, 0.0, 2000.0)], seed=61)],
+    "mem-error": [
+        Frame(**SMALL, targets=[Target(25.3, -5.2, 0.22, 0.08, 2000.0)], seed=71),
+        Frame(**SMALL, targets=[Target(10.6, 2.7, -0.12, 0.02, 1900.0)], seed=72),
+    ],
+    "latency": [Frame(log2_samples=9, tx_sequence=(0, 1, 2, 3), log2_doppler=6,
+                      targets=lattice(60, 10, 10.0, 4.0, -30.0, 6.0, 160.0, 81),
+                      noise=3.0, seed=82)],
+}
+
+
+def synthesize(frame):
+    # Sum the targets as separable products so that large scenes stay fast
+    samples = 1 << frame.log2_samples
+    tx_count = len(frame.tx_sequence)
+    chirps = tx_count << frame.log2_doppler
+    rng = np.random.default_rng(frame.seed)
+
+    chirp = np.arange(chirps)
+    tx = np.array(frame.tx_sequence)[chirp % tx_count]
+    rx = np.arange(RX_COUNT)
+    n = np.arange(samples)
+
+    count = len(frame.targets)
+    range_bin = np.array([t.range_bin for t in frame.targets])
+    doppler_bin = np.array([t.doppler_bin for t in frame.targets])
+    azimuth = np.array([t.azimuth for t in frame.targets])
+    elevation = np.array([t.elevation for t in frame.targets])
+    amplitude = np.array([t.amplitude for t in frame.targets])
+    phase = rng.uniform(0.0, 1.0, count)
+
+    # Slow-time and channel phase of each target: [target, chirp, rx]
+    slow = (doppler_bin[:, None] * chirp[None, :] / chirps + elevation[:, None] * tx[None, :]
+            + phase[:, None])
+    spatial = azimuth[:, None] * rx[None, :]
+    weights = amplitude[:, None, None] * np.exp(
+        2j * math.pi * (slow[:, :, None] + spatial[:, None, :]))
+
+    # Fast-time tone of each target: [target, n]
+    tones = np.exp(2j * math.pi * range_bin[:, None] * n[None, :] / samples)
+
+    signal = (weights.reshape(count, chirps * RX_COUNT).T @ tones).reshape(chirps, RX_COUNT,
+                                                                           samples)
+    signal += frame.noise * (rng.standard_normal(signal.shape)
+                             + 1j * rng.standard_normal(signal.shape))
+
+    parts = np.stack([signal.real, signal.imag], axis=-1)
+    clipped = int(np.count_nonzero(np.abs(parts) > 32767))
+    quantized = np.clip(np.rint(parts), -32768, 32767).astype("<i2")
+    return quantized, clipped
+
+
+def write_scene(path, frame, quantized):
+    # Order the payload as the fragments carry it: [chirp][mmic][n][rx of the MMIC][I, Q]
+    chirps, _, samples, _ = quantized.shape
+    payload = quantized.reshape(chirps, MMIC_COUNT, 4, samples, 2).transpose(0, 1, 3, 2, 4)
+
+    header = np.zeros(HEADER_WORDS, dtype="<u4")
+    header[0] = MAGIC
+    header[1] = VERSION
+    header[2] = frame.log2_samples
+    header[3] = len(frame.tx_sequence)
+    header[4] = frame.log2_doppler
+    header[5] = len(frame.targets)
+    for slot, index in enumerate(frame.tx_sequence):
+        header[6 + slot // 8] |= index << (4 * (slot % 8))
+
+    with open(path, "wb") as handle:
+        handle.write(header.tobytes())
+        handle.write(np.ascontiguousarray(payload).astype("<i2").tobytes())
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the scenes of the top-level tests")
+    parser.add_argument("--out", required=True, help="folder for the scene files")
+    parser.add_argument("--case", action="append", help="case to write (default: every case)")
+    args = parser.parse_args()
+
+    names = args.case or sorted(CASES)
+    unknown = [name for name in names if name not in CASES]
+    if unknown:
+        print(f"scenes: unknown case {', '.join(unknown)}", file=sys.stderr)
+        return 1
+
+    os.makedirs(args.out, exist_ok=True)
+    for name in names:
+        for index, frame in enumerate(CASES[name]):
+            quantized, clipped = synthesize(frame)
+            path = os.path.join(args.out, f"{name}_f{index}.bin")
+            write_scene(path, frame, quantized)
+
+            # Report each file, and refuse a scene that clipped the ADC range
+            peak = int(np.abs(quantized.astype(np.int32)).max())
+            print(f"scenes: {name} frame {index}: N={1 << frame.log2_samples} "
+                  f"T={len(frame.tx_sequence)} D={1 << frame.log2_doppler} "
+                  f"{len(frame.targets)} targets, peak {peak}, written to {path}")
+            if clipped:
+                print(f"scenes: {name} frame {index}: {clipped} parts clipped", file=sys.stderr)
+                return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,56 @@
+// Top-level test cases
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "axi_memory.h"
+#include "frame_plan.h"
+#include "hr_model.h"
+#include "mmic_driver.h"
+
+namespace top_tb {
+
+struct FrameSpec {
+  hr::Descriptor desc;
+  uint32_t bank = 0;
+  std::vector<FaultSpec> faults;
+  uint32_t trigger_period = 800;
+  uint32_t first_trigger = 40;
+  uint32_t last_trigger_delay = 0;
+  // Cycles from the previous frame's last trigger to this frame's frame_start
+  uint32_t start_after_previous = 2000;
+  uint32_t late_delay = 0;
+};
+
+struct CaseSpec {
+  std::string name;
+  uint64_t seed = 1;
+  uint64_t cycle_limit = 1'000'000;
+  std::vector<FrameSpec> frames;
+  MemoryConfig memory;
+  LinkTiming link;
+  std::array<uint32_t, 4> skew{};
+  uint32_t jitter = 0;
+  uint64_t cube_a = 0x1'0000'0000;
+  uint64_t cube_b = 0x1'0400'0000;
+  uint64_t spare = 0x1'0800'0000;
+  std::function<WritePolicy(uint32_t, uint64_t)> policy;
+  std::vector<ErrorRule> errors;
+
+  // Conditions on the model's results that make the scene fit the case
+  uint32_t min_detections = 1;
+  bool need_dropped = false;
+  bool need_second_peaks = false;
+
+  bool check_port_counters = false;
+  uint64_t latency_target = 0;
+};
+
+bool find_case(const std::string &name, CaseSpec *spec);
+std::vector<std::string> case_names();
+
+}  // namespace top_tb

@@ -1,0 +1,78 @@
+# Top-level tests of hr_top
+#
+# The root Makefile includes this file. One harness binary serves every case, and each case runs in
+# its own folder with its scenes from scenes.py. `make test-top` runs every case except the frame
+# latency, which `make latency` runs alone because it takes minutes.
+
+TOP_TB_DIR := dv/top
+TOP_BUILD_DIR := $(BUILD_DIR)/top
+TOP_SCENES := $(TOP_BUILD_DIR)/scenes
+TOP_BIN := $(TOP_BUILD_DIR)/obj/Vtb
+
+TOP_CASES := smoke backpressure review-1 review-2 review-3 review-4 ingress-faults mem-error
+TOP_SLOW_CASES := latency
+
+TOP_CPP := $(wildcard $(TOP_TB_DIR)/*.cpp) dv/model/hr_model.cpp dv/model/hr_model_arith.cpp
+TOP_HEADERS := $(wildcard $(TOP_TB_DIR)/*.h) dv/model/hr_model.h dv/model/hr_model_arith.h \
+	$(wildcard dv/unit/common/*)
+
+# The design comes from the file lists; TOP_DESIGN and TOP_DESIGN_DEPS can name other sources
+TOP_DESIGN ?= -f $(RTL_LIST) -f $(SVA_LIST)
+TOP_DESIGN_DEPS ?= $(RTL_SOURCES)
+
+PYTHON ?= python3
+
+# The makefile that includes this one, for the parallel runs
+TOP_MAKEFILE := $(firstword $(MAKEFILE_LIST))
+
+.PHONY: test-top test-top-runs latency
+
+$(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
+	@mkdir -p $(TOP_BUILD_DIR)
+	@echo "build: top"
+	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_BUILD_DIR)/obj -o Vtb \
+		--top-module hr_top -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
+		$(TOP_DESIGN) $(abspath $(TOP_CPP)) > $(TOP_BUILD_DIR)/build.log 2>&1 \
+		|| { echo "build: top FAILED, see $(TOP_BUILD_DIR)/build.log"; \
+		     grep -E '%(Error|Warning)|error:' $(TOP_BUILD_DIR)/build.log | head -20; exit 1; }
+
+# Scenes of one case, generated here and never committed
+$(TOP_SCENES)/%.stamp: $(TOP_TB_DIR)/scenes.py
+	@mkdir -p $(TOP_SCENES)
+	@echo "scenes: $*"
+	@$(PYTHON) $(TOP_TB_DIR)/scenes.py --case $* --out $(TOP_SCENES) > $(TOP_SCENES)/$*.log 2>&1 \
+		|| { echo "scenes: $* FAILED, see $(TOP_SCENES)/$*.log"; tail -5 $(TOP_SCENES)/$*.log; exit 1; }
+	@touch $@
+
+define top_case_rule
+$(TOP_BUILD_DIR)/$(1)/status: $(TOP_BIN) $(TOP_SCENES)/$(1).stamp FORCE
+	@rm -f $$@
+	@mkdir -p $(TOP_BUILD_DIR)/$(1)
+	@echo "run: top/$(1)"
+	@cd $(TOP_BUILD_DIR)/$(1) && start=$$$$SECONDS; \
+	$(abspath $(TOP_BIN)) $(RUN_FLAGS) +case=$(1) +scenes=$(abspath $(TOP_SCENES)) > run.log 2>&1; \
+	code=$$$$?; last=$$$$(tail -n 1 run.log); \
+	if [ $$$$code -eq 0 ] && [[ "$$$$last" == PASS\ * ]]; then echo pass > status; \
+	else echo fail > status; fi; \
+	echo "top/$(1): $$$$last (exit $$$$code, $$$$((SECONDS - start)) s)"
+endef
+
+$(foreach case,$(TOP_CASES) $(TOP_SLOW_CASES),$(eval $(call top_case_rule,$(case))))
+
+TOP_STATUS := $(foreach case,$(TOP_CASES),$(TOP_BUILD_DIR)/$(case)/status)
+
+test-top-runs: $(TOP_STATUS)
+
+test-top:
+	@rm -f $(TOP_STATUS)
+	@$(MAKE) --no-print-directory -f $(TOP_MAKEFILE) -k -j$(JOBS) test-top-runs || true
+	@passed=0; failed=0; \
+	for status in $(TOP_STATUS); do \
+	  if [ -f $$status ] && [ "$$(cat $$status)" = pass ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "failed: top/$$(basename $$(dirname $$status))"; fi; \
+	done; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+latency: $(TOP_BUILD_DIR)/latency/status
+	@[ "$$(cat $(TOP_BUILD_DIR)/latency/status)" = pass ]
