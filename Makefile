@@ -24,6 +24,9 @@ UNIT_TOPS := \
 	hr_div_pipe \
 	hr_fft_sdf \
 	hr_ingress \
+	hr_conditioner \
+	hr_range_fft \
+	hr_cube_writer \
 	hr_doppler \
 	hr_cfar \
 	hr_report

@@ -18,6 +18,12 @@ rtl/common/hr_fft_stage.sv
 rtl/common/hr_fft_sdf.sv
 rtl/ingest/hr_ingress_header.sv
 rtl/ingest/hr_ingress.sv
+rtl/ingest/hr_conditioner_lane.sv
+rtl/ingest/hr_conditioner.sv
+rtl/ingest/hr_range_fft_path.sv
+rtl/ingest/hr_range_fft.sv
+rtl/ingest/hr_cube_writer_path.sv
+rtl/ingest/hr_cube_writer.sv
 rtl/post/hr_doppler_pkg.sv
 rtl/post/hr_doppler_reader.sv
 rtl/post/hr_doppler_window.sv

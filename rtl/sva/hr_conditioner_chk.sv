@@ -1,0 +1,99 @@
+// Conditioner checker
+
+module hr_conditioner_chk (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic               [hr_pkg::NumLanes-1:0] lane_in_valid,
+    input logic               [hr_pkg::NumLanes-1:0] lane_in_ready,
+    input hr_pkg::lane_t      [hr_pkg::NumLanes-1:0] lane_in,
+    input logic               [hr_pkg::NumLanes-1:0] lane_out_valid,
+    input logic               [hr_pkg::NumLanes-1:0] lane_out_ready,
+    input hr_pkg::lane_t      [hr_pkg::NumLanes-1:0] lane_out,
+    input logic               [hr_pkg::NumLanes-1:0] access_pending_q,
+    input logic                                      table_req_valid,
+    input logic                                      table_req_ready,
+    input hr_pkg::table_req_t                        table_req,
+    input logic                                      table_rsp_valid
+);
+
+  import hr_pkg::*;
+
+  // Samples a lane can hold: eight stages and a two-entry skid
+  localparam int unsigned LaneCapacity = 10;
+  localparam int unsigned FlightWidth = 8;
+
+  logic [FlightWidth-1:0] in_flight_q         [NumLanes];
+  logic                   table_outstanding_q;
+
+  // Count items inside each lane and table accesses awaiting a response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        in_flight_q[lane] <= '0;
+      end
+      table_outstanding_q <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        in_flight_q[lane] <= in_flight_q[lane] +
+            FlightWidth'(lane_in_valid[lane] && lane_in_ready[lane]) -
+            FlightWidth'(lane_out_valid[lane] && lane_out_ready[lane]);
+      end
+      if (table_req_valid && table_req_ready) begin
+        table_outstanding_q <= 1'b1;
+      end else if (table_rsp_valid) begin
+        table_outstanding_q <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    // Hold an offered input until it is taken
+    a_in_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_in_valid[lane] && !lane_in_ready[lane] |=> lane_in_valid[lane] && $stable(
+        lane_in[lane]
+    ));
+
+    // Hold an offered output until it is taken
+    a_out_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_out_valid[lane] && !lane_out_ready[lane] |=> lane_out_valid[lane] && $stable(
+        lane_out[lane]
+    ));
+
+    // Never lose or invent a sample
+    a_capacity :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_flight_q[lane] <= FlightWidth'(LaneCapacity));
+    a_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_out_valid[lane] |-> in_flight_q[lane] != '0);
+
+    // Keep the input closed while a table access waits for the RAM port
+    a_table_blocks_input :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        access_pending_q[lane] |-> !lane_in_ready[lane]);
+
+    // Stay closed in reset
+    a_reset_closed :
+    assert property (@(posedge clk) !rst_n |-> !lane_in_ready[lane] && !lane_out_valid[lane]);
+  end
+
+  // Hold a table request until it is taken
+  a_table_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_req_valid && !table_req_ready |=> table_req_valid && $stable(
+      table_req
+  ));
+
+  // Answer every table access exactly once and take one at a time
+  a_table_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) table_rsp_valid |-> table_outstanding_q);
+  a_table_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_outstanding_q && !table_rsp_valid |-> !table_req_ready);
+
+  a_table_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !table_req_ready && !table_rsp_valid);
+
+endmodule
