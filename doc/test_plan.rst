@@ -1,0 +1,128 @@
+Test plan
+=========
+
+Hatchel-RSP is verified at two levels. Every unit has a C++ Verilator
+testbench of its own in ``dv/unit/<unit>/``, and the top-level testbench in
+``dv/top/`` drives ``hr_top`` through its ports. Expected values come from the
+C++ reference model in ``dv/model/``, which is written from the interface
+specification, or from a checker model written from the specification inside
+the testbench. Every test runs with assertions on, from random initial
+state, with fixed seeds and a cycle watchdog, and ends with a ``PASS`` or
+``FAIL`` line.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Unit
+     - Cases
+   * - ``fft_core``
+     - ``hr_fft_sdf``
+     - Every length from 16 to 1,024 points on the 1,024-point core, the
+       128-point and 16-point cores, scaling schedules, saturating inputs with
+       the event total checked, bubbles, enable stalls, length changes,
+       reset in mid-transform
+   * - ``crc32``, ``log2``, ``div``, ``round_sat``
+     - Arithmetic library
+     - Against independent references written in the test: a bitwise CRC,
+       the log2 formula (exhaustive below 2**16 and random), C++ division,
+       convergent rounding
+   * - ``fifo``, ``skid``, ``ram``, ``reset_sync``
+     - Storage library
+     - Random traffic against a queue model, both FIFO storage styles, full
+       and empty, reset in mid-traffic, RAM shapes with the macro tiling
+   * - ``ingress``
+     - ``hr_ingress``
+     - Every header error alone (including a chirp index at the trigger
+       count), late, duplicate and gap fragments, CRC and length faults,
+       skid-full behaviour, discard, reset in mid-fragment, a beat in the
+       first cycle after reset
+   * - ``aligner``
+     - ``hr_aligner``
+     - Skewed ports, a stalled MMIC past the timeout, a gap, late and
+       duplicate fragments, a fragment needing an open slot, back-to-back
+       frames with ``frame_start`` before the last trailer, triggers that stop
+       early, one MMIC dead for a frame with the skids never full
+   * - ``conditioner``
+     - ``hr_conditioner``
+     - Bit-exact against the model with random tables in both banks, two
+       contexts, table reads through the table port
+   * - ``range_fft``
+     - ``hr_range_fft``
+     - Both paths at 16 to 1,024 points, schedules, gaps and output stalls
+   * - ``ingest_chain``
+     - Conditioner, range FFT and cube writer
+     - DRAM image bit-exact over eleven frames of two contexts, skipped
+       channels writing nothing, tag close after the last row command
+   * - ``doppler``
+     - ``hr_doppler``
+     - Doppler output, map and addresses bit-exact at D of 16, 64 and 256
+       and V of 16 to 192 (G below and equal to V), zero rows from the
+       fragment map, late buffer tag, memory backpressure, cycles per group
+   * - ``cfar``
+     - ``hr_cfar``
+     - Directed maps (range edges, Doppler wraparound, ties, rank ties,
+       capacity) and random maps against the model
+   * - ``angle``
+     - ``hr_angle``
+     - Records bit-exact for random detections, two-peak scenes, a 16-row
+       antenna table, two channels on one grid point, cycles per detection
+   * - ``report``
+     - ``hr_report``
+     - Capacity below the record count with two-peak detections, 4 KB
+       splits, header last and only after every other response
+   * - ``mem_port``
+     - ``hr_mem_port``
+     - Random bursts of every requester, tag counts and readable bits,
+       ingest share and reserved slots, error routing, reset in mid-traffic
+   * - ``regs``, ``frame_seq``
+     - ``hr_regs``, ``hr_frame_seq``
+     - Register access types and ``pslverr`` cases, descriptor limits, ring
+       and repeat rule, buffer ownership, skipped frames, abort
+
+Top-level cases
+---------------
+
+The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
+review-4, ingress-faults, mem-error and latency) compare the range cube, the
+Doppler output and the detection list with the model and check ownership of
+every memory access.
+
+Cases not yet built
+-------------------
+
+These cases are part of the plan and have no test yet. Each stands in the
+known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What must hold
+   * - Raw capture of two consecutive chirps at a 25 % grant with post
+       active, capture FIFO filling
+     - The capture of the chirp ends and is flagged in ``RAW_STATUS``, the
+       lanes never stall, no live sample is lost
+   * - ADC saturation and an interference burst
+     - Flagged samples zeroed and tapered exactly as the model, counts in
+       the statistics block
+   * - Reset of the block in mid-traffic with the memory and link models
+       reset alongside, and an access on every interface in the first cycle
+       after reset
+     - The next frame bit-exact, no stale response accepted
+   * - Abort in mid-ingest and mid-post, then a clean frame
+     - Every buffer free, ring empty, the next frame bit-exact
+   * - Sustained ingest: 64 chirps of 512 samples at full duty, K = 512,
+       25 % grant, previous frame's post stage running
+     - No dropped chirp, no skid FIFO full
+   * - Frame latency with a 16-row antenna table and the detections in the
+       last three range groups
+     - At most 750,000 cycles
+   * - Steady-state frames of 1,024 chirps of 256 samples at D = 256
+     - No frame skipped
+   * - A write error in mid-frame followed by a clean frame, statistics
+       block and logs read back
+     - First frame flagged, second clean
