@@ -1,0 +1,116 @@
+// Frame sequencer checker
+
+module hr_frame_seq_chk
+  import hr_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input owner_e      [            1:0] owner,
+    input logic        [NumContexts-1:0] ctx_open,
+    input logic        [NumContexts-1:0] ctx_buffer,
+    input logic        [NumContexts-1:0] ctx_open_pulse,
+    input ingest_ctx_t [NumContexts-1:0] ctx_info,
+    input logic                          post_valid,
+    input logic                          post_buffer,
+    input logic                          post_start,
+    input logic                          frame_done,
+    input logic                          abort_active,
+    input logic                          abort_finish,
+    input logic                          load,
+    input logic                          skip,
+    input logic                          refuse,
+    input logic        [            2:0] ring_producer,
+    input logic        [            2:0] ring_consumer,
+    input logic        [    NumTags-1:0] tag_open
+);
+
+  logic [2:0] ring_count;
+
+  assign ring_count = ring_producer - ring_consumer;
+
+  // Keep the ring within its four entries
+  a_ring_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_count <= 3'd4);
+
+  // Give each buffer one legal owner and step it only along the cycle
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
+    a_owner_legal :
+    assert property (@(posedge clk) disable iff (!rst_n) owner[buffer] != owner_e'(2'd3));
+
+    a_owner_step :
+    assert property (@(posedge clk) disable iff (!rst_n) owner[buffer] != $past(
+        owner[buffer]
+    ) |-> (owner[buffer] == OwnerIngest && $past(
+        owner[buffer]
+    ) == OwnerFree) || (owner[buffer] == OwnerPost && $past(
+        owner[buffer]
+    ) == OwnerIngest) || owner[buffer] == OwnerFree);
+  end
+
+  // Hold at most one frame in post, the one that post points at
+  a_one_post :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(owner[0] == OwnerPost && owner[1] == OwnerPost));
+
+  a_post_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   post_valid == (owner[0] == OwnerPost || owner[1] == OwnerPost) &&
+                   (!post_valid || owner[post_buffer] == OwnerPost));
+
+  // Tie each open context to its own ingest buffer
+  for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_ctx
+    a_ctx_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_open[ctx] |-> owner[ctx_buffer[ctx]] == OwnerIngest);
+
+    a_ctx_open_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_open_pulse[ctx] |-> ctx_info[ctx].open && !$past(
+        ctx_open[ctx]
+    ));
+
+    a_ctx_triggers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_open[ctx] |-> 32'(ctx_info[ctx].trigger_count) <=
+                     (32'(ctx_info[ctx].desc.tx_count) << ctx_info[ctx].desc.log2_doppler));
+
+    a_ctx_tag_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_open_pulse[ctx] |-> tag_open[ctx_info[ctx].cube_tag]);
+  end
+
+  a_ctx_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   &ctx_open |-> ctx_buffer[0] != ctx_buffer[1]);
+
+  a_open_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_open_pulse));
+
+  // Decide each frame start exactly one way
+  a_decision_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({load, skip, refuse}));
+
+  // Open nothing and finish nothing while an abort runs
+  a_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_active && $past(
+      abort_active
+  ) |-> ctx_open_pulse == '0 && !post_start && !frame_done);
+
+  a_abort_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abort_finish |=> owner[0] == OwnerFree && owner[1] == OwnerFree &&
+                   ctx_open == '0 && !post_valid && ring_consumer == $past(
+      ring_producer
+  ));
+
+  // Pair each post start and frame done with an ownership step
+  a_post_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   post_start |-> post_valid && owner[post_buffer] == OwnerPost);
+
+  a_frame_done :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> $past(
+      post_valid
+  ) && !post_valid);
+
+endmodule
