@@ -24,12 +24,16 @@ UNIT_TOPS := \
 	hr_div_pipe \
 	hr_fft_sdf \
 	hr_ingress \
+	hr_aligner \
+	hr_frag_map \
 	hr_conditioner \
 	hr_range_fft \
 	hr_cube_writer \
 	hr_doppler \
 	hr_cfar \
-	hr_report
+	hr_report \
+	hr_regs \
+	hr_frame_seq
 
 BUILD_DIR ?= build
 TEST_DIR := $(BUILD_DIR)/test
@@ -161,6 +165,27 @@ endef
 $(foreach test,$(UNIT_TESTS),$(eval $(call load_test,$(test))))
 $(foreach test,$(UNIT_TESTS),$(foreach variant,$($(test)_VARIANTS),\
 	$(eval $(call test_rules,$(test),$(variant)))))
+
+# Reference model self-tests, built with the host compiler
+MODEL_SOURCES := dv/model/hr_model_arith.cpp dv/model/hr_model.cpp
+MODEL_HEADERS := $(wildcard dv/model/*.h)
+MODEL_TESTS := arith model
+
+$(TEST_DIR)/model/%/selftest: dv/model/selftest_%.cpp $(MODEL_SOURCES) $(MODEL_HEADERS)
+	@mkdir -p $(dir $@)
+	@echo "build: model/$*"
+	@$(CXX) -std=c++17 -O2 -Wall -Wextra -Werror -Idv/model -o $@ $< $(MODEL_SOURCES)
+
+$(TEST_DIR)/model/%/status: $(TEST_DIR)/model/%/selftest FORCE
+	@rm -f $@
+	@echo "run: model/$*"
+	@cd $(dir $@) && ./selftest > run.log 2>&1; \
+	code=$$?; last=$$(tail -n 1 run.log); \
+	if [ $$code -eq 0 ] && [[ "$$last" == PASS\ * ]]; then echo pass > status; \
+	else echo fail > status; fi; \
+	echo "model/$*: $$last (exit $$code)"
+
+TEST_STATUS += $(foreach test,$(MODEL_TESTS),$(TEST_DIR)/model/$(test)/status)
 
 test-runs: $(TEST_STATUS)
 

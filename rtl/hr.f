@@ -18,6 +18,14 @@ rtl/common/hr_fft_stage.sv
 rtl/common/hr_fft_sdf.sv
 rtl/ingest/hr_ingress_header.sv
 rtl/ingest/hr_ingress.sv
+rtl/ingest/hr_aligner_pkg.sv
+rtl/ingest/hr_aligner_port.sv
+rtl/ingest/hr_aligner_bank.sv
+rtl/ingest/hr_aligner_builder.sv
+rtl/ingest/hr_aligner_lane.sv
+rtl/ingest/hr_aligner_readout.sv
+rtl/ingest/hr_aligner.sv
+rtl/ingest/hr_frag_map.sv
 rtl/ingest/hr_conditioner_lane.sv
 rtl/ingest/hr_conditioner.sv
 rtl/ingest/hr_range_fft_path.sv
@@ -43,3 +51,7 @@ rtl/post/hr_cfar_emit.sv
 rtl/post/hr_cfar.sv
 rtl/post/hr_report_source.sv
 rtl/post/hr_report.sv
+rtl/top/hr_regs_counters.sv
+rtl/top/hr_regs.sv
+rtl/top/hr_frame_seq_check.sv
+rtl/top/hr_frame_seq.sv

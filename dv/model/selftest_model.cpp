@@ -370,7 +370,7 @@ Descriptor sample_descriptor() {
   desc.el_shift = 1;
   desc.second_threshold = 0x80;
   desc.reciprocal = 0x01000000;  // 2**32 / 256
-  desc.tag = desc.reciprocal;
+  desc.tag = 0xBEEF;
   return desc;
 }
 
@@ -416,7 +416,7 @@ void test_descriptor() {
 
   // Encode against words assembled by hand from the field table
   const Descriptor desc = sample_descriptor();
-  const uint32_t expected[16] = {0x0AD00964, 0x87654321, 0x00000BA9, 0x454A8D55,
+  const uint32_t expected[16] = {0x0AD00964, 0x87654321, 0xBEEF0BA9, 0x454A8D55,
                                  0x12345660, 0x000FFFAB, 0xDEADB000, 0x0040643C,
                                  0x000ABCDE, 0x00123456, 0x75301548, 0x00001234,
                                  0x001A3103, 0x20001800, 0x400F93F6, 0x01000000};
@@ -430,7 +430,7 @@ void test_descriptor() {
   check(hr::descriptor_valid(Descriptor{}, reduced), "default descriptor valid in reduced build");
 
   // Round-trip random words through decode and encode, reserved bits cleared
-  const uint32_t used[16] = {0x0FFFFFFF, 0xFFFFFFFF, 0x0000FFFF, 0x7FFFFFFF, 0xFFFFFFE0, 0x001FFFFF,
+  const uint32_t used[16] = {0x0FFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0x7FFFFFFF, 0xFFFFFFE0, 0x001FFFFF,
                              0xFFFFF000, 0x007FFFFF, 0x000FFFFF, 0x00FFFFFF, 0xFFFF1FFF, 0x0000FFFF,
                              0x003FFFFF, 0xFFFFFFFF, 0x7FFFFFFF, 0xFFFFFFFF};
   std::mt19937 generator(11);

@@ -7,9 +7,12 @@ rtl/sva/hr_fifo_ram_chk.sv
 rtl/sva/hr_skid_chk.sv
 rtl/sva/hr_common_bind.sv
 rtl/sva/hr_ingress_chk.sv
+rtl/sva/hr_aligner_chk.sv
 rtl/sva/hr_conditioner_chk.sv
 rtl/sva/hr_range_fft_chk.sv
 rtl/sva/hr_cube_writer_chk.sv
 rtl/sva/hr_doppler_chk.sv
 rtl/sva/hr_cfar_chk.sv
 rtl/sva/hr_report_chk.sv
+rtl/sva/hr_regs_chk.sv
+rtl/sva/hr_frame_seq_chk.sv
