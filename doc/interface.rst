@@ -359,7 +359,12 @@ Chirps open and close in sequence order. A chirp is ready to close when:
 
 A ready chirp closes once every earlier chirp has closed. A fragment that
 needs a slot still being read out waits in its skid FIFO until the slot is
-free. A fragment of a chirp that has already closed is late.
+free. A fragment of a chirp that has already closed is late, and so is a
+second fragment of one (chirp, MMIC): both are dropped and counted as late at
+the aligner, and the first fragment stays. A fragment cut by the close of its
+chirp is taken to its end and dropped. Once a later frame has opened, a chirp
+of an older frame at or beyond that frame's trigger count can never be sent,
+so it closes at once as empty.
 
 Frame end
 ---------
@@ -370,7 +375,8 @@ restarts at each ``chirp_trigger`` that the context receives (the newest open
 context receives every trigger). When it expires, every chirp of the frame
 that has not yet closed is closed: open chirps as timed out, chirps that never
 opened as empty. A frame whose triggers stop early therefore ends and is
-processed with its missing chirps reported. You must program the frame-end
+processed with its missing chirps reported. Expiry is final: later triggers
+do not restart the timer of that context. You must program the frame-end
 timeout longer than the largest gap between two triggers plus the time that
 a fragment takes to arrive after its trigger. A ``frame_start`` never closes
 a chirp.
@@ -379,8 +385,8 @@ Fragment map
 ------------
 
 Each context keeps one bit per (chirp, MMIC). A bit is set exactly when the
-fragment arrived complete with a good CRC and length before its chirp
-closed. When a chirp closes, every fragment that is not set is counted once
+fragment arrived complete, with ``N`` payload beats and a good CRC, before its
+chirp closed. When a chirp closes, every fragment that is not set is counted once
 as missing. The map is written with the detection list of the frame.
 
 Readout
@@ -1024,12 +1030,17 @@ Frame start
 -----------
 
 A ``frame_start`` pulse is accepted when ``CTRL.ENABLE`` is 1 and no abort
-runs. Every accepted pulse takes the next frame number: ``EXPECTED_FRAME``
+runs. A ``chirp_trigger`` in the same cycle as an accepted ``frame_start``
+belongs to the new frame. Every accepted pulse takes the next frame number: ``EXPECTED_FRAME``
 for the first pulse after a reset or an abort, then one more than the
-previous (modulo 2**16). The frame is skipped, and ``IRQ_STATUS.FRAME_SKIPPED``
-set, when the ring is empty and the last descriptor's repeat bit is clear,
-when no buffer is free, or when both ingest contexts are open. It is skipped
-and ``IRQ_STATUS.DESC_REFUSED`` set when the descriptor breaks a limit. The
+previous (modulo 2**16). The sequencer decides in this order. When no buffer is free or both
+ingest contexts are open, the frame is skipped, ``IRQ_STATUS.FRAME_SKIPPED``
+is set and the ring is untouched. When the ring is empty, the last loaded
+descriptor is used if its repeat bit is set, and otherwise the frame is
+skipped in the same way. When the head descriptor breaks a limit, it leaves
+the ring, the frame is skipped and only ``IRQ_STATUS.DESC_REFUSED`` is set.
+The frames-skipped counter counts refused frames too. Reset and abort
+forget the last loaded descriptor. The
 fragments of a skipped frame fail the frame-number check and are dropped.
 
 A descriptor leaves the ring (the consumer index advances) when it is loaded

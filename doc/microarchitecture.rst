@@ -96,3 +96,30 @@ Memories
 
 Every RAM is an ``hr_ram_sp`` or ``hr_ram_1r1w`` instance with one cycle of
 read latency. Arrays above 4,096 bits map to ASAP7 macros in synthesis.
+
+Lane markers
+------------
+
+Each lane carries every chirp in sequence order: the chirp's good channels,
+or one empty marker when the lane has no good channel of that chirp. The
+end-of-frame marker follows the frame's last chirp on both lanes. A marker
+carries the chirp's context, index, slot position, Doppler index and capture
+flag. The range FFT keeps markers in order with the transforms around them,
+and the cube writer closes the buffer tag once both lanes have passed the
+end-of-frame marker of that context and every row command before it has
+been accepted. A context must not be reloaded before that tag close.
+
+Table port
+----------
+
+Each table owner takes one ``table_req_t`` at a time on a valid/ready port
+and answers every accepted request with exactly one ``table_rsp_valid``
+pulse, which carries the entry for a read and zero for a write. A write goes
+to every copy of the table. APB accesses may wait behind datapath reads.
+
+Trigger routing
+---------------
+
+The frame sequencer samples ``frame_start`` and ``chirp_trigger`` and passes
+the trigger on, delayed, to the aligner, so that both units count the same
+pulses for the same context.
