@@ -949,6 +949,10 @@ its writer after its last write is issued:
   block of that group;
 * the report writer's tag is closed before the header is written.
 
+After reset every tag is open with a count of zero, so no region is
+readable. The frame sequencer opens a tag again before the region's next
+use, which it does only while the tag's count is zero.
+
 A region is readable only when its tag is closed and its count is zero. The
 Doppler engine starts reading a buffer only after this holds for the
 buffer's tag, and the angle engine gathers a detection of group ``g`` only
@@ -967,7 +971,17 @@ post class (Doppler engine and report writer, in turn) share W beats by
 ``MEM_WRITE_WEIGHTS``. The defaults give ingest at least 60 % of the W beats
 whenever both classes have a burst ready. ``MEM_RESERVED.INGEST_SLOTS`` of
 the 32 write slots (14 by default) are reserved for ingest: the post class
-may hold at most ``32 - INGEST_SLOTS`` outstanding writes.
+may hold at most ``32 - INGEST_SLOTS`` outstanding writes. A write holds its
+slot from its grant to its write response. A weight of 0 counts as 1, and
+an ``INGEST_SLOTS`` above 31 counts as 31.
+
+Each class holds a credit in beats. While both classes have a whole burst
+ready, ingest is granted while its credit is positive, and its overshoot is
+carried as debt. Otherwise post is granted when its credit covers its burst,
+and otherwise both credits are refilled by their weights. A class granted
+alone is not charged. Over any interval in which both classes contend, ingest
+therefore receives at least ``w_i / (w_i + w_p)`` of the W beats, less one
+burst. The read arbiter uses the same scheme with the read weights.
 
 Where requests meet
 -------------------
@@ -1005,7 +1019,8 @@ Errors
 A write response or read beat with SLVERR or DECERR marks the frame that owns
 the transaction bad. The frame runs to completion with its data as returned,
 its header status bit 0 is set, and ``IRQ_STATUS.MEM_ERROR`` is set. The next
-frame starts clean. Responses are never retried.
+frame starts clean. Responses are never retried. A response whose ID has nothing outstanding is
+dropped.
 
 Frame sequencing
 ================
