@@ -1,0 +1,277 @@
+// Angle engine azimuth FFT bank
+
+module hr_angle_azimuth
+  import hr_pkg::*;
+  import hr_angle_pkg::*;
+#(
+    parameter int unsigned AZIMUTH_LEN_MAX = 128,
+    localparam int unsigned Log2AzimuthMax = $clog2(AZIMUTH_LEN_MAX),
+    localparam int unsigned GridAddrWidth = Log2AzimuthMax + 1,
+    localparam int unsigned SpectrumAddrWidth = Log2AzimuthMax + 2
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic       [     Log2LenWidth-1:0] cfg_log2_azimuth,
+    input  logic       [   Log2AzimuthMax-1:0] cfg_az_scale,
+    input  logic       [                  3:0] cfg_az_shift,
+    input  logic       [                  1:0] grid_full,
+    input  detection_t                         grid_detection         [        2],
+    output logic                               feed_read_enable,
+    output logic                               feed_read_buffer,
+    output logic       [    GridAddrWidth-1:0] feed_read_address,
+    output logic                               feed_read_last,
+    input  iq16_t                              feed_read_data         [GridLanes],
+    input  logic                               spectrum_release_valid,
+    input  logic                               spectrum_release_buffer,
+    output detection_t                         spectrum_detection     [        2],
+    output logic                               spectrum_write_enable,
+    output logic       [SpectrumAddrWidth-1:0] spectrum_write_address,
+    output logic       [     AxiDataWidth-1:0] spectrum_write_data,
+    output logic                               z_valid,
+    output logic                               z_first,
+    output logic                               z_last,
+    output logic                               z_half,
+    output logic                               z_buffer,
+    output logic       [   Log2AzimuthMax-1:0] z_bin,
+    output iq16_t                              z_value                [GridLanes]
+);
+
+  localparam int unsigned PathTagWidth = 2;
+
+  // Feed sequencing
+  logic                            feeding_q;
+  logic                            read_buffer_q;
+  logic                            half_q;
+  logic       [Log2AzimuthMax-1:0] column_q;
+  logic       [Log2AzimuthMax-1:0] last_column;
+  logic                            last_read;
+  logic                            advance;
+  logic                            issue;
+  logic                            claim;
+  logic                            claim_buffer;
+  logic       [               1:0] spectrum_free_q;
+  detection_t                      spectrum_detection_q[        2];
+
+  // Feed stages
+  logic                            valid_f1_q;
+  logic                            first_f1_q;
+  logic                            half_f1_q;
+  logic                            buffer_f1_q;
+  logic                            valid_f2_q;
+  logic                            first_f2_q;
+  logic       [  PathTagWidth-1:0] tag_f2_q;
+  iq16_t                           data_f2_q           [GridLanes];
+
+  // Transform bank
+  logic       [     GridLanes-1:0] path_in_ready;
+  cplx24_t                         path_out_data       [GridLanes];
+
+  // Paths 1 to 7 repeat the framing of path 0, and only the bound checker compares them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [     GridLanes-1:0] path_out_valid;
+  logic       [     GridLanes-1:0] path_out_first;
+  logic       [     GridLanes-1:0] path_out_last;
+  logic       [Log2AzimuthMax-1:0] path_out_bin        [GridLanes];
+  logic       [  PathTagWidth-1:0] path_out_tag        [GridLanes];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Saturation counts are not reported for the angle transforms
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [               3:0] path_sat_count      [GridLanes];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Rounded outputs
+  logic                            valid_z_q;
+  logic                            first_z_q;
+  logic                            last_z_q;
+  logic       [  PathTagWidth-1:0] tag_z_q;
+  logic       [Log2AzimuthMax-1:0] bin_z_q;
+  iq16_t                           value_z_q           [GridLanes];
+
+  // Feed both halves of the grid, all eight lanes at once
+  // Lane l carries row l in the first half and row l + 8 in the second, so each transform
+  // path runs two rows per detection.
+  assign last_column = Log2AzimuthMax'((1 << cfg_log2_azimuth) - 1);
+  assign last_read = half_q && column_q == last_column;
+  assign advance = !valid_f2_q || &path_in_ready;
+  assign issue = advance && feeding_q;
+
+  // Claim the next grid buffer with its spectrum buffer
+  assign claim_buffer = feeding_q ? !read_buffer_q : read_buffer_q;
+  assign claim = (!feeding_q || (issue && last_read)) && grid_full[claim_buffer] &&
+      spectrum_free_q[claim_buffer];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feeding_q       <= 1'b0;
+      read_buffer_q   <= 1'b0;
+      half_q          <= 1'b0;
+      column_q        <= '0;
+      spectrum_free_q <= '1;
+    end else begin
+      if (issue) begin
+        column_q <= column_q + 1'b1;
+        if (column_q == last_column) begin
+          column_q <= '0;
+          half_q   <= !half_q;
+        end
+        if (last_read) begin
+          read_buffer_q <= !read_buffer_q;
+          feeding_q     <= 1'b0;
+        end
+      end
+      if (claim) begin
+        feeding_q <= 1'b1;
+      end
+      if (spectrum_release_valid) begin
+        spectrum_free_q[spectrum_release_buffer] <= 1'b1;
+      end
+      if (claim) begin
+        spectrum_free_q[claim_buffer] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (claim) begin
+      spectrum_detection_q[claim_buffer] <= grid_detection[claim_buffer];
+    end
+  end
+
+  assign spectrum_detection = spectrum_detection_q;
+
+  assign feed_read_enable = issue;
+  assign feed_read_buffer = read_buffer_q;
+  assign feed_read_address = {half_q, column_q};
+  assign feed_read_last = last_read;
+
+  // Register the grid words for the transform inputs
+  // A stalled read keeps its word at the RAM output until the next read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_f1_q <= 1'b0;
+      valid_f2_q <= 1'b0;
+    end else if (advance) begin
+      valid_f1_q <= issue;
+      valid_f2_q <= valid_f1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      first_f1_q  <= column_q == '0;
+      half_f1_q   <= half_q;
+      buffer_f1_q <= read_buffer_q;
+    end
+    if (advance && valid_f1_q) begin
+      first_f2_q <= first_f1_q;
+      tag_f2_q   <= {buffer_f1_q, half_f1_q};
+      data_f2_q  <= feed_read_data;
+    end
+  end
+
+  // Transform every row, occupied or not
+  // A row with no channel holds zeros and transforms to zeros, which is what an unoccupied row
+  // contributes to the profile and the elevation columns.
+  for (genvar lane = 0; lane < GridLanes; lane++) begin : g_path
+    cplx24_t path_in_data;
+
+    assign path_in_data.re = FftDataWidth'(data_f2_q[lane].i);
+    assign path_in_data.im = FftDataWidth'(data_f2_q[lane].q);
+
+    hr_fft_sdf #(
+        .LOG2_MAX (Log2AzimuthMax),
+        .TAG_WIDTH(PathTagWidth)
+    ) u_fft (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .enable         (1'b1),
+        .cfg_log2_len   (cfg_log2_azimuth),
+        .cfg_scale      (cfg_az_scale),
+        .in_valid       (valid_f2_q),
+        .in_ready       (path_in_ready[lane]),
+        .in_first       (first_f2_q),
+        .in_data        (path_in_data),
+        .in_tag         (tag_f2_q),
+        .out_valid      (path_out_valid[lane]),
+        .out_first      (path_out_first[lane]),
+        .out_last       (path_out_last[lane]),
+        .out_bin        (path_out_bin[lane]),
+        .out_data       (path_out_data[lane]),
+        .out_tag        (path_out_tag[lane]),
+        .sat_event_count(path_sat_count[lane])
+    );
+  end
+
+  // Round the outputs to 16 bits
+  // The paths run in lockstep, so path 0 gives the framing of all eight.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_z_q <= 1'b0;
+    end else begin
+      valid_z_q <= path_out_valid[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (path_out_valid[0]) begin
+      first_z_q <= path_out_first[0];
+      last_z_q  <= path_out_last[0];
+      tag_z_q   <= path_out_tag[0];
+      bin_z_q   <= path_out_bin[0];
+    end
+  end
+
+  for (genvar lane = 0; lane < GridLanes; lane++) begin : g_round
+    iq16_t rounded;
+
+    hr_round_sat #(
+        .IN_WIDTH   (FftDataWidth),
+        .OUT_WIDTH  (SampleWidth),
+        .SHIFT_WIDTH(4)
+    ) u_round_re (
+        .value_in (path_out_data[lane].re),
+        .shift    (cfg_az_shift),
+        .value_out(rounded.i),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // The angle engine keeps no saturation count.
+        .saturated()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    hr_round_sat #(
+        .IN_WIDTH   (FftDataWidth),
+        .OUT_WIDTH  (SampleWidth),
+        .SHIFT_WIDTH(4)
+    ) u_round_im (
+        .value_in (path_out_data[lane].im),
+        .shift    (cfg_az_shift),
+        .value_out(rounded.q),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // The angle engine keeps no saturation count.
+        .saturated()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    always_ff @(posedge clk) begin
+      if (path_out_valid[0]) begin
+        value_z_q[lane] <= rounded;
+      end
+    end
+
+    assign spectrum_write_data[32*lane+:32] = value_z_q[lane];
+  end
+
+  // Store the spectrum for the elevation columns
+  assign spectrum_write_enable = valid_z_q;
+  assign spectrum_write_address = {tag_z_q, bin_z_q};
+
+  assign z_valid = valid_z_q;
+  assign z_first = first_z_q;
+  assign z_last = last_z_q;
+  assign z_half = tag_z_q[0];
+  assign z_buffer = tag_z_q[1];
+  assign z_bin = bin_z_q;
+  assign z_value = value_z_q;
+
+endmodule

@@ -1,0 +1,144 @@
+// Angle engine power profile
+
+module hr_angle_profile
+  import hr_pkg::*;
+  import hr_angle_pkg::*;
+#(
+    parameter  int unsigned AZIMUTH_LEN_MAX = 128,
+    localparam int unsigned Log2AzimuthMax  = $clog2(AZIMUTH_LEN_MAX)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       z_valid,
+    input  logic                       z_first,
+    input  logic                       z_last,
+    input  logic                       z_half,
+    input  logic                       z_buffer,
+    input  logic  [Log2AzimuthMax-1:0] z_bin,
+    input  iq16_t                      z_value       [GridLanes],
+    output logic                       profile_valid,
+    output logic                       profile_first,
+    output logic                       profile_last,
+    output logic                       profile_buffer,
+    output logic  [Log2AzimuthMax-1:0] profile_bin,
+    output logic  [    PowerWidth-1:0] profile_power
+);
+
+  localparam int unsigned Stages = 8;
+  localparam int unsigned SquareWidth = 2 * SampleWidth - 1;
+  localparam int unsigned HalfSumWidth = PowerWidth + 3;
+  localparam int unsigned TotalWidth = PowerWidth + 4;
+
+  typedef struct packed {
+    logic                      first;
+    logic                      last;
+    logic                      half;
+    logic                      buffer;
+    logic [Log2AzimuthMax-1:0] bin;
+  } framing_t;
+
+  logic     [        Stages:1] valid_q;
+  framing_t                    framing_q         [     Stages:1];
+  logic     [ SquareWidth-1:0] square_re_s1_q    [    GridLanes];
+  logic     [ SquareWidth-1:0] square_im_s1_q    [    GridLanes];
+  logic     [  PowerWidth-1:0] power_s2_q        [    GridLanes];
+  logic     [    PowerWidth:0] pair_s3_q         [GridLanes / 2];
+  logic     [  PowerWidth+1:0] quad_s4_q         [GridLanes / 4];
+  logic     [HalfSumWidth-1:0] half_sum_s5_q;
+  logic     [HalfSumWidth-1:0] half_sum_s6_q;
+  logic     [HalfSumWidth-1:0] partial_s6_q;
+  logic     [HalfSumWidth-1:0] partial_read_data;
+  logic     [  TotalWidth-1:0] total_s7_q;
+  logic     [  PowerWidth-1:0] power_s8_q;
+
+  // Advance the framing with the data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-1:1], z_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (z_valid) begin
+      framing_q[1] <= '{
+          first: z_first,
+          last: z_last,
+          half: z_half,
+          buffer: z_buffer,
+          bin: z_bin
+      };
+    end
+    for (int stage = 2; stage <= Stages; stage++) begin
+      if (valid_q[stage-1]) begin
+        framing_q[stage] <= framing_q[stage-1];
+      end
+    end
+  end
+
+  // Square, then sum the eight rows of the pass
+  always_ff @(posedge clk) begin
+    if (z_valid) begin
+      for (int lane = 0; lane < GridLanes; lane++) begin
+        square_re_s1_q[lane] <= SquareWidth'(z_value[lane].i * z_value[lane].i);
+        square_im_s1_q[lane] <= SquareWidth'(z_value[lane].q * z_value[lane].q);
+      end
+    end
+    if (valid_q[1]) begin
+      for (int lane = 0; lane < GridLanes; lane++) begin
+        power_s2_q[lane] <= PowerWidth'(square_re_s1_q[lane]) + PowerWidth'(square_im_s1_q[lane]);
+      end
+    end
+    if (valid_q[2]) begin
+      for (int pair = 0; pair < GridLanes / 2; pair++) begin
+        pair_s3_q[pair] <= (PowerWidth + 1)'(power_s2_q[2*pair]) +
+            (PowerWidth + 1)'(power_s2_q[2*pair+1]);
+      end
+    end
+    if (valid_q[3]) begin
+      for (int quad = 0; quad < GridLanes / 4; quad++) begin
+        quad_s4_q[quad] <= (PowerWidth + 2)'(pair_s3_q[2*quad]) +
+            (PowerWidth + 2)'(pair_s3_q[2*quad+1]);
+      end
+    end
+    if (valid_q[4]) begin
+      half_sum_s5_q <= HalfSumWidth'(quad_s4_q[0]) + HalfSumWidth'(quad_s4_q[1]);
+    end
+    if (valid_q[5]) begin
+      half_sum_s6_q <= half_sum_s5_q;
+      partial_s6_q  <= partial_read_data;
+    end
+    if (valid_q[6]) begin
+      total_s7_q <= TotalWidth'(half_sum_s6_q) + TotalWidth'(partial_s6_q);
+    end
+    if (valid_q[7]) begin
+      power_s8_q <= total_s7_q[TotalWidth-1:PowerWidth] != '0 ? '1 : total_s7_q[PowerWidth-1:0];
+    end
+  end
+
+  // Keep the first pass per bin until the second pass adds to it
+  // Both passes emit bins in the same order, at least A cycles apart, so the read of a bin never
+  // meets its write.
+  hr_ram_1r1w #(
+      .WIDTH(HalfSumWidth),
+      .DEPTH(AZIMUTH_LEN_MAX)
+  ) u_partial (
+      .clk          (clk),
+      .write_enable (valid_q[6] && !framing_q[6].half),
+      .write_address(framing_q[6].bin),
+      .write_data   (half_sum_s6_q),
+      .read_enable  (valid_q[4] && framing_q[4].half),
+      .read_address (framing_q[4].bin),
+      .read_data    (partial_read_data)
+  );
+
+  // Offer second-pass sums to the peak search
+  assign profile_valid  = valid_q[Stages] && framing_q[Stages].half;
+  assign profile_first  = framing_q[Stages].first;
+  assign profile_last   = framing_q[Stages].last;
+  assign profile_buffer = framing_q[Stages].buffer;
+  assign profile_bin    = framing_q[Stages].bin;
+  assign profile_power  = power_s8_q;
+
+endmodule

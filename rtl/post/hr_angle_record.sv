@@ -1,0 +1,245 @@
+// Angle engine interpolation and records
+
+module hr_angle_record
+  import hr_pkg::*;
+  import hr_angle_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic       [Log2LenWidth-1:0] cfg_log2_azimuth,
+    input  logic                          item_valid,
+    output logic                          item_ready,
+    input  peak_item_t                    item,
+    output logic                          record_valid,
+    input  logic                          record_ready,
+    output record_t                       record,
+    output logic                          detection_done
+);
+
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned CountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned NumWidth = PowerWidth + 1;
+  localparam int unsigned TwiceWidth = PowerWidth + 2;
+  localparam int unsigned BinFieldWidth = 16;
+  localparam logic [QuotientWidth-1:0] FractionMax = QuotientWidth'(127);
+
+  // Fields that travel beside the division
+  typedef struct packed {
+    detection_t                detection;
+    logic                      second;
+    logic                      keep_second;
+    logic                      last;
+    logic [PowerWidth-1:0]     magnitude;
+    logic [AzimuthWidth-1:0]   azimuth_index;
+    logic [ElevationWidth-1:0] elevation_index;
+    logic                      azimuth_negative;
+    logic                      azimuth_flat;
+    logic                      elevation_negative;
+    logic                      elevation_flat;
+  } pending_t;
+
+  // Parabola terms of one peak
+  typedef struct packed {
+    logic signed [NumWidth-1:0]   num;
+    logic signed [TwiceWidth-1:0] twice_centre_below;
+    logic [PowerWidth-1:0]        above;
+  } terms_t;
+
+  logic                           awake_q;
+  logic       [   CountWidth-1:0] in_flight_q;
+  logic                           accept;
+  logic                           valid_r1_q;
+  peak_item_t                     item_r1_q;
+  logic                           valid_r2_q;
+  pending_t                       pending_r2_q;
+  terms_t                         azimuth_r2_q;
+  terms_t                         elevation_r2_q;
+  logic                           valid_r3_q;
+  pending_t                       pending_r3_q;
+  logic       [DividendWidth-1:0] azimuth_dividend_r3_q;
+  logic       [ DivisorWidth-1:0] azimuth_divisor_r3_q;
+  logic       [DividendWidth-1:0] elevation_dividend_r3_q;
+  logic       [ DivisorWidth-1:0] elevation_divisor_r3_q;
+  logic                           divided_valid;
+  pending_t                       divided;
+  logic       [QuotientWidth-1:0] azimuth_quotient;
+  logic       [QuotientWidth-1:0] elevation_quotient;
+  record_t                        record_out;
+  logic                           pop_last;
+
+  // Timing of the elevation divider equals that of the azimuth divider, and the output FIFO
+  // always has room by the admission count, which the bound checker confirms
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           push_ready;
+  logic                           elevation_valid;
+  logic                           elevation_tag;
+  logic       [   CountWidth-1:0] out_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Form num = Pp - Pm and 2 P0 - Pm
+  function automatic terms_t parabola_terms(input peak_power_t power);
+    terms_t terms;
+    terms.num = NumWidth'(power.above) - NumWidth'(power.below);
+    terms.twice_centre_below = {1'b0, power.centre, 1'b0} - TwiceWidth'(power.below);
+    terms.above = power.above;
+    return terms;
+  endfunction
+
+  // Take |num|
+  function automatic logic [NumWidth-1:0] absolute(input logic signed [NumWidth-1:0] value);
+    return value < 0 ? NumWidth'(-value) : NumWidth'(value);
+  endfunction
+
+  // Report a bin index signed, i - L for i >= L / 2
+  function automatic logic [BinFieldWidth-1:0] signed_bin(
+      input logic [AzimuthWidth-1:0] index, input logic [Log2LenWidth-1:0] log2_length);
+    logic [BinFieldWidth-1:0] length;
+    length = BinFieldWidth'(1) << log2_length;
+    if ((BinFieldWidth'(index) & (length >> 1)) != '0) begin
+      return BinFieldWidth'(index) - length;
+    end
+    return BinFieldWidth'(index);
+  endfunction
+
+  // Clamp the quotient to 127 and give it the sign of num
+  function automatic logic [BinFieldWidth-1:0] fraction(input logic [QuotientWidth-1:0] quotient,
+                                                        input logic negative, input logic flat);
+    logic [BinFieldWidth-1:0] magnitude;
+    magnitude = flat ? '0 : BinFieldWidth'(quotient > FractionMax ? FractionMax : quotient);
+    return negative ? -magnitude : magnitude;
+  endfunction
+
+  // Admit an item only with room for its record
+  // Nothing downstream of the admission stalls, so the dividers run freely.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  assign item_ready = awake_q && in_flight_q < CountWidth'(OutDepth);
+  assign accept = item_valid && item_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+      valid_r1_q  <= 1'b0;
+      valid_r2_q  <= 1'b0;
+      valid_r3_q  <= 1'b0;
+    end else begin
+      in_flight_q <= in_flight_q + CountWidth'(accept) - CountWidth'(record_valid && record_ready);
+      valid_r1_q  <= accept;
+      valid_r2_q  <= valid_r1_q;
+      valid_r3_q  <= valid_r2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      item_r1_q <= item;
+    end
+    if (valid_r1_q) begin
+      pending_r2_q                 <= '0;
+      pending_r2_q.detection       <= item_r1_q.detection;
+      pending_r2_q.second          <= item_r1_q.second;
+      pending_r2_q.keep_second     <= item_r1_q.keep_second;
+      pending_r2_q.last            <= item_r1_q.last;
+      pending_r2_q.magnitude       <= item_r1_q.azimuth_power.centre;
+      pending_r2_q.azimuth_index   <= item_r1_q.azimuth_index;
+      pending_r2_q.elevation_index <= item_r1_q.elevation_index;
+      azimuth_r2_q                 <= parabola_terms(item_r1_q.azimuth_power);
+      elevation_r2_q               <= parabola_terms(item_r1_q.elevation_power);
+    end
+  end
+
+  // Form 256 |num| and den = 2 (2 P0 - Pm - Pp)
+  // A peak is never below its neighbours, so den is never negative.
+  always_ff @(posedge clk) begin
+    if (valid_r2_q) begin
+      logic signed [TwiceWidth-1:0] azimuth_half_den;
+      logic signed [TwiceWidth-1:0] elevation_half_den;
+      azimuth_half_den   = azimuth_r2_q.twice_centre_below - TwiceWidth'(azimuth_r2_q.above);
+      elevation_half_den = elevation_r2_q.twice_centre_below - TwiceWidth'(elevation_r2_q.above);
+      azimuth_dividend_r3_q <= DividendWidth'(absolute(azimuth_r2_q.num)) << 8;
+      elevation_dividend_r3_q <= DividendWidth'(absolute(elevation_r2_q.num)) << 8;
+      azimuth_divisor_r3_q <= DivisorWidth'({azimuth_half_den, 1'b0});
+      elevation_divisor_r3_q <= DivisorWidth'({elevation_half_den, 1'b0});
+      pending_r3_q <= pending_r2_q;
+      pending_r3_q.azimuth_negative <= azimuth_r2_q.num < 0;
+      pending_r3_q.azimuth_flat <= azimuth_half_den == '0;
+      pending_r3_q.elevation_negative <= elevation_r2_q.num < 0;
+      pending_r3_q.elevation_flat <= elevation_half_den == '0;
+    end
+  end
+
+  // Divide both peak fractions at once
+  hr_div_pipe #(
+      .DIVIDEND_WIDTH(DividendWidth),
+      .DIVISOR_WIDTH (DivisorWidth),
+      .QUOTIENT_WIDTH(QuotientWidth),
+      .TAG_WIDTH     ($bits(pending_t))
+  ) u_azimuth_divider (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (1'b1),
+      .in_valid (valid_r3_q),
+      .dividend (azimuth_dividend_r3_q),
+      .divisor  (azimuth_divisor_r3_q),
+      .in_tag   (pending_r3_q),
+      .out_valid(divided_valid),
+      .quotient (azimuth_quotient),
+      .out_tag  (divided)
+  );
+
+  hr_div_pipe #(
+      .DIVIDEND_WIDTH(DividendWidth),
+      .DIVISOR_WIDTH (DivisorWidth),
+      .QUOTIENT_WIDTH(QuotientWidth),
+      .TAG_WIDTH     (1)
+  ) u_elevation_divider (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (1'b1),
+      .in_valid (valid_r3_q),
+      .dividend (elevation_dividend_r3_q),
+      .divisor  (elevation_divisor_r3_q),
+      .in_tag   (1'b0),
+      .out_valid(elevation_valid),
+      .quotient (elevation_quotient),
+      .out_tag  (elevation_tag)
+  );
+
+  // Assemble the record
+  always_comb begin
+    record_out.range_bin = 16'(divided.detection.range_bin);
+    record_out.doppler_bin = 16'(divided.detection.doppler_bin);
+    record_out.azimuth = (signed_bin(divided.azimuth_index, cfg_log2_azimuth) << 8) +
+        fraction(azimuth_quotient, divided.azimuth_negative, divided.azimuth_flat);
+    record_out.elevation =
+        (signed_bin(AzimuthWidth'(divided.elevation_index), Log2LenWidth'(ElevationLog2)) << 8) +
+        fraction(elevation_quotient, divided.elevation_negative, divided.elevation_flat);
+    record_out.snr = divided.detection.snr;
+    record_out.flags = {14'h0000, divided.keep_second, divided.second};
+    record_out.magnitude = divided.magnitude;
+  end
+
+  hr_fifo #(
+      .WIDTH($bits(record_t) + 1),
+      .DEPTH(OutDepth)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(divided_valid),
+      .push_ready(push_ready),
+      .push_data ({record_out, divided.last}),
+      .pop_valid (record_valid),
+      .pop_ready (record_ready),
+      .pop_data  ({record, pop_last}),
+      .fill_count(out_fill)
+  );
+
+  assign detection_done = record_valid && record_ready && pop_last;
+
+endmodule

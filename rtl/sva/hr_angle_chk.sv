@@ -1,0 +1,380 @@
+// Angle engine checker
+
+module hr_angle_chk
+  import hr_pkg::*;
+  import hr_angle_pkg::*;
+#(
+    parameter int unsigned AZIMUTH_LEN_MAX = 128,
+    localparam int unsigned Log2AzimuthMax = $clog2(AZIMUTH_LEN_MAX),
+    localparam int unsigned GridAddrWidth = Log2AzimuthMax + 1,
+    localparam int unsigned SpectrumAddrWidth = Log2AzimuthMax + 2,
+    localparam int unsigned KeyWidth = 1 + ElevationWidth + Log2AzimuthMax
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               start,
+    input logic                               busy,
+    input logic                               cfg_bank_va_cal,
+    input logic                               cfg_bank_antenna,
+    input logic                               det_valid,
+    input logic                               det_ready,
+    input detection_t                         det,
+    input logic                               rd_cmd_valid,
+    input logic                               rd_cmd_ready,
+    input rd_cmd_t                            rd_cmd,
+    input logic                               rd_beat_valid,
+    input logic                               rd_beat_ready,
+    input logic                               table_req_valid,
+    input logic                               table_req_ready,
+    input table_req_t                         table_req,
+    input logic                               table_rsp_valid,
+    input logic                               record_valid,
+    input logic                               record_ready,
+    input record_t                            record,
+    input logic                               detections_end,
+    input logic       [                  7:0] in_flight,
+    input logic                               detection_done,
+    // Gather
+    input logic                               reserve,
+    input logic       [         TagWidth-1:0] reserve_tag,
+    input logic       [          NumTags-1:0] tag_readable,
+    input logic       [  BurstBeatsWidth-1:0] reserve_beats,
+    input logic       [  BeatCreditWidth-1:0] credit,
+    input logic       [  BeatCreditWidth-1:0] beat_fill,
+    input logic                               beat_pop,
+    input logic                               info_push_ready,
+    // Correction and grid
+    input logic                               claim_valid,
+    input logic                               claim_buffer,
+    input logic       [                  1:0] grid_free,
+    input logic       [                  1:0] grid_full,
+    input logic                               acc_valid,
+    input logic                               acc_buffer,
+    input logic                               acc_read,
+    input logic       [         KeyWidth-1:0] acc_read_key,
+    input logic                               acc_write,
+    input logic       [         KeyWidth-1:0] acc_write_key,
+    input logic                               sweep_active,
+    input logic                               feed_read_enable,
+    input logic                               feed_read_buffer,
+    input logic       [    GridAddrWidth-1:0] feed_read_address,
+    input logic                               clear_write,
+    input logic                               clear_buffer,
+    input logic       [    GridAddrWidth-1:0] clear_address,
+    // Azimuth, profile and spectrum
+    input logic       [        GridLanes-1:0] path_in_ready,
+    input logic       [        GridLanes-1:0] path_out_valid,
+    input logic       [        GridLanes-1:0] path_out_first,
+    input logic       [        GridLanes-1:0] path_out_last,
+    input logic       [   Log2AzimuthMax-1:0] path_out_bin           [GridLanes],
+    input logic       [                  1:0] spectrum_free,
+    input logic                               spectrum_write_enable,
+    input logic       [SpectrumAddrWidth-1:0] spectrum_write_address,
+    input logic                               spectrum_read_enable,
+    input logic       [SpectrumAddrWidth-1:0] spectrum_read_address,
+    input logic                               spectrum_release_valid,
+    input logic                               spectrum_release_buffer,
+    input logic                               partial_write_enable,
+    input logic       [   Log2AzimuthMax-1:0] partial_write_address,
+    input logic                               partial_read_enable,
+    input logic       [   Log2AzimuthMax-1:0] partial_read_address,
+    input logic                               profile_valid,
+    input logic                               profile_ready,
+    input logic                               profile_first,
+    input logic                               profile_last,
+    // Search, elevation and record
+    input logic                               job_valid,
+    input logic                               job_ready,
+    input peak_job_t                          job,
+    input logic                               item_valid,
+    input logic                               item_ready,
+    input peak_item_t                         item,
+    input logic                               divided_valid,
+    input logic                               record_push_ready
+);
+
+  localparam int unsigned OutstandingWidth = 8;
+
+  logic [OutstandingWidth-1:0] beats_owed_q;
+  logic [                 3:0] table_owed_q;
+  logic                        profile_open_q;
+
+  // Count read beats still owed and table responses still due
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_owed_q   <= '0;
+      table_owed_q   <= '0;
+      profile_open_q <= 1'b0;
+    end else begin
+      beats_owed_q <= beats_owed_q + (reserve ? OutstandingWidth'(reserve_beats) : '0) -
+          OutstandingWidth'(rd_beat_valid && rd_beat_ready);
+      table_owed_q <= table_owed_q + 4'(table_req_valid && table_req_ready && !table_req.write) -
+          4'(table_rsp_valid);
+      if (profile_valid && profile_ready) begin
+        profile_open_q <= !profile_last;
+      end
+    end
+  end
+
+  // Keep every port closed in reset
+  property p_reset_closed;
+    @(posedge clk) !rst_n |-> !det_ready && !rd_cmd_valid && !rd_beat_ready && !table_req_ready &&
+        !table_rsp_valid && !record_valid && !detections_end;
+  endproperty
+  a_reset_closed :
+  assert property (p_reset_closed);
+
+  // Hold every offer until it is taken
+  property p_det_hold;
+    @(posedge clk) disable iff (!rst_n) det_valid && !det_ready |=> det_valid && $stable(
+        det
+    );
+  endproperty
+  a_det_hold :
+  assert property (p_det_hold);
+
+  property p_rd_cmd_hold;
+    @(posedge clk) disable iff (!rst_n) rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
+        rd_cmd
+    );
+  endproperty
+  a_rd_cmd_hold :
+  assert property (p_rd_cmd_hold);
+
+  property p_table_req_hold;
+    @(posedge clk) disable iff (!rst_n)
+        table_req_valid && !table_req_ready |=> table_req_valid && $stable(
+        table_req
+    );
+  endproperty
+  a_table_req_hold :
+  assert property (p_table_req_hold);
+
+  property p_record_hold;
+    @(posedge clk) disable iff (!rst_n) record_valid && !record_ready |=> record_valid && $stable(
+        record
+    );
+  endproperty
+  a_record_hold :
+  assert property (p_record_hold);
+
+  property p_job_hold;
+    @(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid && $stable(
+        job
+    );
+  endproperty
+  a_job_hold :
+  assert property (p_job_hold);
+
+  property p_item_hold;
+    @(posedge clk) disable iff (!rst_n) item_valid && !item_ready |=> item_valid && $stable(
+        item
+    );
+  endproperty
+  a_item_hold :
+  assert property (p_item_hold);
+
+  // Keep each gather burst aligned and within one 4 KB page
+  property p_rd_cmd_page;
+    @(posedge clk) disable iff (!rst_n) rd_cmd_valid |->
+        rd_cmd.address[4:0] == '0 &&
+        (8'(rd_cmd.address[11:5]) + 8'(rd_cmd.beats_minus_one)) < 8'(PageBeats);
+  endproperty
+  a_rd_cmd_page :
+  assert property (p_rd_cmd_page);
+
+  // Gather only readable groups, with room for every beat
+  property p_reserve_readable;
+    @(posedge clk) disable iff (!rst_n) reserve |-> tag_readable[reserve_tag] && info_push_ready;
+  endproperty
+  a_reserve_readable :
+  assert property (p_reserve_readable);
+
+  property p_beat_room;
+    @(posedge clk) disable iff (!rst_n) rd_beat_valid |-> rd_beat_ready && beats_owed_q != '0;
+  endproperty
+  a_beat_room :
+  assert property (p_beat_room);
+
+  property p_credit_balance;
+    @(posedge clk) disable iff (!rst_n)
+        32'(credit) + 32'(beat_fill) + 32'(beats_owed_q) == BeatFifoDepth;
+  endproperty
+  a_credit_balance :
+  assert property (p_credit_balance);
+
+  property p_beat_pop;
+    @(posedge clk) disable iff (!rst_n) beat_pop |-> beat_fill != '0;
+  endproperty
+  a_beat_pop :
+  assert property (p_beat_pop);
+
+  // Fill only a claimed buffer, and claim only a cleared one
+  property p_claim_free;
+    @(posedge clk) disable iff (!rst_n) claim_valid |-> grid_free[claim_buffer] && !sweep_active;
+  endproperty
+  a_claim_free :
+  assert property (p_claim_free);
+
+  property p_acc_claimed;
+    @(posedge clk) disable iff (!rst_n)
+        acc_valid |-> !grid_free[acc_buffer] && !grid_full[acc_buffer];
+  endproperty
+  a_acc_claimed :
+  assert property (p_acc_claimed);
+
+  // Keep a grid word from being read and written in one cycle
+  property p_acc_read_write;
+    @(posedge clk) disable iff (!rst_n) acc_read && acc_write |-> acc_read_key != acc_write_key;
+  endproperty
+  a_acc_read_write :
+  assert property (p_acc_read_write);
+
+  property p_feed_clear;
+    @(posedge clk) disable iff (!rst_n) feed_read_enable && clear_write &&
+        feed_read_buffer == clear_buffer |-> feed_read_address != clear_address;
+  endproperty
+  a_feed_clear :
+  assert property (p_feed_clear);
+
+  // Keep the accumulation and the feed on different buffers
+  property p_acc_read_buffer;
+    @(posedge clk) disable iff (!rst_n) acc_read && feed_read_enable |->
+        acc_read_key[KeyWidth-1] != feed_read_buffer;
+  endproperty
+  a_acc_read_buffer :
+  assert property (p_acc_read_buffer);
+
+  property p_acc_write_buffer;
+    @(posedge clk) disable iff (!rst_n) acc_write && clear_write |->
+        acc_write_key[KeyWidth-1] != clear_buffer;
+  endproperty
+  a_acc_write_buffer :
+  assert property (p_acc_write_buffer);
+
+  property p_sweep_alone;
+    @(posedge clk) disable iff (!rst_n)
+        sweep_active |-> !acc_valid && !feed_read_enable && !clear_write;
+  endproperty
+  a_sweep_alone :
+  assert property (p_sweep_alone);
+
+  // Run the eight transform paths in lockstep
+  property p_paths_lockstep;
+    @(posedge clk) disable iff (!rst_n)
+        (path_in_ready == '0 || path_in_ready == '1) &&
+        (path_out_valid == '0 || path_out_valid == '1);
+  endproperty
+  a_paths_lockstep :
+  assert property (p_paths_lockstep);
+
+  for (genvar lane = 1; lane < GridLanes; lane++) begin : g_lane
+    property p_path_framing;
+      @(posedge clk) disable iff (!rst_n) path_out_valid[0] |->
+          path_out_bin[lane] == path_out_bin[0] && path_out_first[lane] == path_out_first[0] &&
+          path_out_last[lane] == path_out_last[0];
+    endproperty
+    a_path_framing :
+    assert property (p_path_framing);
+  end
+
+  // Write a spectrum buffer only while it is claimed, never the one being read
+  property p_spectrum_claimed;
+    @(posedge clk) disable iff (!rst_n)
+        spectrum_write_enable |-> !spectrum_free[spectrum_write_address[SpectrumAddrWidth-1]];
+  endproperty
+  a_spectrum_claimed :
+  assert property (p_spectrum_claimed);
+
+  property p_spectrum_apart;
+    @(posedge clk) disable iff (!rst_n) spectrum_write_enable && spectrum_read_enable |->
+        spectrum_write_address[SpectrumAddrWidth-1] != spectrum_read_address[SpectrumAddrWidth-1];
+  endproperty
+  a_spectrum_apart :
+  assert property (p_spectrum_apart);
+
+  property p_spectrum_release;
+    @(posedge clk) disable iff (!rst_n)
+        spectrum_release_valid |-> !spectrum_free[spectrum_release_buffer];
+  endproperty
+  a_spectrum_release :
+  assert property (p_spectrum_release);
+
+  property p_partial_apart;
+    @(posedge clk) disable iff (!rst_n) partial_write_enable && partial_read_enable |->
+        partial_write_address != partial_read_address;
+  endproperty
+  a_partial_apart :
+  assert property (p_partial_apart);
+
+  // Hand over each profile from its first bin to its last
+  property p_profile_framing;
+    @(posedge clk) disable iff (!rst_n)
+        profile_valid && profile_ready |-> profile_first == !profile_open_q;
+  endproperty
+  a_profile_framing :
+  assert property (p_profile_framing);
+
+  property p_profile_taken;
+    @(posedge clk) disable iff (!rst_n) profile_valid |-> profile_ready;
+  endproperty
+  a_profile_taken :
+  assert property (p_profile_taken);
+
+  // Give every record room in the output buffer
+  property p_record_room;
+    @(posedge clk) disable iff (!rst_n) divided_valid |-> record_push_ready;
+  endproperty
+  a_record_room :
+  assert property (p_record_room);
+
+  // Answer every table read once
+  property p_table_answer;
+    @(posedge clk) disable iff (!rst_n) table_rsp_valid |-> table_owed_q != '0;
+  endproperty
+  a_table_answer :
+  assert property (p_table_answer);
+
+  // Expect no write to a bank that the running frame uses
+  property p_table_bank_locked;
+    @(posedge clk) disable iff (!rst_n) table_req_valid && table_req.write && busy |->
+        !(table_req.table_id == TableVaCal && table_req.bank == cfg_bank_va_cal) &&
+        !(table_req.table_id == TableAntenna && table_req.bank == cfg_bank_antenna);
+  endproperty
+  a_table_bank_locked :
+  assert property (p_table_bank_locked);
+
+  // Start only when idle, take detections only within a frame
+  property p_start_idle;
+    @(posedge clk) disable iff (!rst_n) start |-> !busy;
+  endproperty
+  a_start_idle :
+  assert property (p_start_idle);
+
+  property p_det_in_frame;
+    @(posedge clk) disable iff (!rst_n) det_valid && det_ready |-> busy || start;
+  endproperty
+  a_det_in_frame :
+  assert property (p_det_in_frame);
+
+  // End once per frame, after the last record
+
+  property p_end_empty;
+    @(posedge clk) disable iff (!rst_n) detections_end |-> in_flight == '0 && !record_valid;
+  endproperty
+  a_end_empty :
+  assert property (p_end_empty);
+
+  property p_end_pulse;
+    @(posedge clk) disable iff (!rst_n) detections_end |=> !detections_end;
+  endproperty
+  a_end_pulse :
+  assert property (p_end_pulse);
+
+  property p_done_counted;
+    @(posedge clk) disable iff (!rst_n) detection_done |-> in_flight != '0;
+  endproperty
+  a_done_counted :
+  assert property (p_done_counted);
+
+endmodule
