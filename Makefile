@@ -31,9 +31,19 @@ UNIT_TOPS := \
 	hr_cube_writer \
 	hr_doppler \
 	hr_cfar \
+	hr_angle \
 	hr_report \
+	hr_mem_port \
 	hr_regs \
-	hr_frame_seq
+	hr_frame_seq \
+	hr_top
+
+# The reduced build of hr_top, checked by lint and elab beside the full build
+REDUCED_TOP := hr_top
+REDUCED_PARAMS := RANGE_LEN_MAX=256 KEPT_BINS_MAX=128 DOPPLER_LEN_MAX=64 TX_MAX=4 AZIMUTH_LEN_MAX=64 \
+	MAP_CELLS_MAX=8192 LIST_RECORDS_MAX=1024
+REDUCED_FLAGS := $(foreach param,$(REDUCED_PARAMS),-G$(param))
+REDUCED_SLANG_FLAGS := $(foreach param,$(REDUCED_PARAMS),-G $(param))
 
 BUILD_DIR ?= build
 TEST_DIR := $(BUILD_DIR)/test
@@ -62,8 +72,14 @@ lint:
 	    --top-module $$top || failed=$$((failed + 1)); \
 	  $(SLANG) -q -f $(RTL_LIST) -f $(SVA_LIST) --top $$top || failed=$$((failed + 1)); \
 	done; \
+	echo "lint: $(REDUCED_TOP) reduced"; \
+	$(VERILATOR) --lint-only --quiet-stats -Wall $(RTL_WAIVERS) -f $(RTL_LIST) --top-module $(REDUCED_TOP) \
+	  $(REDUCED_FLAGS) || failed=$$((failed + 1)); \
+	$(VERILATOR) --lint-only --quiet-stats -Wall $(RTL_WAIVERS) $(SVA_WAIVERS) -f $(RTL_LIST) -f $(SVA_LIST) \
+	  --top-module $(REDUCED_TOP) $(REDUCED_FLAGS) || failed=$$((failed + 1)); \
+	$(SLANG) -q -f $(RTL_LIST) -f $(SVA_LIST) --top $(REDUCED_TOP) $(REDUCED_SLANG_FLAGS) || failed=$$((failed + 1)); \
 	if [ $$failed -ne 0 ]; then echo "lint: $$failed failing runs"; exit 1; fi; \
-	echo "lint: all $(words $(UNIT_TOPS)) tops clean"
+	echo "lint: all $(words $(UNIT_TOPS)) tops and the reduced $(REDUCED_TOP) clean"
 
 # ---------------------------------------------------------------------------
 # Elaboration checks
@@ -71,7 +87,7 @@ lint:
 # Flatten each top, then fail on latches, loops and bad drivers
 # read_slang ties an undriven net to a constant x, which check does not report, so the netlist is
 # written out and any net tied to x fails the top.
-ELAB_SCRIPT = read_slang -f $(RTL_LIST) --top $$top; \
+ELAB_SCRIPT = read_slang -f $(RTL_LIST) --top $$top $$params; \
 	hierarchy -check -top $$top; \
 	proc; \
 	flatten; \
@@ -81,24 +97,29 @@ ELAB_SCRIPT = read_slang -f $(RTL_LIST) --top $$top; \
 	select -assert-none %; \
 	select -clear; \
 	opt_clean; \
-	write_rtlil $(LOG_DIR)/elab_$$top.il
+	write_rtlil $(LOG_DIR)/elab_$$name.il
+
+# Each run is a top, or a top and a parameter set after a colon
+ELAB_RUNS := $(UNIT_TOPS) $(REDUCED_TOP):reduced
 
 elab:
 	@mkdir -p $(LOG_DIR)
 	@failed=0; \
-	for top in $(UNIT_TOPS); do \
-	  echo "elab: $$top"; \
-	  if ! TMPDIR=/tmp $(YOSYS) -q -l $(LOG_DIR)/elab_$$top.log -p "$(ELAB_SCRIPT)" > /dev/null; then \
-	    echo "elab: $$top FAILED, see $(LOG_DIR)/elab_$$top.log"; \
-	    grep -E 'ERROR|Warning' $(LOG_DIR)/elab_$$top.log | head -20; \
+	for run in $(ELAB_RUNS); do \
+	  top=$${run%%:*}; name=$$top; params=; \
+	  if [ "$$run" != "$$top" ]; then name=$${top}_$${run#*:}; params="$(REDUCED_SLANG_FLAGS)"; fi; \
+	  echo "elab: $$name"; \
+	  if ! TMPDIR=/tmp $(YOSYS) -q -l $(LOG_DIR)/elab_$$name.log -p "$(ELAB_SCRIPT)" > /dev/null; then \
+	    echo "elab: $$name FAILED, see $(LOG_DIR)/elab_$$name.log"; \
+	    grep -E 'ERROR|Warning' $(LOG_DIR)/elab_$$name.log | head -20; \
 	    failed=$$((failed + 1)); \
-	  elif grep -E "^  connect .*[0-9]+'[01xz]*x" $(LOG_DIR)/elab_$$top.il; then \
-	    echo "elab: $$top FAILED, nets above are undriven or tied to x"; \
+	  elif grep -E "^  connect .*[0-9]+'[01xz]*x" $(LOG_DIR)/elab_$$name.il; then \
+	    echo "elab: $$name FAILED, nets above are undriven or tied to x"; \
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	if [ $$failed -ne 0 ]; then echo "elab: $$failed failing tops"; exit 1; fi; \
-	echo "elab: all $(words $(UNIT_TOPS)) tops clean"
+	if [ $$failed -ne 0 ]; then echo "elab: $$failed failing runs"; exit 1; fi; \
+	echo "elab: all $(words $(ELAB_RUNS)) runs clean"
 
 # ---------------------------------------------------------------------------
 # Unit tests
@@ -187,6 +208,10 @@ $(TEST_DIR)/model/%/status: $(TEST_DIR)/model/%/selftest FORCE
 
 TEST_STATUS += $(foreach test,$(MODEL_TESTS),$(TEST_DIR)/model/$(test)/status)
 
+# Top-level cases, which run with the unit tests
+include dv/top/top.mk
+TEST_STATUS += $(TOP_STATUS)
+
 test-runs: $(TEST_STATUS)
 
 test:
@@ -204,10 +229,19 @@ test:
 FORCE:
 
 # ---------------------------------------------------------------------------
+# Mutants
+
+.PHONY: mutants
+
+# Run every row of dv/mutants/mutants.csv on its own copy under build/mutants
+mutants:
+	@python3 scripts/mutants.py run -j $(JOBS)
+
+# ---------------------------------------------------------------------------
 # Formatting and cleanup
 
 format-check:
 	$(VERIBLE_FORMAT) --verify --inplace $(shell find rtl -name '*.sv' | sort)
 
 clean:
-	rm -rf $(TEST_DIR) $(LOG_DIR)
+	rm -rf $(TEST_DIR) $(LOG_DIR) $(TOP_BUILD_DIR)

@@ -49,9 +49,31 @@ rtl/post/hr_cfar_rank.sv
 rtl/post/hr_cfar_engine.sv
 rtl/post/hr_cfar_emit.sv
 rtl/post/hr_cfar.sv
+rtl/post/hr_angle_pkg.sv
+rtl/post/hr_angle_gather.sv
+rtl/post/hr_angle_tables.sv
+rtl/post/hr_angle_correct.sv
+rtl/post/hr_angle_grid.sv
+rtl/post/hr_angle_azimuth.sv
+rtl/post/hr_angle_profile.sv
+rtl/post/hr_angle_search.sv
+rtl/post/hr_angle_elevation.sv
+rtl/post/hr_angle_record.sv
+rtl/post/hr_angle.sv
 rtl/post/hr_report_source.sv
 rtl/post/hr_report.sv
+rtl/top/hr_mem_port_pkg.sv
+rtl/top/hr_mem_port_wrr.sv
+rtl/top/hr_mem_port_wbuf.sv
+rtl/top/hr_mem_port_warb.sv
+rtl/top/hr_mem_port_wdata.sv
+rtl/top/hr_mem_port_rarb.sv
+rtl/top/hr_mem_port_resp.sv
+rtl/top/hr_mem_port_tags.sv
+rtl/top/hr_mem_port.sv
 rtl/top/hr_regs_counters.sv
 rtl/top/hr_regs.sv
 rtl/top/hr_frame_seq_check.sv
 rtl/top/hr_frame_seq.sv
+rtl/top/hr_top_events.sv
+rtl/top/hr_top.sv

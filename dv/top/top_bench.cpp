@@ -61,7 +61,11 @@ void Bench::tick() {
 }
 
 void Bench::reset(uint32_t cycles) {
+  // Lower rst_n from high, because a two-state simulator sees no assertion in a signal that starts low
+  top_->rst_n = 1;
+  top_->eval();
   top_->rst_n = 0;
+  top_->eval();
   apb_.reset();
   memory_.reset();
   for (auto &mmic : mmics_) mmic->reset();

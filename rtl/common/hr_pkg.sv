@@ -249,7 +249,7 @@ package hr_pkg;
   // Read burst command
   typedef struct packed {
     logic [AxiAddrWidth-1:0] address;
-    logic [AxiLenWidth-1:0] beats_minus_one;
+    logic [AxiLenWidth-1:0]  beats_minus_one;
   } rd_cmd_t;
 
   // Read data beat, memory port to requester

@@ -6,19 +6,21 @@ module hr_reset_sync (
     output logic rst_n_sync
 );
 
-  localparam int unsigned Stages = 2;
-
-  logic [Stages-1:0] sync_q;
+  // Keep the two stages in separate flops, because only the second one drives resets
+  logic stage1_q;
+  logic stage2_q;
 
   // Assert at once, release after two clock edges
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
-      sync_q <= '0;
+      stage1_q <= 1'b0;
+      stage2_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[Stages-2:0], 1'b1};
+      stage1_q <= 1'b1;
+      stage2_q <= stage1_q;
     end
   end
 
-  assign rst_n_sync = sync_q[Stages-1];
+  assign rst_n_sync = stage2_q;
 
 endmodule

@@ -248,7 +248,7 @@ module hr_report_source
     header_words[3]  = written;
     header_words[4]  = cfar_detections;
     header_words[5]  = dropped_q;
-    header_words[6]  = {27'd0, cfar_not_forwarded != '0, frame_status};
+    header_words[6]  = {27'd0, cfar_not_forwarded != '0 || dropped_q != '0, frame_status};
     header_words[7]  = missing_fragments;
     header_words[8]  = ingest_saturation;
     header_words[9]  = post_saturation;

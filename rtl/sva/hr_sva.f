@@ -13,6 +13,9 @@ rtl/sva/hr_range_fft_chk.sv
 rtl/sva/hr_cube_writer_chk.sv
 rtl/sva/hr_doppler_chk.sv
 rtl/sva/hr_cfar_chk.sv
+rtl/sva/hr_angle_chk.sv
 rtl/sva/hr_report_chk.sv
+rtl/sva/hr_mem_port_chk.sv
 rtl/sva/hr_regs_chk.sv
 rtl/sva/hr_frame_seq_chk.sv
+rtl/sva/hr_top_bind.sv

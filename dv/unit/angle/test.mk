@@ -10,7 +10,7 @@ TEST_TOP := tb_angle
 TEST_CPP := tb_angle.cpp ../../model/hr_model.cpp ../../model/hr_model_arith.cpp
 TEST_SOURCES := $(filter-out $(shell cat rtl/hr.f),$(ANGLE_RTL)) \
 	$(filter-out $(shell cat rtl/sva/hr_sva.f),$(ANGLE_SVA)) \
-	dv/unit/angle/tb_angle.sv dv/unit/angle/tb_angle_bind.sv
+	dv/unit/angle/tb_angle.sv
 TEST_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
 TEST_VARIANTS := full reduced
 TEST_FLAGS_full := -GAZIMUTH_LEN_MAX=128 -GTX_MAX=12 -CFLAGS '-DAZIMUTH_LEN_MAX=128 -DTX_MAX=12'

@@ -82,47 +82,4 @@ module hr_cfar_tb
   assign det_doppler_bin = det.doppler_bin;
   assign det_snr         = det.snr;
 
-  // Attach the assertions
-  bind hr_cfar hr_cfar_chk u_chk (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .start            (start),
-      .busy             (busy),
-      .done             (done),
-      .map_wr_valid     (map_wr_valid),
-      .map_wr_address   (map_wr.address),
-      .group_done_valid (group_done_valid),
-      .group_done_group (group_done_group),
-      .det_valid        (det_valid),
-      .det_ready        (det_ready),
-      .det              (det),
-      .log2_doppler     (log2_doppler_q),
-      .groups           (groups_q),
-      .groups_done      (groups_done_q),
-      .capacity         (capacity_q),
-      .write_busy       (write_busy),
-      .read_enable      (read_enable),
-      .bundle_push      (bundle_push),
-      .bundle_push_ready(bundle_push_ready),
-      .bundle_pop_valid (bundle_pop_valid),
-      .bundle_pop       (bundle_pop),
-      .pre_push         (pre_push),
-      .pre_push_ready   (pre_push_ready),
-      .pre_pop_valid    (pre_pop_valid),
-      .pre_pop          (pre_pop),
-      .ca_push          (ca_push),
-      .ca_push_ready    (ca_push_ready),
-      .ca_valid         (ca_valid),
-      .ca_pop           (ca_pop),
-      .result_valid     (result_valid),
-      .result_slot      (result_address[ResultAddrWidth-1-:SlotWidth]),
-      .emit_slot        (u_emit.slot_q),
-      .emit_forward     (u_emit.forward),
-      .emit_push_ready  (u_emit.push_ready),
-      .emit_group       (u_emit.group_q),
-      .emit_written     (u_emit.written_q),
-      .reader_active    (reader_active),
-      .engine_active    (engine_active)
-  );
-
 endmodule

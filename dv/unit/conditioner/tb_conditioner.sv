@@ -127,19 +127,3 @@ module tb_conditioner (
       !u_dut.g_lane[0].u_lane.valid_s1 && !u_dut.access_q.write;
 
 endmodule
-
-bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .lane_in_valid   (lane_in_valid),
-    .lane_in_ready   (lane_in_ready),
-    .lane_in         (lane_in),
-    .lane_out_valid  (lane_out_valid),
-    .lane_out_ready  (lane_out_ready),
-    .lane_out        (lane_out),
-    .access_pending_q(access_pending_q),
-    .table_req_valid (table_req_valid),
-    .table_req_ready (table_req_ready),
-    .table_req       (table_req),
-    .table_rsp_valid (table_rsp_valid)
-);

@@ -11,7 +11,7 @@ DOPPLER_DESIGN := rtl/common/hr_cmul3.sv rtl/common/hr_twiddle_rom.sv rtl/common
 TEST_TOP := tb_doppler
 TEST_CPP := tb_doppler.cpp ../../model/hr_model.cpp ../../model/hr_model_arith.cpp
 TEST_SOURCES := $(filter-out $(DOPPLER_LISTED),$(DOPPLER_DESIGN)) \
-	dv/unit/doppler/tb_doppler.sv dv/unit/doppler/tb_doppler_bind.sv
+	dv/unit/doppler/tb_doppler.sv
 TEST_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
 TEST_VARIANTS := full reduced
 TEST_FLAGS_full := -GDOPPLER_LEN_MAX=256 -GTX_MAX=12 -GCORNER_HALF_BYTES=262144 \

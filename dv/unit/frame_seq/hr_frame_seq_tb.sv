@@ -330,48 +330,4 @@ module hr_frame_seq_tb
   assign sel_reciprocal = selected.reciprocal;
   assign sel_tag = selected.tag;
 
-  // Attach the assertions
-  bind hr_regs hr_regs_chk u_chk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .psel           (psel),
-      .penable        (penable),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .access         (access),
-      .access_error   (access_error),
-      .producer       (producer_q),
-      .table_req_valid(table_req_valid),
-      .table_req_ready(table_req_ready),
-      .table_req      (table_req),
-      .irq_set        (irq_set),
-      .irq_status     (irq_status_q),
-      .irq_enable     (irq_enable_q),
-      .irq_frame_done (irq_frame_done),
-      .irq_error      (irq_error),
-      .counter_value  (counter_value)
-  );
-
-  bind hr_frame_seq hr_frame_seq_chk u_chk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .owner         (owner_q),
-      .ctx_open      (ctx_open_q),
-      .ctx_buffer    (ctx_buffer_q),
-      .ctx_open_pulse(ctx_open_pulse),
-      .ctx_info      (ctx_info),
-      .post_valid    (post_valid_q),
-      .post_buffer   (post_buffer_q),
-      .post_start    (post_start),
-      .frame_done    (frame_done_pulse),
-      .abort_active  (abort_q),
-      .abort_finish  (abort_finish),
-      .load          (load),
-      .skip          (skip),
-      .refuse        (refuse),
-      .ring_producer (ring_producer),
-      .ring_consumer (consumer_q),
-      .tag_open      (tag_open)
-  );
-
 endmodule

@@ -11,6 +11,6 @@ INGEST_CHAIN_SVA := rtl/sva/hr_conditioner_chk.sv rtl/sva/hr_range_fft_chk.sv rt
 TEST_TOP := tb_ingest_chain
 TEST_CPP := tb_ingest_chain.cpp ../../model/hr_model.cpp ../../model/hr_model_arith.cpp
 TEST_SOURCES := $(filter-out $(shell cat rtl/hr.f),$(INGEST_CHAIN_RTL)) \
-	$(filter-out $(shell cat rtl/sva/hr_sva.f),$(INGEST_CHAIN_SVA)) dv/unit/ingest_chain/ingest_bind.sv \
+	$(filter-out $(shell cat rtl/sva/hr_sva.f),$(INGEST_CHAIN_SVA)) \
 	dv/unit/ingest_chain/tb_ingest_chain.sv
 TEST_FLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/unit/ingest_chain

@@ -108,37 +108,4 @@ module hr_ingress_tb
       (u_ingress.valid_s3_q && u_ingress.word_s3_q.header) ||
       (u_ingress.valid_s4_q && u_ingress.word_s4_q.header);
 
-  // Attach the assertions
-  bind hr_ingress hr_ingress_chk #(
-      .SKID_DEPTH(64),
-      .FILL_WIDTH(7)
-  ) u_chk (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_axis_tvalid       (s_axis_tvalid),
-      .s_axis_tready       (s_axis_tready),
-      .s_axis_tlast        (s_axis_tlast),
-      .s_axis_tdata        (s_axis_tdata),
-      .discard             (discard),
-      .frag_valid          (frag_valid),
-      .frag_ready          (frag_ready),
-      .frag_beat           (frag_beat),
-      .bad_header_pulse    (bad_header_pulse),
-      .late_duplicate_pulse(late_duplicate_pulse),
-      .sequence_gap_pulse  (sequence_gap_pulse),
-      .length_error_pulse  (length_error_pulse),
-      .crc_error_pulse     (crc_error_pulse),
-      .fifo_push_valid     (fifo_push_valid),
-      .fifo_push_ready     (fifo_push_ready),
-      .fifo_pop_valid      (fifo_pop_valid),
-      .fifo_pop_ready      (fifo_pop_ready),
-      .fifo_fill_count     (fifo_fill_count),
-      .stale_count_q       (stale_count_q),
-      .skid_in_valid       (skid_in_valid),
-      .skid_in_ready       (skid_in_ready),
-      .insert_pending_q    (insert_pending_q),
-      .output_open_q       (output_open_q),
-      .pipe_enable         (pipe_enable)
-  );
-
 endmodule

@@ -9,4 +9,4 @@ TEST_TOP := tb_mem_port
 TEST_CPP := tb_mem_port.cpp ref_mem_tags.cpp
 TEST_SOURCES := $(filter-out $(shell cat rtl/hr.f),$(MEM_PORT_RTL)) \
 	$(filter-out $(shell cat rtl/sva/hr_sva.f),$(MEM_PORT_SVA)) \
-	dv/unit/mem_port/tb_mem_port.sv dv/unit/mem_port/tb_mem_port_bind.sv
+	dv/unit/mem_port/tb_mem_port.sv

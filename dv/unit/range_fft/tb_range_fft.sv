@@ -115,20 +115,3 @@ module tb_range_fft (
           !u_dut.g_path[0].u_path.core_in_ready};
 
 endmodule
-
-bind hr_range_fft_path hr_range_fft_chk #(
-    .COUNT_WIDTH($bits(started_q))
-) u_range_fft_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .lane_in_valid  (lane_in_valid),
-    .lane_in_ready  (lane_in_ready),
-    .lane_in        (lane_in),
-    .range_out_valid(range_out_valid),
-    .range_out_ready(range_out_ready),
-    .range_out      (range_out),
-    .enable         (enable),
-    .marker_due     (marker_due),
-    .started_q      (started_q),
-    .finished_q     (finished_q)
-);

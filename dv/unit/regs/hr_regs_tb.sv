@@ -117,26 +117,4 @@ module hr_regs_tb
   assign table_req_index = table_req.index;
   assign table_req_data  = table_req.data;
 
-  // Attach the assertions
-  bind hr_regs hr_regs_chk u_chk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .psel           (psel),
-      .penable        (penable),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .access         (access),
-      .access_error   (access_error),
-      .producer       (producer_q),
-      .table_req_valid(table_req_valid),
-      .table_req_ready(table_req_ready),
-      .table_req      (table_req),
-      .irq_set        (irq_set),
-      .irq_status     (irq_status_q),
-      .irq_enable     (irq_enable_q),
-      .irq_frame_done (irq_frame_done),
-      .irq_error      (irq_error),
-      .counter_value  (counter_value)
-  );
-
 endmodule

@@ -92,30 +92,4 @@ module hr_report_tb
   assign wr_beat_data           = wr_beat.data;
   assign wr_beat_last           = wr_beat.last;
 
-  // Attach the assertions
-  bind hr_report hr_report_chk u_chk (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .start              (start),
-      .busy               (busy),
-      .list_beat          (list_beat_q),
-      .stats_beat         (stats_beat),
-      .tail_beats         (tail_beats),
-      .record_valid       (record_valid),
-      .record_ready       (record_ready),
-      .record             (record),
-      .other_writes_done  (other_writes_done),
-      .report_tag_readable(report_tag_readable),
-      .tag_close_valid    (tag_close_valid),
-      .header_request     (header_request),
-      .source_waiting     (u_source.state_q == 3'd4),
-      .wr_cmd_valid       (wr_cmd_valid),
-      .wr_cmd_ready       (wr_cmd_ready),
-      .wr_cmd             (wr_cmd),
-      .wr_beat_valid      (wr_beat_valid),
-      .wr_beat_ready      (wr_beat_ready),
-      .wr_beat            (wr_beat),
-      .frame_done         (frame_done)
-  );
-
 endmodule

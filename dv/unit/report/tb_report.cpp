@@ -314,7 +314,7 @@ class Bench {
                                  written,
                                  cfar_detections,
                                  dropped,
-                                 status | (test.cfar_extra != 0 ? 16u : 0u),
+                                 status | (test.cfar_extra != 0 || dropped != 0 ? 16u : 0u),
                                  missing,
                                  ingest_sat,
                                  post_sat,
