@@ -1017,7 +1017,9 @@ Errors
 ------
 
 A write response or read beat with SLVERR or DECERR marks the frame that owns
-the transaction bad. The frame runs to completion with its data as returned,
+the transaction bad. A write on the tag of cube buffer A or B belongs to the
+frame of that buffer. Every read, and every write on a Doppler group tag or
+the report tag, belongs to the frame in post. The frame runs to completion with its data as returned,
 its header status bit 0 is set, and ``IRQ_STATUS.MEM_ERROR`` is set. The next
 frame starts clean. Responses are never retried. A response whose ID has nothing outstanding is
 dropped.
@@ -1039,7 +1041,7 @@ buffer has completed and the header's write response has returned.
 ``LIST_OVERFLOW``, ``FRAGMENT_MISSING`` and ``SATURATION`` where bits 0, 4, 1
 and 2 of the frame header's status are set. ``INGRESS_ERROR`` is set as soon
 as a port counts a bad header, CRC error, length error, late or duplicate
-fragment, and ``RAW_INCOMPLETE`` when a capture ends early.
+fragment, or the aligner counts a late fragment, and ``RAW_INCOMPLETE`` when a capture ends early.
 
 Frame start
 -----------
@@ -1230,11 +1232,12 @@ They count since reset.
    * - 0x0160
      - Frames skipped
    * - 0x0164
-     - Range saturation events
+     - Range saturation events (range FFT and cube conversion, without the
+       calibration)
    * - 0x0168
      - Doppler saturation events
    * - 0x016C
-     - List overflow records
+     - List overflow: records dropped plus detections not forwarded by CFAR
    * - 0x0170
      - Memory errors, one per write response and one per read burst that
        carried SLVERR or DECERR
