@@ -31,9 +31,10 @@ First review
        issued. The end-of-frame marker follows the last chirp, and the cube
        writer closes the buffer tag when the marker passes. A region is
        readable only with its tag closed and its count at zero.
-     - ``ingest_chain`` unit test (tag close after the last row command).
-       The top-level test with delayed responses on the last chirp does not
-       exist yet.
+     - ``ingest_chain`` unit test (tag close after the last row command)
+       and ``mem_port`` unit test (readable only with the tag closed and its
+       count at zero). The top-level test with delayed responses on the last
+       chirp is ``review-1`` of ``dv/top``.
    * - 2
      - Back-to-back frames at full duty with ``frame_start`` before the last
        trailer: closing chirps at the pulse lost every frame's last chirp and
@@ -43,8 +44,9 @@ First review
        write. Slots come from a chirp sequence number that runs across
        frames. Only the frame-end timer closes a frame's remaining chirps.
      - ``aligner`` unit test (back-to-back frames with different ``N``,
-       ``frame_start`` before the last trailer). The top-level test with
-       different descriptors does not exist yet.
+       ``frame_start`` before the last trailer) and ``review-2`` of
+       ``dv/top`` (two frames of different ``N``, ``K`` and ``T``, both
+       bit-exact, no fragment missing).
    * - 3
      - Capacity 512 with 40 second peaks among 512 detections wrote 552
        records, 640 bytes past the list, with an overflow count of 0.
@@ -53,7 +55,8 @@ First review
        overflow count. CFAR also stops at the capacity. Records drop in CFAR
        order, first peak before second.
      - ``report`` unit test (capacity below the record count with two-peak
-       detections) and ``cfar`` unit test (capacity reached).
+       detections), ``cfar`` unit test (capacity reached) and ``review-3`` of
+       ``dv/top``.
    * - 4
      - T = 8, D = 128, K = 512: a spare slot inside a buffer made it 33 MB,
        so with B placed right after A, ingest of frame N overwrote the slot
@@ -62,7 +65,9 @@ First review
      - No spare slot inside a buffer. Group 0's output goes to one spare
        region with its own base register, owned by the frame in post.
      - ``doppler`` unit test (writes only into slot ``g - 1`` or the spare
-       region). The top-level test with adjacent buffers does not exist yet.
+       region) and ``review-4`` of ``dv/top`` (A and B adjacent, ownership
+       checked on every access). ``review-4`` runs at N = 64 and K = 32, not
+       at the largest cube.
    * - 5
      - T = 4, D = 256, 1,024 chirps: 128 KB corner-turn halves gave
        one-beat bursts that needed 37 write slots, so the Doppler pass took
@@ -70,8 +75,9 @@ First review
      - Medium
      - Corner-turn halves of 256 KB, ``G`` the largest multiple of 8 that
        divides ``V`` and fits, ``G = V`` merging cells into longer bursts.
-     - ``doppler`` unit test reports cycles per group at D = 256 and D = 64.
-       The steady-state run at 1,024 chirps does not exist yet.
+     - ``doppler`` unit test reports cycles per group at D = 256 (99.2 % of
+       the compute rate at a 50 % grant) and D = 64 (99.8 %). The
+       steady-state run at 1,024 chirps does not exist yet.
    * - 6
      - No detections in the last groups: the header's response returned
        while the last Doppler block was still queued, so a later SLVERR was
@@ -80,8 +86,9 @@ First review
      - The header is written, and the buffer and spare region released,
        only when every Doppler group tag is closed with a zero count and all
        reads are complete.
-     - ``report`` unit test (header only after all responses). The
-       top-level SLVERR test does not exist yet.
+     - ``report`` unit test (header only after all responses) and
+       ``mem_port`` unit test (errors reported with their tag). The
+       top-level SLVERR test is ``mem-error`` of ``dv/top``.
    * - 7
      - A short reset with reads outstanding and a write burst half sent let
        stale beats and responses reach the restarted block.
@@ -89,8 +96,9 @@ First review
      - ``rst_n`` is ARESETn of every AXI4 and AXI4-Stream port, every
        handshake output is low in reset, and the first frame number after a
        reset comes from a register.
-     - ``ingress`` unit test (reset in mid-fragment, a beat in the first
-       cycle after reset). The top-level reset test does not exist yet.
+     - ``ingress`` and ``mem_port`` unit tests (reset in mid-traffic with
+       the memory model reset alongside, an access in the first cycle after
+       reset). The top-level reset test does not exist yet.
    * - 8
      - An early ``frame_start`` or a dead link made 156 empty chirps each
        read out zero-filled for 4,096 cycles, which filled the skids of the
@@ -108,16 +116,19 @@ First review
      - W-beat arbitration, an AW only with its burst buffered and at most one
        burst ahead, beat-counted weights giving ingest 60 %, and 14 write
        slots reserved for ingest.
-     - Not covered yet: the memory port and the sustained-ingest run do not
-       exist yet.
+     - ``mem_port`` unit test (beat-counted share of at least 60 % with
+       two-beat rows at a 25 % grant, whole-burst AW, reserved slots). The
+       sustained-ingest run does not exist yet.
    * - 10
      - A 16-row antenna table at two samples per cycle needed 1,024 cycles
        per detection and a frame latency of 1.06 M cycles.
      - High
      - The azimuth stage transforms eight samples per cycle, 256 cycles per
        detection for any table.
-     - ``angle`` unit test measures cycles per detection with a 16-row
-       table. The frame-latency run does not exist yet.
+     - ``angle`` unit test measures 256 cycles per detection with a 16-row
+       table. ``make latency`` measured 546,619 cycles with a four-row
+       table. The run with a 16-row table and the detections in the last
+       groups does not exist yet.
 
 Second review
 -------------

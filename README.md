@@ -24,19 +24,22 @@ a detection list. It runs on one clock at 360 MHz (ASAP7).
 | `doc/interface.rst` | Normative specification: ports, registers, descriptors, formats, DRAM layouts, every fixed-point step |
 | `doc/microarchitecture.rst` | Units, their streams and memories |
 | `doc/common_library.rst` | Shared modules and their conventions |
+| `doc/test_plan.rst` | Unit and top-level tests, and the cases not yet built |
 | `doc/design_review.rst` | Review findings, fixes and the tests that cover them |
+| `doc/mutants.rst` | The mutant table and how it is drawn and run |
 | `sw/hr_rsp_regs.h` | C register header |
 
 ## Layout
 
 | Folder | Content |
 | --- | --- |
-| `rtl/` | RTL, file list `rtl/hr.f`, bound checkers in `rtl/sva/` |
+| `rtl/` | RTL, file list `rtl/hr.f`, bound checkers and their list in `rtl/sva/` |
 | `dv/model/` | Bit-exact C++ reference model |
 | `dv/unit/` | Unit testbenches (C++ Verilator harnesses) |
-| `dv/tests/` | Test inputs: `cases/` written by the project, `fixtures/` from elsewhere |
-| `syn/` | Synthesis and layout set-up |
-| `scripts/` | Generators of constant tables |
+| `dv/top/` | Top-level testbench: MMIC drivers, AXI memory model, scene generator |
+| `dv/mutants/` | Mutant table |
+| `dv/tests/` | Test inputs: `cases/` written by the project, `fixtures/` from elsewhere (both empty so far) |
+| `scripts/` | Twiddle table generator and the mutant script |
 
 ## Building and testing
 
@@ -46,36 +49,66 @@ The test command is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang), `make test` (every unit
-testbench, with assertions on and random initial state) and `make elab`
-(Yosys: no latch, combinational loop, undriven or multiply driven net).
-`.ci/run` installs what these need and runs the same command.
+It runs `make lint` (Verilator `-Wall` and slang on every unit and on
+`hr_top` at the full and the reduced build), `make elab` (Yosys: no latch,
+combinational loop, undriven or multiply driven net, at both builds) and
+`make test` (every unit testbench, the model self-tests and the top-level
+cases, with assertions on and random initial state). `.ci/run` installs what
+these need and runs the same command. Other targets:
 
-## Status
+| Target | Runs |
+| --- | --- |
+| `make latency` | The frame-latency case of the top-level testbench (about three minutes) |
+| `make mutants` | Every row of the mutant table, each on a copy of the tree |
+| `make format-check` | Verible formatting of `rtl/` |
 
-This is the first build of the block. The common library and the units of
-both stages exist as separate units with their own testbenches. `hr_top`,
-the memory port, the frame sequencer and the registers are not built yet, so
-nothing runs end to end.
+## Features
+
+- Four ingress checkers with 64-beat skid FIFOs, header checks (including the
+  chirp-trigger count), CRC-32, sequence-gap, late and duplicate detection.
+- Chirp aligner with a three-chirp ring, event building with chirp and
+  frame-end timers, two ingest contexts and per-frame fragment maps.
+- DC removal, RX calibration and window on two lanes, two range FFT paths of
+  run-time length 16 to 1,024, cube writer with tile addressing and write
+  tags.
+- Doppler engine with corner turns, two FFT paths of length 16 to 256,
+  non-coherent integration and the log2 map.
+- OS and CA CFAR with the 3x3 peak test, angle engine with TDM-MIMO phase
+  correction, 2D FFT, two-peak search and parabolic interpolation, report
+  writer with capacity and overflow handling.
+- AXI4 memory port with beat-counted write arbitration, reserved ingest
+  slots and per-tag write tracking, frame sequencer with descriptor ring and
+  buffer ownership, APB4 registers and table windows with bank locks.
 
 ## Measured results
 
-No target of the requirements has been measured yet, because the top level
-does not exist.
+| Target | Required | Measured | Make target |
+| --- | --- | --- | --- |
+| Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,619 cycles | `make latency` |
+| Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 | `make test` (`angle` unit test) |
+| Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.04 % with two-beat rows | `make test` (`mem_port` unit test) |
+| Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 99.2 % | `make test` (`doppler` unit test) |
+| Sustained ingest | no dropped chirp, no backpressure beyond the skid | not measured | none yet |
+| Accuracy and detection | 0.5 dB, 0.05 bin, 98 % | not measured | none yet |
+| Clock on ASAP7 | 360 MHz | not measured | none yet |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| `hr_top`, `hr_mem_port`, `hr_frame_seq`, `hr_regs` not built | Not started in this build |
-| Top-level testbench and transaction-level tests not built | Needs `hr_top` |
-| Sustained-ingest and frame-latency targets not measured | Needs `hr_top` |
-| Accuracy and detection targets not measured | Needs `hr_top` and the scene generator |
-| ADC-saturation and interference detection not built | Deferred to a later build |
-| Raw-capture tap not built | Deferred to a later build |
-| Skew histograms, CRC-error and arrival-time logs not built | Deferred to a later build |
-| Statistics block contents not built | Deferred to a later build |
-| Abort, skipped frames, error responses and table bank locks not built | Need the frame sequencer and the registers |
-| `make coverage`, `make formal`, `make mutants` not provided | They join once every unit runs at the top level |
-| `make synth` and `make pnr` not run | No layout has been attempted yet |
-| Design-review findings 1, 2, 4, 5, 6, 7, 9, 10, 12 only partly covered | Their top-level tests need `hr_top` (see `doc/design_review.rst`) |
+| ADC-saturation and interference detection not built | Deferred to a later build; the specification defines it |
+| Raw-capture tap not built | Deferred; `RAW_STATUS` reads 0 and the raw writer port of the memory port is idle |
+| Skew histograms, CRC-error and arrival-time logs not built | Deferred; their register windows answer with `pslverr` |
+| Statistics block contents not built | Only words 28 and 29 are filled, the rest is written as zero |
+| Abort not built in the post units | Doppler, CFAR, angle and report writer have no abort input, so an abort during post is not expected to finish cleanly; untested at the top |
+| Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
+| Sustained-ingest, accuracy and detection targets not measured | Their runs are not built (`doc/test_plan.rst`) |
+| Frame latency with a 16-row antenna table not run | Design-review finding 10; the angle unit test measures 256 cycles per detection with such a table |
+| CFAR below one cell per cycle on average | The `cfar` unit test measures 0.89 to 0.96 cells per cycle, because of a bubble per group and the final readout |
+| Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds; it reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
+| Saturation events near a frame boundary may be charged to the neighbouring frame | Events are charged to the context last seen on the lane nearest where they are raised |
+| Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
+| Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
+| `make coverage` and `make formal` not provided | No coverage run and no SymbiYosys proof yet |
+| `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
+| Design-review findings 5, 7, 8, 9, 10 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
