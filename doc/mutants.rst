@@ -75,13 +75,52 @@ so the results are committed with the table.
        rows may be waived, and any further waived row fails.
      - passed, not run
    * - ``equivalent``
-     - Set by hand once eqy or mcy proves the faulty line equivalent. The
-       ``reason`` column names the proof file, which must exist.
-     - passed, not run
+     - Set by hand once a proof shows that the faulty line changes no
+       output. The ``reason`` column begins with the proof file. The script
+       runs the proof on every run, and a missing file, a failed or
+       undecided proof, an error or a time-out fails the row.
+     - passed when the proof passes
 
 A row that survives needs a new test that kills it, or a proof that the
 fault cannot change any output. A new test that fails on the unchanged
 design stays in the suite as a known issue.
+
+Equivalence proofs
+------------------
+
+A proof is kept in ``dv/mutants/proofs/<id>/`` as a SymbiYosys file
+``<id>.sby`` and the Yosys script ``miter.ys`` that it runs. Both are written
+by ``scripts/mutant_miter.py <id>``, which holds the files, parameters and
+cut points of each proof. For a row marked
+``equivalent`` the script copies the unchanged ``rtl/`` to
+``build/mutants/<id>/gold/`` and the faulty one to
+``build/mutants/<id>/gate/``, copies the proof files beside them and runs::
+
+   sby -f <id>.sby
+
+The row passes when SymbiYosys ends with ``PASS`` and the engine reports
+``Property proved``. The summary line of the row quotes that line.
+
+``miter.ys`` elaborates both copies with ``read_slang`` at the parameters of
+the row's test and builds a miter that compares every output of the two
+copies in every cycle. Both copies start from the same state, with every
+flop and memory word at zero, and ``rst_n`` is a free input, so reset can be
+asserted in any cycle and the reset values of the two copies take effect
+together. The engine is ``abc pdr``, which proves the property for every
+cycle with no depth limit.
+
+A large unit can be cut at its submodules. Each submodule named with
+``--blackboxed-module`` is removed by ``expose -evert``. Its inputs become
+outputs of the miter, so they are compared like the unit's own outputs, and
+its outputs become inputs that both copies share. This is sound because the
+two copies of an unchanged submodule give the same outputs whenever their
+inputs have always been the same. A cut can also fail a true equivalence,
+when a submodule input differs only in a cycle where the submodule ignores
+it, and such a row needs a larger proof.
+
+The requirements name eqy or mcy for these proofs. The faults drawn so far
+change reset values, which only a sequential proof from a common reset can
+judge, so a SymbiYosys miter is used in place of the partitions of eqy.
 
 Table columns
 -------------

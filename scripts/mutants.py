@@ -1242,11 +1242,54 @@ def settle(rows):
             else:
                 settled[row["id"]] = ("passed", f"waived: {reason}")
         elif status == "equivalent":
-            if not reason or not (ROOT / reason).is_file():
+            proof = proof_file(reason)
+            if proof is None:
                 settled[row["id"]] = ("failed", f"equivalent, but the proof '{reason}' is missing")
-            else:
-                settled[row["id"]] = ("passed", f"equivalent, proof in {reason}")
     return settled
+
+
+def proof_file(reason):
+    # Take the proof file from the first word of the reason
+    words = reason.split()
+    if not words or not words[0].endswith(".sby") or not (ROOT / words[0]).is_file():
+        return None
+    return ROOT / words[0]
+
+
+def run_proof(row, timeout):
+    # Lay the unchanged and the faulty RTL side by side and run the proof on them
+    proof = proof_file(row["reason"].strip())
+    folder = WORK / row["id"]
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "gold" / "rtl")
+    shutil.copytree(ROOT / "rtl", folder / "gate" / "rtl")
+    problem = apply_row(row, folder / "gate")
+    if problem:
+        return "failed", f"proof not run, {problem}"
+    for source in proof.parent.iterdir():
+        if source.is_file():
+            shutil.copy2(source, folder / source.name)
+    if shutil.which("sby") is None:
+        return "failed", "proof not run, sby is not on PATH"
+    log = folder / "sby.log"
+    with log.open("w") as handle:
+        process = subprocess.Popen(["sby", "-f", proof.name], cwd=folder, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "failed", f"proof undecided within {timeout} s"
+    status_file = folder / proof.stem / "status"
+    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+    lines = log.read_text(errors="replace").splitlines()
+    proved = [line.split("engine_0: ", 1)[-1].strip() for line in lines if "Property proved" in line]
+    if status == "PASS" and proved:
+        return "passed", f"equivalent, {shown(proof)}: {proved[-1]}"
+    return "failed", f"equivalent, but {shown(proof)} ended {status}, log in {shown(log)}"
 
 
 def command_run(arguments):
@@ -1262,9 +1305,11 @@ def command_run(arguments):
     selected = [row for row in rows if not arguments.ids or row["id"] in arguments.ids]
     settled = settle(rows)
     results = {row["id"]: settled[row["id"]] for row in selected if row["id"] in settled}
-    to_run = [row for row in selected if row["id"] not in settled]
-    say(f"run: {len(selected)} rows, {len(to_run)} to run, {len(results)} settled in the "
-        f"table, {arguments.jobs} in parallel")
+    proofs = [row for row in selected
+              if row["status"] == "equivalent" and row["id"] not in settled]
+    to_run = [row for row in selected if row["id"] not in settled and row not in proofs]
+    say(f"run: {len(selected)} rows, {len(to_run)} to run, {len(proofs)} proofs to run, "
+        f"{len(results)} settled in the table, {arguments.jobs} in parallel")
     lock = threading.Lock()
 
     # Run every needed test once on an unchanged copy
@@ -1309,8 +1354,20 @@ def command_run(arguments):
             say(f"run: [{len(finished)}/{len(to_run)}] {identifier} {row['file']}:{row['line']} "
                 f"{row['operator']} -> {outcome[0]}: {outcome[1]}")
 
+    # Run the equivalence proof of each row marked equivalent
+    def run_equivalence(row):
+        started = time.monotonic()
+        say(f"proof: {row['id']} {row['file']}:{row['line']} started")
+        outcome, detail = run_proof(row, arguments.timeout)
+        with lock:
+            results[row["id"]] = (outcome, f"{detail}, {time.monotonic() - started:.0f} s")
+            say(f"proof: {row['id']} -> {outcome}: {results[row['id']][1]}")
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        list(pool.map(run_row, to_run))
+        jobs = [pool.submit(run_row, row) for row in to_run]
+        jobs += [pool.submit(run_equivalence, row) for row in proofs]
+        for job in jobs:
+            job.result()
 
     # Record the outcome of every row that was run
     for row in rows:
