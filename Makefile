@@ -208,6 +208,9 @@ $(TEST_DIR)/model/%/status: $(TEST_DIR)/model/%/selftest FORCE
 
 TEST_STATUS += $(foreach test,$(MODEL_TESTS),$(TEST_DIR)/model/$(test)/status)
 
+# Keep the self-test binaries between runs
+.PRECIOUS: $(TEST_DIR)/model/%/selftest
+
 # Top-level cases, which run with the unit tests
 include dv/top/top.mk
 TEST_STATUS += $(TOP_STATUS)
