@@ -1,7 +1,7 @@
 Test plan
 =========
 
-Hatchel-RSP is verified at two levels. Every unit has a C++ Verilator
+Hatchel-RSP is tested at two levels. Every unit has a C++ Verilator
 testbench of its own in ``dv/unit/<unit>/``, and the top-level testbench in
 ``dv/top/`` drives ``hr_top`` through its ports. Expected values come from the
 C++ reference model in ``dv/model/``, which is written from the interface
