@@ -174,11 +174,7 @@ $(TEST_DIR)/$(1)/$(2)/obj/Vtb: $(RTL_SOURCES) $$($(1)_CPP) $$($(1)_SOURCES) dv/u
 $(TEST_DIR)/$(1)/$(2)/status: $(TEST_DIR)/$(1)/$(2)/obj/Vtb FORCE
 	@rm -f $$@
 	@echo "run: $(1)/$(2)"
-	@cd $(TEST_DIR)/$(1)/$(2) && ./obj/Vtb $(RUN_FLAGS) $$($(1)_ARGS) > run.log 2>&1; \
-	code=$$$$?; last=$$$$(tail -n 1 run.log); \
-	if [ $$$$code -eq 0 ] && [[ "$$$$last" == PASS\ * ]]; then echo pass > status; \
-	else echo fail > status; fi; \
-	echo "$(1)/$(2): $$$$last (exit $$$$code)"
+	@scripts/run_test.sh $(1)/$(2) $(TEST_DIR)/$(1)/$(2) ./obj/Vtb $(RUN_FLAGS) $$($(1)_ARGS)
 
 TEST_STATUS += $(TEST_DIR)/$(1)/$(2)/status
 endef
@@ -200,11 +196,7 @@ $(TEST_DIR)/model/%/selftest: dv/model/selftest_%.cpp $(MODEL_SOURCES) $(MODEL_H
 $(TEST_DIR)/model/%/status: $(TEST_DIR)/model/%/selftest FORCE
 	@rm -f $@
 	@echo "run: model/$*"
-	@cd $(dir $@) && ./selftest > run.log 2>&1; \
-	code=$$?; last=$$(tail -n 1 run.log); \
-	if [ $$code -eq 0 ] && [[ "$$last" == PASS\ * ]]; then echo pass > status; \
-	else echo fail > status; fi; \
-	echo "model/$*: $$last (exit $$code)"
+	@scripts/run_test.sh model/$* $(dir $@) ./selftest
 
 TEST_STATUS += $(foreach test,$(MODEL_TESTS),$(TEST_DIR)/model/$(test)/status)
 

@@ -1174,6 +1174,8 @@ def copy_tree(destination):
     shutil.copytree(ROOT / "rtl", destination / "rtl")
     shutil.copytree(ROOT / "dv", destination / "dv", ignore=shutil.ignore_patterns("mutants"))
     shutil.copy2(ROOT / "Makefile", destination / "Makefile")
+    (destination / "scripts").mkdir()
+    shutil.copy2(ROOT / "scripts" / "run_test.sh", destination / "scripts" / "run_test.sh")
 
 
 def run_test(folder, test, timeout):

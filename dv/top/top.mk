@@ -49,12 +49,8 @@ $(TOP_BUILD_DIR)/$(1)/status: $(TOP_BIN) $(TOP_SCENES)/$(1).stamp FORCE
 	@rm -f $$@
 	@mkdir -p $(TOP_BUILD_DIR)/$(1)
 	@echo "run: top/$(1)"
-	@cd $(TOP_BUILD_DIR)/$(1) && start=$$$$SECONDS; \
-	$(abspath $(TOP_BIN)) $(RUN_FLAGS) +case=$(1) +scenes=$(abspath $(TOP_SCENES)) > run.log 2>&1; \
-	code=$$$$?; last=$$$$(tail -n 1 run.log); \
-	if [ $$$$code -eq 0 ] && [[ "$$$$last" == PASS\ * ]]; then echo pass > status; \
-	else echo fail > status; fi; \
-	echo "top/$(1): $$$$last (exit $$$$code, $$$$((SECONDS - start)) s)"
+	@scripts/run_test.sh top/$(1) $(TOP_BUILD_DIR)/$(1) \
+		$(abspath $(TOP_BIN)) $(RUN_FLAGS) +case=$(1) +scenes=$(abspath $(TOP_SCENES))
 endef
 
 $(foreach case,$(TOP_CASES) $(TOP_SLOW_CASES),$(eval $(call top_case_rule,$(case))))
