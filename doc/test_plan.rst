@@ -87,9 +87,33 @@ Top-level cases
 ---------------
 
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
-review-4, ingress-faults, mem-error and latency) compare the range cube, the
-Doppler output and the detection list with the model and check ownership of
-every memory access.
+review-4, ingress-faults, mem-error, adc-interference, raw-capture, raw-full,
+skew and latency) compare the range cube, the Doppler output and the
+detection list with the model and check ownership of every memory access,
+the raw capture region included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What must hold
+   * - ``adc-interference``: bursts on several RX of several chirps, at
+       sample 0 and the last sample, some beyond ``ADC_LEVEL``
+     - Flagged samples zeroed and tapered exactly as the model, cube,
+       Doppler output, list and statistics block bit-exact
+   * - ``raw-capture``: three chirps captured, one with a dropped fragment
+       and one with a CRC error
+     - Raw buffer equal to the samples sent, zeros for missing channels
+   * - ``raw-full``: two consecutive chirps captured at a 25 % grant with the
+       previous frame in post, capture FIFO filling
+     - The capture ends and is flagged in ``RAW_STATUS``, ``IRQ_STATUS`` and
+       the header, a correct prefix and nothing past it, ``tready`` never
+       low, both frames bit-exact
+   * - ``skew`` and ``ingress-faults``: link skews, jitter, stalls, CRC
+       faults that wrap the log
+     - CRC-error and arrival-time logs, pointers, skew histograms, skid
+       high-water marks and statistics blocks as the model of the port
+       events
 
 Cases not yet built
 -------------------
@@ -102,13 +126,6 @@ known-issues list of the README.
 
    * - Case
      - What must hold
-   * - Raw capture of two consecutive chirps at a 25 % grant with post
-       active, capture FIFO filling
-     - The capture of the chirp ends and is flagged in ``RAW_STATUS``, the
-       lanes never stall, no live sample is lost
-   * - ADC saturation and an interference burst
-     - Flagged samples zeroed and tapered exactly as the model, counts in
-       the statistics block
    * - Reset of the block in mid-traffic with the memory and link models
        reset alongside, and an access on every interface in the first cycle
        after reset

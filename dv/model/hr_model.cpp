@@ -122,7 +122,9 @@ std::vector<Cplx> condition_channel(const std::vector<Cplx> &raw, uint32_t rx,
       if (adc || burst) {
         flagged[n] = 1;
         ++count.intf_flagged;
+        ++count.lane_flagged[rx / 8];
         if (adc) ++count.adc_saturated;
+        if (adc) ++count.lane_adc_saturated[rx / 8];
       } else {
         estimate += (envelope - estimate) >> desc.intf_tc;
       }
@@ -171,13 +173,16 @@ std::vector<Cplx> range_channel(const std::vector<Cplx> &conditioned, const Desc
   const int log2n = static_cast<int>(desc.log2_samples);
   const FftResult spectrum = fft(conditioned, log2n, desc.range_scale);
   count.range_saturation += spectrum.sat_events;
+  count.range_fft_saturation += spectrum.sat_events;
 
   // Convert kept bins for the cube
   std::vector<Cplx> kept(desc.kept_bins);
+  const uint64_t before = count.range_saturation;
   for (uint32_t k = 0; k < desc.kept_bins; ++k) {
     kept[k] = round_sat(spectrum.out[bitrev(k, log2n)], static_cast<int>(desc.range_shift),
                         kSampleWidth, &count.range_saturation);
   }
+  count.cube_saturation += count.range_saturation - before;
   return kept;
 }
 

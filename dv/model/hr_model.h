@@ -97,6 +97,12 @@ struct ChainCounts {
   uint64_t doppler_saturation = 0;    // FFT plus output conversion
   uint64_t intf_flagged = 0;
   uint64_t adc_saturated = 0;
+
+  // Range saturation split by step, and detector counts by lane (RX 0 to 7, RX 8 to 15)
+  uint64_t range_fft_saturation = 0;
+  uint64_t cube_saturation = 0;
+  std::array<uint64_t, 2> lane_flagged{};
+  std::array<uint64_t, 2> lane_adc_saturated{};
 };
 
 // Conditioner: raw samples of one RX of one chirp (N values, 16-bit) to

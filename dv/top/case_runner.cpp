@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <map>
 
+#include "observe_check.h"
 #include "tables.h"
 
 namespace top_tb {
@@ -172,6 +173,7 @@ void CaseRunner::configure() {
   }
   bench_.apb_write(kRegExpectedFrame, kFirstFrame);
   bench_.apb_write(kRegIrqEnable, kIrqAll);
+  if (spec_.skew_shift != kSkewShiftReset) bench_.apb_write(kRegSkewShift, spec_.skew_shift);
 
   // Tables of every bank in use, each read back once
   std::vector<uint32_t> banks;
@@ -272,6 +274,7 @@ void CaseRunner::note_status(uint32_t status) {
     if (!bench_.tracker().started(k) || irq_checked_[k]) continue;
     seen_irq_[k] |= status;
     allowed |= plans_[k]->expected_irq(bench_.memory().error_responses() > 0);
+    if (plans_[k]->desc.raw_count > 0) allowed |= kIrqRawIncomplete;
   }
   checker_.check((status & ~allowed) == 0, "IRQ_STATUS 0x%03x has bits 0x%03x that no frame in flight explains",
                  status, status & ~allowed);
@@ -317,6 +320,11 @@ void CaseRunner::handle_frame_done() {
     const uint32_t expected = plans_[k]->expected_irq(bench_.tracker().memory_error(k));
     checker_.check((seen_irq_[k] & expected) == expected, "frame %u: interrupt bits 0x%03x never seen (saw 0x%03x)",
                    k, expected & ~seen_irq_[k], seen_irq_[k]);
+    if (plans_[k]->desc.raw_count > 0) {
+      checker_.check((seen_irq_[k] & kIrqRawIncomplete) == (expected & kIrqRawIncomplete),
+                     "frame %u: RAW_INCOMPLETE %s, but the memory saw %s capture end early", k,
+                     seen_irq_[k] & kIrqRawIncomplete ? "raised" : "not raised", plans_[k]->raw_incomplete ? "a" : "no");
+    }
     irq_checked_[k] = 1;
     ++frames_handled_;
     checker_.progress("frame %u done at cycle %llu (%u of %zu)", k, static_cast<ull>(bench_.cycle()), frames_handled_,
@@ -491,6 +499,7 @@ int CaseRunner::run() {
   drain();
   check_counters();
   if (spec_.latency_target > 0) check_latency();
+  if (spec_.check_observe) check_observe(bench_, plans_, spec_, checker_);
   return checker_.finish();
 }
 

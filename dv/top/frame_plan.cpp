@@ -1,6 +1,8 @@
 // Frame plan and its predicted results
 #include "frame_plan.h"
 
+#include "hr_model_observe.h"
+
 namespace top_tb {
 
 Fault FramePlan::fault_of(uint32_t chirp, uint32_t mmic) const {
@@ -38,6 +40,7 @@ void FramePlan::predict(const hr::Tables &tables) {
   ingest_counts = hr::ChainCounts{};
   post_counts = hr::ChainCounts{};
   cube = hr::ingest_frame(raw, desc, tables, &ingest_counts);
+  raw_expected = hr::raw_capture(raw, desc);
   doppler = hr::doppler_frame(cube, desc, tables, &post_counts);
   report = hr::report(doppler, desc, tables);
   forwarded = hr::cfar(doppler.map, desc);
@@ -52,6 +55,7 @@ uint32_t FramePlan::expected_irq(bool memory_error) const {
   if (missing > 0) bits |= kIrqFragmentMissing;
   if (header[6] & (1u << 2)) bits |= kIrqSaturation;
   if (ingress_error) bits |= kIrqIngressError;
+  if (raw_incomplete != 0) bits |= kIrqRawIncomplete;
   return bits;
 }
 
@@ -67,7 +71,8 @@ std::array<uint32_t, 16> FramePlan::expected_header(bool memory_error) const {
   words[4] = report.detections;
   words[5] = report.dropped;
   words[6] = (memory_error ? 1u : 0u) | (missing > 0 ? 2u : 0u) |
-             (ingest_saturation + post_saturation > 0 ? 4u : 0u) | (overflow ? 16u : 0u);
+             (ingest_saturation + post_saturation > 0 ? 4u : 0u) | (raw_incomplete != 0 ? 8u : 0u) |
+             (overflow ? 16u : 0u);
   words[7] = missing;
   words[8] = static_cast<uint32_t>(ingest_saturation);
   words[9] = static_cast<uint32_t>(post_saturation);

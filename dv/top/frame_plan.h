@@ -18,6 +18,7 @@ constexpr uint32_t kIrqMemError = 1u << 3;
 constexpr uint32_t kIrqListOverflow = 1u << 4;
 constexpr uint32_t kIrqFragmentMissing = 1u << 5;
 constexpr uint32_t kIrqSaturation = 1u << 6;
+constexpr uint32_t kIrqRawIncomplete = 1u << 7;
 constexpr uint32_t kIrqIngressError = 1u << 9;
 constexpr uint32_t kIrqAll = 0x3FF;
 
@@ -50,6 +51,10 @@ struct FramePlan {
   uint32_t missing = 0;
   bool ingress_error = false;
 
+  // Raw capture as sent, and the captures that the memory saw end early (set at the header)
+  std::vector<hr::Cplx> raw_expected;
+  uint32_t raw_incomplete = 0;
+
   Fault fault_of(uint32_t chirp, uint32_t mmic) const;
   void predict(const hr::Tables &tables);
 
@@ -66,6 +71,10 @@ struct FramePlan {
   uint64_t slot_bytes() const { return uint64_t{desc.channels()} * desc.doppler() * 64; }
   uint64_t buffer_bytes() const { return slot_bytes() * desc.groups(); }
   uint32_t rows() const { return desc.groups() * desc.channels() * desc.doppler(); }
+
+  // Raw capture layout
+  uint64_t raw_chirp_bytes() const { return uint64_t{16} * desc.samples() * 4; }
+  uint64_t raw_bytes() const { return raw_chirp_bytes() * desc.raw_count; }
 };
 
 }  // namespace top_tb

@@ -64,6 +64,8 @@ void FrameTracker::frame_started(uint32_t index, uint64_t cycle) {
   run.output_started.assign(groups, 0);
   run.output_answered.assign(groups, 0);
   run.slot_reads.assign(groups, 0);
+  run.raw_state.assign(plan.raw_bytes() / AxiMemory::kBeatBytes, 0);
+  run.raw_data.assign(plan.raw_bytes(), 0);
   checker_.progress("frame %u (number %u) started at cycle %llu in buffer %c", index, plan.number,
                     static_cast<ull>(cycle), run.buffer == 0 ? 'A' : 'B');
 }
@@ -115,6 +117,30 @@ int FrameTracker::ingest_frame_at(uint64_t address, uint64_t end) const {
   return -1;
 }
 
+int FrameTracker::raw_frame_at(uint64_t address, uint64_t end) const {
+  for (size_t i = 0; i < runs_.size(); ++i) {
+    const Run &run = runs_[i];
+    if (run.stage != Stage::kIngest && run.stage != Stage::kPost) continue;
+    const uint64_t base = run.plan->desc.raw_address;
+    if (run.plan->desc.raw_count > 0 && address >= base && end <= base + run.plan->raw_bytes()) {
+      return static_cast<int>(i);
+    }
+  }
+  return -1;
+}
+
+uint32_t FrameTracker::raw_incomplete(const Run &run) const {
+  const uint64_t beats = run.plan->raw_chirp_bytes() / AxiMemory::kBeatBytes;
+  uint32_t mask = 0;
+  for (uint32_t i = 0; i < run.plan->desc.raw_count; ++i) {
+    const auto first = run.raw_state.begin() + static_cast<long>(i * beats);
+    if (!std::all_of(first, first + static_cast<long>(beats), [](uint8_t state) { return state == 2; })) {
+      mask |= 1u << i;
+    }
+  }
+  return mask;
+}
+
 void FrameTracker::enter_post(uint32_t index, uint64_t cycle) {
   Run &run = runs_[index];
   if (run.stage == Stage::kPost) return;
@@ -161,6 +187,33 @@ void FrameTracker::write_issued(const Burst &burst, uint64_t cycle) {
       checker_.check(run.row_state[row] == 0, "frame %d: row of group %u channel %u Doppler %u written twice", index,
                      where.group, where.channel, where.doppler);
       run.row_state[row] = 1;
+      return;
+    }
+
+    case kIdRaw: {
+      const int index = raw_frame_at(burst.address, end);
+      if (!checker_.check(index >= 0,
+                          "cycle %llu: raw write at 0x%llx, %u beats, outside the capture region of every frame in "
+                          "flight",
+                          static_cast<ull>(cycle), static_cast<ull>(burst.address), burst.beats)) {
+        return;
+      }
+      Run &run = runs_[index];
+      burst_frame_[burst.serial] = index;
+      ++run.raw_pending;
+      const uint64_t first = (burst.address - run.plan->desc.raw_address) / AxiMemory::kBeatBytes;
+      for (uint32_t beat = 0; beat < burst.beats; ++beat) {
+        uint8_t &state = run.raw_state[first + beat];
+        checker_.check(state == 0, "frame %d: raw beat at 0x%llx written twice", index,
+                       static_cast<ull>(burst.address + uint64_t{beat} * AxiMemory::kBeatBytes));
+        state = 1;
+      }
+
+      // Count the beats that compete with another frame's post stage
+      const bool other_post = std::any_of(runs_.begin(), runs_.end(), [&](const Run &other) {
+        return &other != &run && other.stage == Stage::kPost;
+      });
+      if (other_post) run.raw_beats_during_post += burst.beats;
       return;
     }
 
@@ -227,6 +280,8 @@ void FrameTracker::write_issued(const Burst &burst, uint64_t cycle) {
         }
         checker_.check(short_groups == 0, "frame %d: header issued at cycle %llu with %u groups of output incomplete",
                        index, static_cast<ull>(cycle), short_groups);
+        checker_.check(run.raw_pending == 0, "frame %d: header issued at cycle %llu with %u raw writes unanswered",
+                       index, static_cast<ull>(cycle), run.raw_pending);
         checker_.check(!run.header_issued, "frame %d: header written twice", index);
         run.header_issued = true;
       }
@@ -264,6 +319,14 @@ void FrameTracker::write_completed(const Burst &burst, uint64_t cycle) {
         value.re = part_at(bytes);
         value.im = part_at(bytes + 2);
       }
+      return;
+    }
+
+    case kIdRaw: {
+      --run.raw_pending;
+      const uint64_t offset = burst.address - plan.desc.raw_address;
+      std::copy(burst.data.begin(), burst.data.end(), run.raw_data.begin() + static_cast<long>(offset));
+      for (uint32_t beat = 0; beat < burst.beats; ++beat) run.raw_state[offset / AxiMemory::kBeatBytes + beat] = 2;
       return;
     }
 
@@ -410,6 +473,7 @@ void FrameTracker::compare(uint32_t index, uint64_t cycle) {
   const uint64_t errors = checker_.errors();
   compare_cube(index);
   compare_doppler(index);
+  if (runs_[index].plan->desc.raw_count > 0) compare_raw(index);
   compare_list(index);
   checker_.progress("frame %u: %llu mismatches", index, static_cast<ull>(checker_.errors() - errors));
 }
@@ -540,6 +604,55 @@ void FrameTracker::compare_list(uint32_t index) {
   }
   checker_.check(wrong == 0, "frame %u: fragment map has %u wrong bits, first bit %u (chirp %u, MMIC %u)", index,
                  wrong, first_bit, first_bit / 4, first_bit % 4);
+}
+
+}  // namespace top_tb
+
+namespace top_tb {
+
+void FrameTracker::compare_raw(uint32_t index) {
+  Run &run = runs_[index];
+  FramePlan &plan = *run.plan;
+  const uint32_t samples = plan.desc.samples();
+  const uint32_t lane_beats = 8 * samples * 4 / AxiMemory::kBeatBytes;
+  plan.raw_incomplete = raw_incomplete(run);
+
+  // A complete capture matches the samples sent, an incomplete one holds a correct prefix of each lane
+  for (uint32_t i = 0; i < plan.desc.raw_count; ++i) {
+    const bool complete = !(plan.raw_incomplete >> i & 1);
+    uint32_t written = 0;
+    for (uint32_t lane = 0; lane < 2; ++lane) {
+      const uint32_t first_beat = (2 * i + lane) * lane_beats;
+      uint32_t prefix = 0;
+      while (prefix < lane_beats && run.raw_state[first_beat + prefix] == 2) ++prefix;
+      uint32_t beyond = 0;
+      for (uint32_t beat = prefix; beat < lane_beats; ++beat) beyond += run.raw_state[first_beat + beat] != 0 ? 1 : 0;
+      checker_.check(beyond == 0, "frame %u: capture %u lane %u has %u beats written past its first gap at beat %u",
+                     index, i, lane, beyond, prefix);
+      written += prefix;
+
+      // Samples of the written prefix
+      uint32_t wrong = 0;
+      uint32_t first_wrong = 0;
+      for (uint32_t sample = 0; sample < prefix * 8; ++sample) {
+        const uint32_t rx = 8 * lane + sample / samples;
+        const uint32_t n = sample % samples;
+        const size_t at = (size_t{i} * 16 + rx) * samples + n;
+        const uint8_t *bytes = &run.raw_data[at * 4];
+        const hr::Cplx got{part_at(bytes), part_at(bytes + 2)};
+        if (!same(got, plan.raw_expected[at]) && wrong++ == 0) first_wrong = sample;
+      }
+      const uint32_t rx = 8 * lane + first_wrong / samples;
+      const size_t at = (size_t{i} * 16 + rx) * samples + first_wrong % samples;
+      checker_.check(wrong == 0, "frame %u: capture %u (chirp %u): %u samples differ, RX %u sample %u is (%lld, %lld), "
+                     "sent (%lld, %lld)", index, i, plan.desc.raw_first + i, wrong, rx, first_wrong % samples,
+                     static_cast<long long>(part_at(&run.raw_data[at * 4])),
+                     static_cast<long long>(part_at(&run.raw_data[at * 4 + 2])),
+                     static_cast<long long>(plan.raw_expected[at].re), static_cast<long long>(plan.raw_expected[at].im));
+    }
+    checker_.progress("frame %u: capture %u (chirp %u) %s, %u of %u beats written", index, i, plan.desc.raw_first + i,
+                      complete ? "complete" : "incomplete", written, 2 * lane_beats);
+  }
 }
 
 }  // namespace top_tb

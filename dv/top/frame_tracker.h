@@ -14,6 +14,7 @@ namespace top_tb {
 
 // AXI IDs of the requesters
 constexpr uint32_t kIdCubeWriter = 0;
+constexpr uint32_t kIdRaw = 1;
 constexpr uint32_t kIdDoppler = 2;
 constexpr uint32_t kIdAngle = 3;
 constexpr uint32_t kIdReport = 4;
@@ -37,6 +38,7 @@ class FrameTracker : public MemoryObserver {
   bool memory_error(uint32_t index) const { return runs_[index].memory_error; }
   uint64_t header_cycle(uint32_t index) const { return runs_[index].header_cycle; }
   uint64_t last_record_cycle(uint32_t index) const { return runs_[index].last_record_cycle; }
+  uint64_t raw_beats_during_post(uint32_t index) const { return runs_[index].raw_beats_during_post; }
 
  private:
   enum class Stage { kWaiting, kIngest, kPost, kDone };
@@ -62,6 +64,10 @@ class FrameTracker : public MemoryObserver {
     uint64_t header_cycle = 0;
     uint64_t last_record_cycle = 0;
     bool memory_error = false;
+    std::vector<uint8_t> raw_state;
+    std::vector<uint8_t> raw_data;
+    uint32_t raw_pending = 0;
+    uint64_t raw_beats_during_post = 0;
   };
 
   struct Row {
@@ -82,6 +88,9 @@ class FrameTracker : public MemoryObserver {
   void compare_cube(uint32_t index);
   void compare_doppler(uint32_t index);
   void compare_list(uint32_t index);
+  int raw_frame_at(uint64_t address, uint64_t end) const;
+  uint32_t raw_incomplete(const Run &run) const;
+  void compare_raw(uint32_t index);
 
   hr_unit::Checker &checker_;
   const AxiMemory &memory_;

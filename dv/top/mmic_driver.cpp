@@ -62,6 +62,14 @@ void MmicDriver::build(const FragmentOrder &order) {
 
   const int copies = order.fault == Fault::kDuplicate ? 2 : 1;
   for (int copy = 0; copy < copies; ++copy) {
+    FragmentRecord record;
+    record.frame_number = order.frame_number;
+    record.chirp = order.chirp;
+    record.fault = order.fault;
+    record.copy = static_cast<uint32_t>(copy);
+    records_.push_back(record);
+    header.header = true;
+    header.record = records_.size() - 1;
     beats_.push_back(header);
     for (uint32_t n = 0; n < payload_beats; ++n) {
       Beat beat;
@@ -73,6 +81,7 @@ void MmicDriver::build(const FragmentOrder &order) {
     trailer.words[0] = crc;
     for (int i = 1; i < 4; ++i) trailer.words[i] = static_cast<uint32_t>(random_.bits(32));
     trailer.last = true;
+    trailer.record = records_.size() - 1;
     beats_.push_back(trailer);
   }
   frame_number_ = order.frame_number;
@@ -107,7 +116,16 @@ void MmicDriver::drive(const StreamPins &pins, uint64_t cycle) {
 void MmicDriver::sample(const StreamPins &pins, uint64_t cycle) {
   if (!presenting_ || !*pins.tready) return;
   presenting_ = false;
-  const bool last = beats_[next_beat_].last;
+  const Beat &taken = beats_[next_beat_];
+  const bool last = taken.last;
+  if (taken.header) {
+    records_[taken.record].header_cycle = cycle;
+    records_[taken.record].header_seen = true;
+  }
+  if (last) {
+    records_[taken.record].trailer_cycle = cycle;
+    records_[taken.record].trailer_seen = true;
+  }
   ++next_beat_;
 
   // Space the next beat by the link rate and a random stall

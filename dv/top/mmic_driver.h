@@ -44,6 +44,18 @@ struct FragmentOrder {
   Fault fault = Fault::kNone;
 };
 
+// Port acceptance of one fragment as sent, with the cycles of its header and trailer beats
+struct FragmentRecord {
+  uint32_t frame_number = 0;
+  uint32_t chirp = 0;
+  Fault fault = Fault::kNone;
+  uint32_t copy = 0;
+  uint64_t header_cycle = 0;
+  uint64_t trailer_cycle = 0;
+  bool header_seen = false;
+  bool trailer_seen = false;
+};
+
 struct LinkTiming {
   double stall = 0.0;
   uint32_t stall_max = 8;
@@ -68,11 +80,14 @@ class MmicDriver {
 
   bool idle() const { return orders_.empty() && beats_.empty(); }
   uint64_t last_trailer(uint32_t frame_number) const;
+  const std::vector<FragmentRecord> &records() const { return records_; }
 
  private:
   struct Beat {
     std::array<uint32_t, 4> words{};
     bool last = false;
+    bool header = false;
+    size_t record = 0;
   };
 
   void build(const FragmentOrder &order);
@@ -88,6 +103,7 @@ class MmicDriver {
   uint64_t earliest_ = 0;
   uint32_t phase_x16_ = 0;
   std::map<uint32_t, uint64_t> last_trailer_;
+  std::vector<FragmentRecord> records_;
 };
 
 }  // namespace top_tb

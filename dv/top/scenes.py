@@ -27,6 +27,17 @@ class Target:
 
 
 @dataclass
+class Burst:
+    # Interference tone on some RX of one chirp, clipped to the ADC range when it exceeds it
+    chirp: int
+    rx: tuple
+    first: int
+    length: int
+    level: float
+    cycles: float = 0.2
+
+
+@dataclass
 class Frame:
     log2_samples: int
     tx_sequence: tuple
@@ -34,6 +45,7 @@ class Frame:
     targets: list
     noise: float = 4.0
     seed: int = 1
+    bursts: tuple = ()
 
 
 def lattice(count_range, count_doppler, first_range, range_step, first_doppler, doppler_step,
@@ -85,6 +97,26 @@ CASES = {
         Frame(**SMALL, targets=[Target(25.3, -5.2, 0.22, 0.08, 2000.0)], seed=71),
         Frame(**SMALL, targets=[Target(10.6, 2.7, -0.12, 0.02, 1900.0)], seed=72),
     ],
+    "adc-interference": [Frame(**SMALL, targets=[Target(12.3, -3.4, 0.11, 0.07, 2000.0)], seed=91,
+                               bursts=(Burst(0, (0, 1, 2, 3), 0, 4, 40000.0),
+                                       Burst(3, (5, 9), 20, 9, 14000.0, 0.35),
+                                       Burst(8, (12, 13, 14, 15), 60, 4, 45000.0),
+                                       Burst(13, (1, 8, 15), 0, 2, 20000.0),
+                                       Burst(13, (1, 8, 15), 62, 2, 38000.0),
+                                       Burst(20, (6,), 31, 1, 26000.0),
+                                       Burst(26, (10, 11), 40, 12, 9000.0, 0.05),
+                                       Burst(31, (0, 7, 8, 15), 63, 1, 33000.0)))],
+    "raw-capture": [Frame(**SMALL, targets=[Target(18.7, 2.2, -0.09, 0.04, 2000.0)], seed=93)],
+    "raw-full": [
+        Frame(log2_samples=6, tx_sequence=(0, 1), log2_doppler=6,
+              targets=[Target(21.4, 9.6, 0.16, -0.08, 2000.0)], seed=95),
+        Frame(log2_samples=9, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(11.2, -2.3, -0.14, 0.0, 2000.0)], seed=96),
+    ],
+    "skew": [
+        Frame(**SMALL, targets=[Target(14.6, 4.4, 0.21, -0.11, 2000.0)], seed=97),
+        Frame(**SMALL, targets=[Target(26.1, -6.2, -0.28, 0.09, 1800.0)], seed=98),
+    ],
     "latency": [Frame(log2_samples=9, tx_sequence=(0, 1, 2, 3), log2_doppler=6,
                       targets=lattice(60, 10, 10.0, 4.0, -30.0, 6.0, 160.0, 81),
                       noise=3.0, seed=82)],
@@ -128,6 +160,15 @@ def synthesize(frame):
 
     parts = np.stack([signal.real, signal.imag], axis=-1)
     clipped = int(np.count_nonzero(np.abs(parts) > 32767))
+
+    # Add the interference bursts, which may drive the ADC into its limits
+    for burst in frame.bursts:
+        span = np.arange(burst.length)
+        tone = burst.level * np.exp(2j * math.pi * burst.cycles * span)
+        for rx_index in burst.rx:
+            first = burst.first
+            parts[burst.chirp, rx_index, first:first + burst.length, 0] += tone.real
+            parts[burst.chirp, rx_index, first:first + burst.length, 1] += tone.imag
     quantized = np.clip(np.rint(parts), -32768, 32767).astype("<i2")
     return quantized, clipped
 
@@ -175,7 +216,9 @@ def main():
             peak = int(np.abs(quantized.astype(np.int32)).max())
             print(f"scenes: {name} frame {index}: N={1 << frame.log2_samples} "
                   f"T={len(frame.tx_sequence)} D={1 << frame.log2_doppler} "
-                  f"{len(frame.targets)} targets, peak {peak}, written to {path}")
+                  f"{len(frame.targets)} targets, {len(frame.bursts)} bursts, peak {peak}, "
+                  f"{int(np.count_nonzero(np.abs(quantized.astype(np.int32)) >= 32767))} parts at the "
+                  f"ADC limits, written to {path}")
             if clipped:
                 print(f"scenes: {name} frame {index}: {clipped} parts clipped", file=sys.stderr)
                 return 1

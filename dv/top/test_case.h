@@ -47,10 +47,21 @@ struct CaseSpec {
   bool need_second_peaks = false;
 
   bool check_port_counters = false;
+
+  // Statistics block, logs, histograms, skid high-water marks and RAW_STATUS against the model
+  bool check_observe = false;
+  uint32_t skew_shift = 4;
+  bool need_raw_incomplete = false;
+  bool need_raw_complete = false;
+  bool need_raw_during_post = false;
+  bool tready_always_high = false;
   uint64_t latency_target = 0;
 };
 
 bool find_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> case_names();
+
+// Cases of the detector, raw capture, logs and histograms
+bool find_ingest_case(const std::string &name, CaseSpec *spec);
 
 }  // namespace top_tb

@@ -10,11 +10,14 @@ TOP_SCENES := $(TOP_BUILD_DIR)/scenes
 TOP_BIN := $(TOP_BUILD_DIR)/obj/Vtb
 
 TOP_CASES := smoke backpressure review-1 review-2 review-3 review-4 ingress-faults mem-error
+TOP_CASES += adc-interference raw-capture raw-full skew
 TOP_SLOW_CASES := latency
 
 TOP_CPP := $(wildcard $(TOP_TB_DIR)/*.cpp) dv/model/hr_model.cpp dv/model/hr_model_arith.cpp
 TOP_HEADERS := $(wildcard $(TOP_TB_DIR)/*.h) dv/model/hr_model.h dv/model/hr_model_arith.h \
 	$(wildcard dv/unit/common/*)
+TOP_CPP += dv/model/hr_model_observe.cpp
+TOP_HEADERS += dv/model/hr_model_observe.h
 
 # The design comes from the file lists; TOP_DESIGN and TOP_DESIGN_DEPS can name other sources
 TOP_DESIGN ?= -f $(RTL_LIST) -f $(SVA_LIST)

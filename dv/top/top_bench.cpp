@@ -50,6 +50,9 @@ void Bench::tick() {
     ready_seen_ = true;
     ready_delay_ = cycle_ - release_cycle_ + 1;
   }
+  if (top_->rst_n && ready_seen_) {
+    for (uint32_t port = 0; port < 4; ++port) tready_low_[port] += *pins_[port].tready ? 0 : 1;
+  }
   apb_.sample(*top_);
   for (uint32_t port = 0; port < 4; ++port) mmics_[port]->sample(pins_[port], cycle_);
   memory_.sample(*top_, cycle_);

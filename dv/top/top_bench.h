@@ -27,6 +27,12 @@ class Bench {
   // Cycles from the release of rst_n until every tready was high
   uint64_t ready_delay() const { return ready_delay_; }
 
+  // Cycles with tready low on a port once every port was first ready
+  uint64_t tready_low_cycles(uint32_t port) const { return tready_low_[port]; }
+
+  // Cycle stamp of the block for a beat accepted in the given cycle of the bench
+  uint32_t stamp(uint64_t cycle) const { return static_cast<uint32_t>(cycle - release_cycle_ - 2); }
+
   void tick();
   void reset(uint32_t cycles);
 
@@ -60,6 +66,7 @@ class Bench {
   uint64_t release_cycle_ = 0;
   uint64_t ready_delay_ = 0;
   bool ready_seen_ = false;
+  std::array<uint64_t, 4> tready_low_{};
 };
 
 }  // namespace top_tb

@@ -208,6 +208,7 @@ CaseSpec ingress_faults() {
   spec.skew = {0, 40, 80, 120};
   spec.link.stall = 0.1;
   spec.check_port_counters = true;
+  spec.check_observe = true;
   return spec;
 }
 
@@ -263,6 +264,7 @@ CaseSpec latency() {
 
 std::vector<std::string> case_names() {
   return {"smoke", "backpressure", "review-1", "review-2", "review-3", "review-4", "ingress-faults", "mem-error",
+          "adc-interference", "raw-capture", "raw-full", "skew",
           "latency"};
 }
 
@@ -276,6 +278,7 @@ bool find_case(const std::string &name, CaseSpec *spec) {
   else if (name == "ingress-faults") *spec = ingress_faults();
   else if (name == "mem-error") *spec = mem_error();
   else if (name == "latency") *spec = latency();
+  else if (find_ingest_case(name, spec)) return true;
   else return false;
   return true;
 }

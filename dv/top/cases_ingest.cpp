@@ -1,0 +1,146 @@
+// Top-level cases of the detector, raw capture, logs and histograms
+#include <cmath>
+
+#include "test_case.h"
+
+namespace top_tb {
+
+namespace {
+
+constexpr uint64_t kRawBase = 0x3'0000'0000;
+
+// Start from the smoke frame and change its sizes, keeping its scaling rules
+FrameSpec resized(uint32_t log2_samples, uint32_t kept_bins, std::vector<uint32_t> tx_sequence, uint32_t log2_doppler,
+                  uint32_t index) {
+  CaseSpec smoke;
+  find_case("smoke", &smoke);
+  FrameSpec frame = smoke.frames[0];
+  hr::Descriptor &desc = frame.desc;
+  desc.tx_count = static_cast<uint32_t>(tx_sequence.size());
+  for (size_t p = 0; p < tx_sequence.size(); ++p) desc.tx_sequence[p] = tx_sequence[p];
+  desc.log2_samples = log2_samples;
+  desc.log2_doppler = log2_doppler;
+  desc.kept_bins = kept_bins;
+  desc.range_shift = log2_samples - 4;
+  desc.doppler_shift = log2_doppler - 1;
+  desc.acc_preshift = static_cast<uint32_t>(std::ceil(std::log2(16.0 * desc.tx_count)));
+  desc.reciprocal = static_cast<uint32_t>(std::llround(4294967296.0 / desc.chirps()));
+  desc.list_address += 0x10000 * uint64_t{index};
+  desc.tag += index;
+  return frame;
+}
+
+MemoryConfig quarter_grant() {
+  MemoryConfig memory;
+  memory.read_latency = 144;
+  memory.write_latency = 144;
+  memory.aw_ready = 0.5;
+  memory.w_grant = 0.25;
+  memory.b_offer = 0.5;
+  memory.ar_ready = 0.5;
+  memory.r_grant = 0.25;
+  memory.reorder = true;
+  return memory;
+}
+
+// Bursts at the chirp edges on several RX, ADC level below full scale
+CaseSpec adc_interference() {
+  CaseSpec spec;
+  spec.name = "adc-interference";
+  spec.seed = 121;
+  spec.cycle_limit = 300'000;
+  FrameSpec frame = resized(6, 32, {0, 1}, 4, 0);
+  hr::Descriptor &desc = frame.desc;
+  desc.intf_enable = true;
+  desc.adc_level = 30000;
+  desc.intf_ratio = 0x40;
+  desc.intf_tc = 3;
+  desc.est_init = 3000;
+  spec.frames = {frame};
+  spec.skew = {0, 20, 40, 60};
+  spec.memory.reorder = true;
+  spec.check_observe = true;
+  spec.tready_always_high = true;
+  return spec;
+}
+
+// Three chirps captured at full grant, one with a dropped fragment and one with a CRC error
+CaseSpec raw_capture() {
+  CaseSpec spec;
+  spec.name = "raw-capture";
+  spec.seed = 122;
+  spec.cycle_limit = 300'000;
+  FrameSpec frame = resized(6, 32, {0, 1}, 4, 0);
+  frame.desc.raw_address = kRawBase;
+  frame.desc.raw_first = 3;
+  frame.desc.raw_count = 3;
+  frame.desc.chirp_timeout = 400;
+  frame.desc.frame_timeout = 40000;
+  frame.faults = {{4, 2, Fault::kDrop}, {5, 1, Fault::kCrc}};
+  spec.frames = {frame};
+  spec.skew = {0, 30, 60, 90};
+  spec.check_observe = true;
+  spec.need_raw_complete = true;
+  spec.tready_always_high = true;
+  return spec;
+}
+
+// Two consecutive 512-sample chirps captured at a 25 % grant while the previous frame's Doppler pass runs
+CaseSpec raw_full() {
+  CaseSpec spec;
+  spec.name = "raw-full";
+  spec.seed = 123;
+  spec.cycle_limit = 1'500'000;
+  FrameSpec first = resized(6, 64, {0, 1}, 6, 0);
+  FrameSpec second = resized(9, 32, {0}, 4, 1);
+  second.bank = 1;
+  second.trigger_period = 5000;
+  second.start_after_previous = 200;
+  second.desc.raw_address = kRawBase;
+  second.desc.raw_first = 1;
+  second.desc.raw_count = 2;
+  spec.frames = {first, second};
+  spec.memory = quarter_grant();
+  spec.skew = {0, 15, 30, 45};
+  spec.check_observe = true;
+  spec.need_raw_incomplete = true;
+  spec.need_raw_during_post = true;
+  spec.tready_always_high = true;
+  return spec;
+}
+
+// Links with different skews and jitter across the histogram bins, CRC faults that wrap the log
+CaseSpec skew() {
+  CaseSpec spec;
+  spec.name = "skew";
+  spec.seed = 124;
+  spec.cycle_limit = 600'000;
+  FrameSpec first = resized(6, 32, {0, 1}, 4, 0);
+  FrameSpec second = resized(6, 32, {0, 1}, 4, 1);
+  for (FrameSpec *frame : {&first, &second}) frame->trigger_period = 1000;
+  first.faults = {{1, 1, Fault::kCrc}, {4, 1, Fault::kCrc}, {8, 1, Fault::kCrc}, {9, 1, Fault::kCrc},
+                  {15, 1, Fault::kCrc}, {22, 2, Fault::kCrc}, {30, 1, Fault::kCrc}};
+  second.faults = {{0, 1, Fault::kCrc}, {6, 1, Fault::kCrc}, {7, 1, Fault::kCrc}, {19, 3, Fault::kCrc}};
+  spec.frames = {first, second};
+  spec.skew = {0, 45, 170, 610};
+  spec.jitter = 40;
+  spec.link.stall = 0.15;
+  spec.link.stall_max = 5;
+  spec.skew_shift = 5;
+  spec.memory.reorder = true;
+  spec.check_observe = true;
+  return spec;
+}
+
+}  // namespace
+
+bool find_ingest_case(const std::string &name, CaseSpec *spec) {
+  if (name == "adc-interference") *spec = adc_interference();
+  else if (name == "raw-capture") *spec = raw_capture();
+  else if (name == "raw-full") *spec = raw_full();
+  else if (name == "skew") *spec = skew();
+  else return false;
+  return true;
+}
+
+}  // namespace top_tb
