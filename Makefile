@@ -209,16 +209,27 @@ TEST_STATUS += $(TOP_STATUS)
 
 test-runs: $(TEST_STATUS)
 
+# Tests that fail on a listed known issue, by name (unit/variant or top/case)
+# They still run and report, and a pass among them is printed so that the list can be cut.
+KNOWN_ISSUES := $(strip $(shell sed -e 's/#.*//' dv/known_issues.txt 2> /dev/null))
+
 test:
 	@rm -f $(TEST_STATUS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for status in $(TEST_STATUS); do \
+	  name=$$(dirname $${status#$(TEST_DIR)/}); name=$${name#$(BUILD_DIR)/}; \
 	  if [ -f $$status ] && [ "$$(cat $$status)" = pass ]; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); echo "failed: $$(dirname $${status#$(TEST_DIR)/})"; fi; \
+	    case " $(KNOWN_ISSUES) " in *" $$name "*) echo "known issue passed: $$name";; esac; \
+	  else \
+	    case " $(KNOWN_ISSUES) " in \
+	      *" $$name "*) known=$$((known + 1)); echo "known issue failed: $$name";; \
+	      *) failed=$$((failed + 1)); echo "failed: $$name";; \
+	    esac; \
+	  fi; \
 	done; \
-	if [ $$((passed + failed)) -eq 0 ]; then echo "test: no unit tests found"; failed=1; fi; \
-	echo "$$passed passed, $$failed failed"; \
+	if [ $$((passed + failed + known)) -eq 0 ]; then echo "test: no unit tests found"; failed=1; fi; \
+	echo "$$passed passed, $$failed failed, $$known known issues"; \
 	[ $$failed -eq 0 ]
 
 FORCE:
