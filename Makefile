@@ -187,6 +187,8 @@ $(foreach test,$(UNIT_TESTS),$(foreach variant,$($(test)_VARIANTS),\
 MODEL_SOURCES := dv/model/hr_model_arith.cpp dv/model/hr_model.cpp
 MODEL_HEADERS := $(wildcard dv/model/*.h)
 MODEL_TESTS := arith model
+MODEL_SOURCES += dv/model/hr_model_observe.cpp
+MODEL_TESTS += observe
 
 $(TEST_DIR)/model/%/selftest: dv/model/selftest_%.cpp $(MODEL_SOURCES) $(MODEL_HEADERS)
 	@mkdir -p $(dir $@)
