@@ -64,7 +64,7 @@ CaseSpec adc_interference() {
   return spec;
 }
 
-// Three chirps captured at full grant, one with a dropped fragment and one with a CRC error
+// Three chirps captured at full grant: an empty one, one with a dropped fragment and one with a CRC error
 CaseSpec raw_capture() {
   CaseSpec spec;
   spec.name = "raw-capture";
@@ -76,7 +76,8 @@ CaseSpec raw_capture() {
   frame.desc.raw_count = 3;
   frame.desc.chirp_timeout = 400;
   frame.desc.frame_timeout = 40000;
-  frame.faults = {{4, 2, Fault::kDrop}, {5, 1, Fault::kCrc}};
+  frame.faults = {{3, 0, Fault::kDrop}, {3, 1, Fault::kDrop}, {3, 2, Fault::kDrop}, {3, 3, Fault::kDrop},
+                  {4, 0, Fault::kDrop}, {4, 2, Fault::kDrop}, {5, 1, Fault::kCrc}};
   spec.frames = {frame};
   spec.skew = {0, 30, 60, 90};
   spec.check_observe = true;

@@ -201,7 +201,13 @@ void FrameTracker::write_issued(const Burst &burst, uint64_t cycle) {
       Run &run = runs_[index];
       burst_frame_[burst.serial] = index;
       ++run.raw_pending;
-      const uint64_t first = (burst.address - run.plan->desc.raw_address) / AxiMemory::kBeatBytes;
+      const uint64_t offset = burst.address - run.plan->desc.raw_address;
+      const uint64_t mmic_bytes = run.plan->raw_chirp_bytes() / 4;
+      checker_.check(burst.beats == kRawBurstBeats && offset % (kRawBurstBeats * AxiMemory::kBeatBytes) == 0 &&
+                         offset / mmic_bytes == (offset + burst.beats * AxiMemory::kBeatBytes - 1) / mmic_bytes,
+                     "frame %d: raw write at 0x%llx of %u beats is not one aligned burst of %u beats of one MMIC",
+                     index, static_cast<ull>(burst.address), burst.beats, kRawBurstBeats);
+      const uint64_t first = offset / AxiMemory::kBeatBytes;
       for (uint32_t beat = 0; beat < burst.beats; ++beat) {
         uint8_t &state = run.raw_state[first + beat];
         checker_.check(state == 0, "frame %d: raw beat at 0x%llx written twice", index,
@@ -614,44 +620,68 @@ void FrameTracker::compare_raw(uint32_t index) {
   Run &run = runs_[index];
   FramePlan &plan = *run.plan;
   const uint32_t samples = plan.desc.samples();
-  const uint32_t lane_beats = 8 * samples * 4 / AxiMemory::kBeatBytes;
+  const uint32_t row_beats = samples * 4 / AxiMemory::kBeatBytes;
   plan.raw_incomplete = raw_incomplete(run);
 
-  // A complete capture matches the samples sent, an incomplete one holds a correct prefix of each lane
   for (uint32_t i = 0; i < plan.desc.raw_count; ++i) {
+    const uint32_t chirp = plan.desc.raw_first + i;
     const bool complete = !(plan.raw_incomplete >> i & 1);
     uint32_t written = 0;
-    for (uint32_t lane = 0; lane < 2; ++lane) {
-      const uint32_t first_beat = (2 * i + lane) * lane_beats;
-      uint32_t prefix = 0;
-      while (prefix < lane_beats && run.raw_state[first_beat + prefix] == 2) ++prefix;
-      uint32_t beyond = 0;
-      for (uint32_t beat = prefix; beat < lane_beats; ++beat) beyond += run.raw_state[first_beat + beat] != 0 ? 1 : 0;
-      checker_.check(beyond == 0, "frame %u: capture %u lane %u has %u beats written past its first gap at beat %u",
-                     index, i, lane, beyond, prefix);
-      written += prefix;
 
-      // Samples of the written prefix
-      uint32_t wrong = 0;
-      uint32_t first_wrong = 0;
-      for (uint32_t sample = 0; sample < prefix * 8; ++sample) {
-        const uint32_t rx = 8 * lane + sample / samples;
-        const uint32_t n = sample % samples;
-        const size_t at = (size_t{i} * 16 + rx) * samples + n;
-        const uint8_t *bytes = &run.raw_data[at * 4];
-        const hr::Cplx got{part_at(bytes), part_at(bytes + 2)};
-        if (!same(got, plan.raw_expected[at]) && wrong++ == 0) first_wrong = sample;
+    // Each lane writes the rows it reads out in RX order, and the zero rows only after it has passed the chirp
+    for (uint32_t lane = 0; lane < 2; ++lane) {
+      std::vector<uint32_t> read_rows;
+      std::vector<uint32_t> zero_rows;
+      for (uint32_t rx = 8 * lane; rx < 8 * lane + 8; ++rx) {
+        (plan.good[size_t{chirp} * 4 + rx / 4] ? read_rows : zero_rows).push_back(rx);
       }
-      const uint32_t rx = 8 * lane + first_wrong / samples;
-      const size_t at = (size_t{i} * 16 + rx) * samples + first_wrong % samples;
-      checker_.check(wrong == 0, "frame %u: capture %u (chirp %u): %u samples differ, RX %u sample %u is (%lld, %lld), "
-                     "sent (%lld, %lld)", index, i, plan.desc.raw_first + i, wrong, rx, first_wrong % samples,
-                     static_cast<long long>(part_at(&run.raw_data[at * 4])),
-                     static_cast<long long>(part_at(&run.raw_data[at * 4 + 2])),
-                     static_cast<long long>(plan.raw_expected[at].re), static_cast<long long>(plan.raw_expected[at].im));
+      auto beat_state = [&](uint32_t rx, uint32_t beat) { return run.raw_state[(i * 16 + rx) * row_beats + beat]; };
+      uint32_t prefix = 0;
+      uint32_t beyond = 0;
+      bool gap = false;
+      for (uint32_t rx : read_rows) {
+        for (uint32_t beat = 0; beat < row_beats; ++beat) {
+          const uint8_t state = beat_state(rx, beat);
+          if (!gap && state == 2) {
+            ++prefix;
+          } else {
+            gap = true;
+            beyond += state != 0 ? 1 : 0;
+          }
+        }
+      }
+      uint32_t zero_written = 0;
+      for (uint32_t rx : zero_rows) {
+        for (uint32_t beat = 0; beat < row_beats; ++beat) zero_written += beat_state(rx, beat) != 0 ? 1 : 0;
+      }
+      checker_.check(beyond == 0, "frame %u: capture %u lane %u has %u beats written past its first gap after %u beats",
+                     index, i, lane, beyond, prefix);
+      checker_.check(zero_written == 0 || !gap,
+                     "frame %u: capture %u lane %u wrote %u zero-row beats before finishing its %zu read rows", index, i,
+                     lane, zero_written, read_rows.size());
+      written += prefix + zero_written;
     }
-    checker_.progress("frame %u: capture %u (chirp %u) %s, %u of %u beats written", index, i, plan.desc.raw_first + i,
-                      complete ? "complete" : "incomplete", written, 2 * lane_beats);
+
+    // Every answered sample as sent, zero for a missing fragment
+    uint32_t wrong = 0;
+    size_t first_wrong = 0;
+    for (size_t at = size_t{i} * 16 * samples; at < size_t{i + 1} * 16 * samples; ++at) {
+      if (run.raw_state[at * 4 / AxiMemory::kBeatBytes] != 2) continue;
+      const uint8_t *bytes = &run.raw_data[at * 4];
+      const hr::Cplx got{part_at(bytes), part_at(bytes + 2)};
+      if (!same(got, plan.raw_expected[at]) && wrong++ == 0) first_wrong = at;
+    }
+    const uint32_t rx = static_cast<uint32_t>(first_wrong / samples % 16);
+    checker_.check(wrong == 0,
+                   "frame %u: capture %u (chirp %u): %u samples differ, RX %u sample %zu is (%lld, %lld), sent (%lld, "
+                   "%lld)",
+                   index, i, chirp, wrong, rx, first_wrong % samples,
+                   static_cast<long long>(part_at(&run.raw_data[first_wrong * 4])),
+                   static_cast<long long>(part_at(&run.raw_data[first_wrong * 4 + 2])),
+                   static_cast<long long>(plan.raw_expected[first_wrong].re),
+                   static_cast<long long>(plan.raw_expected[first_wrong].im));
+    checker_.progress("frame %u: capture %u (chirp %u) %s, %u of %u beats written", index, i, chirp,
+                      complete ? "complete" : "incomplete", written, 16 * row_beats);
   }
 }
 

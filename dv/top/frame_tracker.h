@@ -15,6 +15,7 @@ namespace top_tb {
 // AXI IDs of the requesters
 constexpr uint32_t kIdCubeWriter = 0;
 constexpr uint32_t kIdRaw = 1;
+constexpr uint32_t kRawBurstBeats = 8;
 constexpr uint32_t kIdDoppler = 2;
 constexpr uint32_t kIdAngle = 3;
 constexpr uint32_t kIdReport = 4;
