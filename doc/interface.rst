@@ -292,7 +292,7 @@ counters.
        beat. It is not recorded in any fragment map.
    * - Chirp index below the next expected index of this port and context,
        or equal to one already received
-     - Late or duplicate. Counted, logged and dropped.
+     - Late or duplicate. Counted and dropped.
    * - Chirp index above the next expected index
      - Sequence gap. Counted once per event, and the fragment is accepted.
    * - ``tlast`` on a beat other than beat ``N + 1``, or no ``tlast`` by beat
@@ -892,16 +892,97 @@ Record (16 bytes):
    * - 12 to 15
      - Azimuth power ``P[a]`` of the peak
 
-Statistics block (64 words): word 0 chirps closed complete, 1 chirps closed
-with missing fragments, 2 empty chirps, 3 to 6 bad headers per port, 7 to 10
-CRC errors per port, 11 to 14 length errors per port, 15 to 18 sequence gaps
-per port, 19 to 22 late or duplicate fragments per port, 23 fragments late
-at the aligner, 24 range saturation events, 25 Doppler saturation events, 26
-flagged samples, 27 flagged samples that reached ``ADC_LEVEL``, 28 CFAR
-detections (including those not forwarded),
-29 records written, 30 to 33 memory errors per requester (cube writer,
-Doppler, angle, report), 34 to 63 zero. Counters in the block cover the frame
-alone.
+Statistics block (64 words of 32 bits, counts saturate at 2**32 - 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - Chirps closed with all four fragments good
+   * - 1
+     - Chirps closed with at least one fragment missing, empty chirps
+       included
+   * - 2
+     - Chirps closed without any good fragment (empty)
+   * - 3 + m
+     - Bad headers of port ``m``
+   * - 7 + m
+     - CRC errors of port ``m``
+   * - 11 + m
+     - Length errors of port ``m``
+   * - 15 + m
+     - Sequence gaps of port ``m``
+   * - 19 + m
+     - Late or duplicate fragments of port ``m``
+   * - 23
+     - Fragments late at the aligner (sum of words 38 to 41)
+   * - 24
+     - Range saturation events, range FFT and cube conversion (sum of words
+       47 and 48)
+   * - 25
+     - Doppler saturation events, Doppler FFT and output conversion
+   * - 26
+     - Flagged samples (sum of words 49 and 50)
+   * - 27
+     - Flagged samples that reached ``ADC_LEVEL`` (sum of words 51 and 52)
+   * - 28
+     - CFAR detections, including those not forwarded
+   * - 29
+     - Records written
+   * - 30, 31, 32, 33
+     - Memory errors of the cube writer, Doppler engine, angle engine and
+       report writer
+   * - 34 + m
+     - Good fragments of MMIC ``m`` (fragment-map bits set)
+   * - 38 + m
+     - Fragments of MMIC ``m`` late at the aligner
+   * - 42 + m
+     - Largest arrival offset of MMIC ``m`` over the frame's chirps (0 when
+       no header of the MMIC joined a chirp)
+   * - 46
+     - Calibration saturation events
+   * - 47
+     - Range FFT saturation events
+   * - 48
+     - Cube conversion saturation events
+   * - 49, 50
+     - Flagged samples of lane 0 (RX 0 to 7) and lane 1 (RX 8 to 15)
+   * - 51, 52
+     - Flagged samples that reached ``ADC_LEVEL``, lane 0 and lane 1
+   * - 53
+     - Frame number in 15:0
+   * - 54
+     - Descriptor tag in 15:0
+   * - 55 + m
+     - Headers of MMIC ``m`` that joined a chirp (the headers counted in the
+       skew histogram)
+   * - 59 to 63
+     - Zero
+
+The block covers its frame alone. Each event is charged to the frame that
+owns the chirp, fragment or sample that raised it, never to the frame nearest
+in time, so words 0 to 27 and 34 to 58 add up to the frame's own events:
+
+* A port event is charged to the open ingest context whose frame number the
+  fragment's header carries. A bad header whose frame number matches no open
+  context, and a CRC or length error of a fragment whose context has closed
+  or reopened since its header was checked, are charged to no frame. They
+  still count in the registers at 0x0100.
+* Aligner events, fragment-map bits and arrival offsets are charged to the
+  chirp's context, and ingest saturation and flag events to the context of
+  the sample that raised them.
+* Doppler saturation, CFAR detections and records belong to the frame in
+  post.
+* Memory errors are charged as for header status bit 0 and split by AXI ID.
+  Raw-capture errors (ID 1) are not counted in the block. The block is
+  assembled when the last record has been taken, which is before the header
+  waits for the frame's last responses, so words 31 to 33 can miss an error
+  that returns later (a Doppler output write of the last groups, a record, the
+  block itself or the fragment map). Word 30 is exact, because a buffer passes
+  to post only after its cube writes have their responses. Header status bit 0
+  and the counter at 0x0170 count every error.
 
 Memory port and ordering
 ========================
@@ -1245,23 +1326,31 @@ They count since reset.
 Logs and histograms
 -------------------
 
+Each ingress port keeps a CRC-error log and an arrival-time log, each aligner
+input keeps a skew histogram, and each skid FIFO reports its high-water mark.
+All of them are read-only (a write is refused with ``pslverr``), clear on
+reset, keep their values across an abort and do not change when read. Log
+entries that have not been written read 0.
+
 .. list-table::
    :header-rows: 1
 
    * - Address
      - Content
-   * - 0x0200 + 0x40 m
-     - CRC-error log of port ``m``: 8 entries of two words (frame number in
-       15:0 and chirp index in 25:16 of the first word, cycle stamp in the
-       second), the entry after the newest is given by the pointer register
-   * - 0x0300 + 0x40 m
-     - Arrival-time log of port ``m``: the last 16 accepted headers, each as
-       the cycle offset from the chirp's opening (15:0, saturating) and the
-       chirp index (25:16)
-   * - 0x0400 + 0x40 m
-     - Skew histogram of MMIC ``m``: 16 bins of 32-bit counts of
-       ``min(offset >> SKEW_SHIFT, 15)`` where offset is the cycles from the
-       chirp's opening to the header of MMIC ``m``
+   * - 0x0200 + 0x40 m + 8 e
+     - CRC-error log of port ``m``, entry ``e`` (0 to 7), first word: frame
+       number in 15:0 and chirp index in 25:16, both from the fragment's
+       header
+   * - 0x0204 + 0x40 m + 8 e
+     - CRC-error log of port ``m``, entry ``e``, second word: cycle stamp of
+       the fragment's trailer beat
+   * - 0x0300 + 0x40 m + 4 e
+     - Arrival-time log of port ``m``, entry ``e`` (0 to 15):
+       ``min(offset, 65535)`` in 15:0 and chirp index in 25:16
+   * - 0x0400 + 0x40 m + 4 b
+     - Skew histogram of MMIC ``m``, bin ``b`` (0 to 15): number of headers of
+       MMIC ``m`` with ``min(offset >> SKEW_SHIFT, 15) = b``, saturating at
+       2**32 - 1
    * - 0x0500 + 4 m
      - CRC-error log pointer of port ``m``: 2:0 next entry, 3 set once the
        log has wrapped
@@ -1270,6 +1359,50 @@ Logs and histograms
        log has wrapped
    * - 0x0520
      - ``SKEW_SHIFT`` (RW, 4:0, reset 4)
+   * - 0x0530 + 4 m
+     - ``SKID_HIGH_WATER`` of port ``m``: 6:0 largest number of beats held in
+       the port's skid FIFO in any cycle since reset (0 to 64)
+
+Cycle stamps come from one 32-bit cycle counter. It reads 0 in the cycle that
+begins at the second rising edge of ``clk`` with ``rst_n`` high, in which the
+synchronized reset is released, and then rises by one every cycle, modulo
+2**32. A beat is stamped with the counter value of the cycle in which it is
+accepted on its port (``tvalid`` and ``tready`` both high). The first beat
+that can be accepted after a reset therefore has stamp 1. An abort does not
+affect the counter.
+
+The CRC-error log takes one entry for each fragment that its port counts as a
+CRC error, and for no other outcome: length errors, bad headers and late or
+duplicate fragments are not logged. The entry is written at the pointer, and
+the pointer then advances modulo 8. Bit 3 of the pointer is set when it first
+passes from 7 to 0 and stays set until reset, so the eight entries before
+the pointer are the newest once it is set.
+
+The arrival offset of a header is measured against the first header of its
+chirp. A header joins its chirp when the aligner accepts it into the open
+chirp, which means it passed every ingress check (it was neither a bad header
+nor late or duplicate at the port) and was not late at the aligner. For each
+MMIC ``m`` whose header joined chirp ``c``, ``offset = (s_m - s_0) mod
+2**32``, where ``s_m`` is the stamp of that header beat and ``s_0`` the
+smallest stamp among the headers that joined ``c`` on any port. The earliest
+header therefore has offset 0. A header that was dropped, for whatever
+reason, is not counted and does not set ``s_0``. The offset does not depend on
+skid FIFO occupancy or on the order in which the aligner sees the headers.
+
+When a chirp closes, each header that joined it is entered in the arrival-time
+log of its port and counted in the skew histogram of its MMIC, with the
+``SKEW_SHIFT`` in effect at that close (0 to 31). You should change
+``SKEW_SHIFT`` only while no chirp is open. A chirp that closes without a
+joined header adds nothing, and chirps dropped by an abort are neither logged
+nor counted. Each port's arrival-time log holds the last 16 entries, with a
+pointer that works as the CRC-error pointer does, modulo 16 and with its wrap
+flag in bit 4. Because chirps close in sequence order, a port's entries follow
+the order in which its headers were accepted.
+
+Because ``tready`` is low after reset only while the skid FIFO is full, a port
+that has held ``tready`` low after the third rising edge of ``clk`` with
+``rst_n`` high reads 64 in ``SKID_HIGH_WATER``. Lower values depend on how
+fast the block drains the FIFO and are given for information.
 
 Descriptors
 ===========

@@ -81,6 +81,12 @@
 #define HR_CRC_LOG_PTR(m)        (0x0500u + 4u * (m))
 #define HR_ARRIVAL_LOG_PTR(m)    (0x0510u + 4u * (m))
 #define HR_SKEW_SHIFT            0x0520u
+#define HR_SKID_HIGH_WATER(m)    (0x0530u + 4u * (m))
+#define HR_CRC_LOG_ENTRIES       8u
+#define HR_ARRIVAL_LOG_ENTRIES   16u
+#define HR_SKEW_BINS             16u
+#define HR_LOG_PTR_NEXT(p, n)    ((p) & ((n) - 1u))
+#define HR_LOG_PTR_WRAPPED(p, n) (((p) & (n)) != 0u)
 
 /* Descriptor ring */
 #define HR_RING_ENTRIES          4u
@@ -154,5 +160,34 @@
 #define HR_LIST_STATS_OFFSET(c)  (64u + 32u * (((c) + 1u) / 2u))
 #define HR_LIST_MAP_OFFSET(c)    (HR_LIST_STATS_OFFSET(c) + HR_LIST_STATS_BYTES)
 #define HR_HEADER_MAGIC          0x48524448u
+
+/* Statistics block word indices */
+#define HR_STAT_CHIRPS_COMPLETE  0u
+#define HR_STAT_CHIRPS_MISSING   1u
+#define HR_STAT_CHIRPS_EMPTY     2u
+#define HR_STAT_BAD_HEADER(m)    (3u + (m))
+#define HR_STAT_CRC_ERROR(m)     (7u + (m))
+#define HR_STAT_LENGTH_ERROR(m)  (11u + (m))
+#define HR_STAT_SEQUENCE_GAP(m)  (15u + (m))
+#define HR_STAT_LATE_DUP(m)      (19u + (m))
+#define HR_STAT_ALIGNER_LATE     23u
+#define HR_STAT_RANGE_SAT        24u
+#define HR_STAT_DOPPLER_SAT      25u
+#define HR_STAT_FLAGGED          26u
+#define HR_STAT_FLAGGED_ADC      27u
+#define HR_STAT_DETECTIONS       28u
+#define HR_STAT_RECORDS          29u
+#define HR_STAT_MEM_ERROR(r)     (30u + (r))
+#define HR_STAT_GOOD_FRAGS(m)    (34u + (m))
+#define HR_STAT_ALIGNER_LATE_M(m) (38u + (m))
+#define HR_STAT_MAX_OFFSET(m)    (42u + (m))
+#define HR_STAT_CAL_SAT          46u
+#define HR_STAT_FFT_SAT          47u
+#define HR_STAT_CUBE_SAT         48u
+#define HR_STAT_FLAGGED_LANE(l)  (49u + (l))
+#define HR_STAT_FLAGGED_ADC_LANE(l) (51u + (l))
+#define HR_STAT_FRAME_NUMBER     53u
+#define HR_STAT_DESC_TAG         54u
+#define HR_STAT_JOINED(m)        (55u + (m))
 
 #endif
