@@ -211,6 +211,16 @@ every frame in flight is dropped without a frame-done interrupt.
 number is ``EXPECTED_FRAME``. Counters, logs and histograms keep their
 values across an abort.
 
+The abort completes at most 2,048 cycles after the later of two events: the
+cycle in which the ``CTRL.ABORT`` write completes with ``pready``, and the
+last response to a transaction that the block issued. Writing 1 to
+``CTRL.ABORT`` while an abort runs has no effect, so the running abort
+completes once and sets ``ABORT_DONE`` once. A ``frame_start`` ignored during
+an abort takes no frame number and is not counted as skipped, and an ignored
+``chirp_trigger`` counts for no ingest context. A response with SLVERR or
+DECERR that arrives during an abort is counted by the memory-error counter
+but sets no status bit or interrupt, because its frame is dropped.
+
 Ingress fragments
 =================
 
@@ -1023,6 +1033,17 @@ the report tag, belongs to the frame in post. The frame runs to completion with 
 its header status bit 0 is set, and ``IRQ_STATUS.MEM_ERROR`` is set. The next
 frame starts clean. Responses are never retried. A response whose ID has nothing outstanding is
 dropped.
+
+A bad frame is not stopped or shortened. A Doppler tile read or an angle
+gather read with an error uses the beats as they arrive, and a range row
+whose write failed in ingest is read back from DRAM as it stands. The frame
+writes its records, statistics block, fragment map and header, is counted by
+the frames-done counter, and sets ``IRQ_STATUS.FRAME_DONE`` and
+``IRQ_STATUS.MEM_ERROR`` in the same cycle once the header's write response
+has returned. An error on the header's own write response sets
+``MEM_ERROR`` with ``FRAME_DONE`` but cannot appear in the header. The
+memory-error counter counts one per write response with an error and one per
+read burst with an error on any of its beats.
 
 Frame sequencing
 ================
