@@ -101,19 +101,21 @@ the raw capture region included.
        sample 0 and the last sample, some beyond ``ADC_LEVEL``
      - Flagged samples zeroed and tapered exactly as the model, cube,
        Doppler output, list and statistics block bit-exact
-   * - ``raw-capture``: three chirps captured, one with a dropped fragment
-       and one with a CRC error
-     - Raw buffer equal to the samples sent, zeros for missing channels
+   * - ``raw-capture``: three chirps captured, an empty chirp, one with two
+       dropped fragments and one with a CRC error
+     - Raw buffer equal to the samples sent, zeros for missing channels,
+       nothing flagged
    * - ``raw-full``: two consecutive chirps captured at a 25 % grant with the
        previous frame in post, capture FIFO filling
      - The capture ends and is flagged in ``RAW_STATUS``, ``IRQ_STATUS`` and
        the header, a correct prefix and nothing past it, ``tready`` never
        low, both frames bit-exact
    * - ``skew`` and ``ingress-faults``: link skews, jitter, stalls, CRC
-       faults that wrap the log
+       faults that wrap the log, a frame starting before the previous one's
+       last trailer
      - CRC-error and arrival-time logs, pointers, skew histograms, skid
        high-water marks and statistics blocks as the model of the port
-       events
+       events, each event charged to the frame in its header
 
 Cases not yet built
 -------------------

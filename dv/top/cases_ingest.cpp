@@ -110,7 +110,8 @@ CaseSpec raw_full() {
   return spec;
 }
 
-// Links with different skews and jitter across the histogram bins, CRC faults that wrap the log
+// Links with different skews and jitter across the histogram bins, CRC faults that wrap the log, and the second
+// frame_start before the first frame's last trailer, whose CRC error must be charged to the first frame
 CaseSpec skew() {
   CaseSpec spec;
   spec.name = "skew";
@@ -120,8 +121,9 @@ CaseSpec skew() {
   FrameSpec second = resized(6, 32, {0, 1}, 4, 1);
   for (FrameSpec *frame : {&first, &second}) frame->trigger_period = 1000;
   first.faults = {{1, 1, Fault::kCrc}, {4, 1, Fault::kCrc}, {8, 1, Fault::kCrc}, {9, 1, Fault::kCrc},
-                  {15, 1, Fault::kCrc}, {22, 2, Fault::kCrc}, {30, 1, Fault::kCrc}};
+                  {15, 1, Fault::kCrc}, {22, 2, Fault::kCrc}, {30, 1, Fault::kCrc}, {31, 3, Fault::kCrc}};
   second.faults = {{0, 1, Fault::kCrc}, {6, 1, Fault::kCrc}, {7, 1, Fault::kCrc}, {19, 3, Fault::kCrc}};
+  second.start_after_previous = 30;
   spec.frames = {first, second};
   spec.skew = {0, 45, 170, 610};
   spec.jitter = 40;
