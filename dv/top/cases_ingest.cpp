@@ -43,20 +43,27 @@ MemoryConfig quarter_grant() {
   return memory;
 }
 
-// Bursts at the chirp edges on several RX, ADC level below full scale
+// Bursts at the chirp edges on several RX, the ADC level below full scale in the first frame and at 32,768 in the
+// second, which starts before the first frame's last trailer so that the last and first chirps meet
 CaseSpec adc_interference() {
   CaseSpec spec;
   spec.name = "adc-interference";
   spec.seed = 121;
-  spec.cycle_limit = 300'000;
-  FrameSpec frame = resized(6, 32, {0, 1}, 4, 0);
-  hr::Descriptor &desc = frame.desc;
-  desc.intf_enable = true;
-  desc.adc_level = 30000;
-  desc.intf_ratio = 0x40;
-  desc.intf_tc = 3;
-  desc.est_init = 3000;
-  spec.frames = {frame};
+  spec.cycle_limit = 400'000;
+  FrameSpec first = resized(6, 32, {0, 1}, 4, 0);
+  first.desc.intf_enable = true;
+  first.desc.adc_level = 30000;
+  first.desc.intf_ratio = 0x40;
+  first.desc.intf_tc = 3;
+  first.desc.est_init = 3000;
+  FrameSpec second = resized(6, 32, {0, 1}, 4, 1);
+  second.desc.intf_enable = true;
+  second.desc.adc_level = 32768;
+  second.desc.intf_ratio = 0x30;
+  second.desc.intf_tc = 2;
+  second.desc.est_init = 2500;
+  second.start_after_previous = 30;
+  spec.frames = {first, second};
   spec.skew = {0, 20, 40, 60};
   spec.memory.reorder = true;
   spec.check_observe = true;
