@@ -105,7 +105,9 @@ CaseSpec raw_full() {
   second.trigger_period = 5000;
   second.start_after_previous = 200;
   second.desc.raw_address = kRawBase;
-  second.desc.raw_first = 1;
+  // Capture chirps 7 and 8, which arrive while the Doppler engine writes its first groups' output. Earlier chirps
+  // meet only the reads of group 0, which leave the W channel to the capture.
+  second.desc.raw_first = 7;
   second.desc.raw_count = 2;
   spec.frames = {first, second};
   spec.memory = quarter_grant();

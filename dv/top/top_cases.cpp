@@ -84,6 +84,7 @@ CaseSpec smoke() {
   spec.seed = 101;
   spec.cycle_limit = 300'000;
   spec.frames = {small_frame(0)};
+  spec.check_observe = true;
   return spec;
 }
 
@@ -98,6 +99,7 @@ CaseSpec backpressure() {
   spec.link.stall_max = 6;
   spec.skew = {0, 25, 60, 110};
   spec.jitter = 20;
+  spec.check_observe = true;
   return spec;
 }
 
@@ -131,6 +133,7 @@ CaseSpec review_1() {
     }
     return policy;
   };
+  spec.check_observe = true;
   return spec;
 }
 
@@ -152,6 +155,7 @@ CaseSpec review_2() {
   spec.memory.read_latency = 60;
   spec.memory.write_latency = 60;
   spec.memory.reorder = true;
+  spec.check_observe = true;
   return spec;
 }
 
@@ -167,6 +171,7 @@ CaseSpec review_3() {
   spec.need_dropped = true;
   spec.need_second_peaks = true;
   spec.memory.reorder = true;
+  spec.check_observe = true;
   return spec;
 }
 
@@ -185,6 +190,7 @@ CaseSpec review_4() {
   spec.cube_b = spec.cube_a + uint64_t{desc.kept_bins} * desc.channels() * desc.doppler() * 4;
   spec.spare = 0x1'4000'0000;
   spec.memory = busy_memory();
+  spec.check_observe = true;
   return spec;
 }
 
@@ -235,6 +241,7 @@ CaseSpec mem_error() {
   rule.high = spec.cube_a + (desc.groups() - 1) * slot;
   rule.count = 1;
   spec.errors = {rule};
+  spec.check_observe = true;
   return spec;
 }
 
@@ -257,6 +264,7 @@ CaseSpec latency() {
   spec.skew = {0, 30, 60, 90};
   spec.min_detections = 512;
   spec.latency_target = 750'000;
+  spec.check_observe = true;
   return spec;
 }
 
