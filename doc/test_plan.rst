@@ -88,7 +88,7 @@ Top-level cases
 
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, ingress-faults, mem-error, adc-interference, raw-capture, raw-full,
-skew and latency) compare the range cube, the Doppler output and the
+skew, range-saturation and latency) compare the range cube, the Doppler output and the
 detection list with the model and check ownership of every memory access,
 the raw capture region included.
 
@@ -116,6 +116,10 @@ the raw capture region included.
      - CRC-error and arrival-time logs, pointers, skew histograms, skid
        high-water marks and statistics blocks as the model of the port
        events, each event charged to the frame in its header
+   * - ``range-saturation``: a tone that saturates the range FFT and the
+       cube conversion in every chirp of two frames that meet
+     - Saturation counts of each frame in its header and statistics block
+       as the model
 
 Cases not yet built
 -------------------

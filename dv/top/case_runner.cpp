@@ -129,6 +129,10 @@ bool CaseRunner::plan() {
                    report.detections, spec_.min_detections);
     if (spec_.need_dropped) checker_.check(report.dropped > 0, "frame %zu: scene drops no record", k);
     if (spec_.need_second_peaks) checker_.check(second_peaks > 0, "frame %zu: scene has no second peak", k);
+    if (spec_.need_range_saturation) {
+      checker_.check(plan->ingest_counts.range_fft_saturation > 0 && plan->ingest_counts.cube_saturation > 0,
+                     "frame %zu: scene saturates neither the range FFT nor the cube conversion", k);
+    }
 
     bench_.tracker().add_frame(plan.get());
     plans_.push_back(std::move(plan));

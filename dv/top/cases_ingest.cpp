@@ -144,6 +144,25 @@ CaseSpec skew() {
   return spec;
 }
 
+// A full-scale tone that saturates the range FFT and the cube conversion in every chirp of two frames, the second
+// starting before the first frame's last trailer, so that each frame's events must stay with it
+CaseSpec range_saturation() {
+  CaseSpec spec;
+  spec.name = "range-saturation";
+  spec.seed = 125;
+  spec.cycle_limit = 600'000;
+  FrameSpec first = resized(10, 32, {0}, 4, 0);
+  FrameSpec second = resized(10, 32, {0}, 4, 1);
+  for (FrameSpec *frame : {&first, &second}) frame->trigger_period = 9000;
+  second.start_after_previous = 30;
+  spec.frames = {first, second};
+  spec.skew = {0, 10, 20, 30};
+  spec.memory.reorder = true;
+  spec.check_observe = true;
+  spec.need_range_saturation = true;
+  return spec;
+}
+
 }  // namespace
 
 bool find_ingest_case(const std::string &name, CaseSpec *spec) {
@@ -151,6 +170,7 @@ bool find_ingest_case(const std::string &name, CaseSpec *spec) {
   else if (name == "raw-capture") *spec = raw_capture();
   else if (name == "raw-full") *spec = raw_full();
   else if (name == "skew") *spec = skew();
+  else if (name == "range-saturation") *spec = range_saturation();
   else return false;
   return true;
 }

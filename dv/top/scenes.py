@@ -118,6 +118,12 @@ CASES = {
         Frame(log2_samples=9, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(11.2, -2.3, -0.14, 0.0, 2000.0)], seed=96),
     ],
+    "range-saturation": [
+        Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(9.0, 2.6, 0.12, 0.0, 22000.0), Target(20.4, -5.1, -0.2, 0.0, 900.0)], seed=101),
+        Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(9.0, -3.4, -0.07, 0.0, 22000.0), Target(25.7, 4.2, 0.15, 0.0, 900.0)], seed=102),
+    ],
     "skew": [
         Frame(**SMALL, targets=[Target(14.6, 4.4, 0.21, -0.11, 2000.0)], seed=97),
         Frame(**SMALL, targets=[Target(26.1, -6.2, -0.28, 0.09, 1800.0)], seed=98),

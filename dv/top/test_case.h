@@ -55,6 +55,7 @@ struct CaseSpec {
   bool need_raw_complete = false;
   bool need_raw_during_post = false;
   bool tready_always_high = false;
+  bool need_range_saturation = false;
   uint64_t latency_target = 0;
 };
 
