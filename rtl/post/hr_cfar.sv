@@ -10,6 +10,10 @@ module hr_cfar
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        start,
+    // Waive the C++ word warning on abort, which only touches generated model names
+    /* verilator lint_off SYMRSVDWORD */
+    input  logic                        abort,
+    /* verilator lint_on SYMRSVDWORD */
     // The descriptor travels whole between the post units, and this one reads its CFAR fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  desc_t                       cfg,
@@ -33,10 +37,13 @@ module hr_cfar
   localparam int unsigned PreCountWidth = $clog2(PreDepth + 1);
   localparam int unsigned BankAddrWidth = $clog2(MAP_CELLS_MAX / GroupBins);
   localparam int unsigned Log2DopplerMax = $clog2(DOPPLER_LEN_MAX);
-  localparam int unsigned ResultAddrWidth = SlotWidth + CellWidth + Log2DopplerMax;
+  localparam int unsigned ResultAddrWidth = SlotWidth + PairWidth + Log2DopplerMax;
 
-  // Frame configuration
+  // Frame configuration and abort
   logic                           busy_q;
+  logic                           flush_q;
+  logic                           clear;
+  logic                           drained;
   logic    [    Log2LenWidth-1:0] log2_doppler_q;
   logic    [ GroupCountWidth-1:0] groups_q;
   logic    [                 4:0] guard_range_q;
@@ -79,23 +86,27 @@ module hr_cfar
   column_t                        bundle_head          [BundleLanes];
   logic    [BundleCountWidth-1:0] bundle_fill          [BundleLanes];
   logic                           bundle_pop;
+  logic    [     BundleLanes-1:0] bundle_lane_pop;
   logic    [       Log2Width-1:0] pre_low_head;
   column_t                        pre_mid_head;
   logic    [       Log2Width-1:0] pre_high_head;
   logic    [   PreCountWidth-1:0] pre_fill             [   PreLanes];
   logic                           pre_pop;
+  logic    [        PreLanes-1:0] pre_lane_pop;
   logic                           ca_push;
   column_t                        ca_push_data;
   logic                           ca_valid;
   column_t                        ca_head;
   logic                           ca_pop;
+  logic                           ca_lane_pop;
 
   // Results
   logic                           result_valid;
   logic    [ ResultAddrWidth-1:0] result_address;
-  logic    [          SnrWidth:0] result_data;
+  logic    [          SnrWidth:0] result_data          [  PairCells];
   logic                           group_written;
   logic    [ GroupCountWidth-1:0] groups_emitted;
+  logic                           emit_pending;
   logic                           emit_done;
 
   // Latch the frame configuration
@@ -130,6 +141,8 @@ module hr_cfar
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       groups_done_q <= '0;
+    end else if (clear) begin
+      groups_done_q <= '0;
     end else if (group_done_valid) begin
       groups_done_q <= GroupCountWidth'(group_done_group) + 1'b1;
     end else if (start) begin
@@ -137,9 +150,19 @@ module hr_cfar
     end
   end
 
+  // Clear the frame on an abort and drain the lanes before dropping busy
+  // The flush outlives a short abort, so that no stale column reaches the next frame.
+  assign clear = abort || flush_q;
+  assign drained = !reader_active && !engine_active && !ca_push && !ca_valid &&
+      bundle_pop_valid == '0 && pre_pop_valid == '0 && !emit_pending;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q <= 1'b0;
+      flush_q <= 1'b0;
+      busy_q  <= 1'b0;
+    end else if (clear) begin
+      flush_q <= !drained;
+      busy_q  <= !drained;
     end else if (start) begin
       busy_q <= 1'b1;
     end else if (emit_done) begin
@@ -170,6 +193,7 @@ module hr_cfar
       .clk                   (clk),
       .rst_n                 (rst_n),
       .start                 (start),
+      .clear                 (clear),
       .cfg_log2_doppler      (log2_doppler_q),
       .cfg_groups            (groups_q),
       .cfg_guard_doppler     (guard_doppler_q),
@@ -191,7 +215,11 @@ module hr_cfar
       .active                (reader_active)
   );
 
-  // Queue the column windows
+  // Queue the column windows, popping every lane on its own during a flush
+  assign bundle_lane_pop = clear ? bundle_pop_valid : {BundleLanes{bundle_pop}};
+  assign pre_lane_pop = clear ? pre_pop_valid : {PreLanes{pre_pop}};
+  assign ca_lane_pop = clear ? ca_valid : ca_pop;
+
   for (genvar lane = 0; lane < BundleLanes; lane++) begin : g_bundle
     hr_fifo #(
         .WIDTH($bits(column_t)),
@@ -203,7 +231,7 @@ module hr_cfar
         .push_ready(bundle_push_ready[lane]),
         .push_data (push_data),
         .pop_valid (bundle_pop_valid[lane]),
-        .pop_ready (bundle_pop),
+        .pop_ready (bundle_lane_pop[lane]),
         .pop_data  (bundle_head[lane]),
         .fill_count(bundle_fill[lane])
     );
@@ -220,7 +248,7 @@ module hr_cfar
       .push_ready(pre_push_ready[0]),
       .push_data (push_data[GroupBins-1]),
       .pop_valid (pre_pop_valid[0]),
-      .pop_ready (pre_pop),
+      .pop_ready (pre_lane_pop[0]),
       .pop_data  (pre_low_head),
       .fill_count(pre_fill[0])
   );
@@ -235,7 +263,7 @@ module hr_cfar
       .push_ready(pre_push_ready[1]),
       .push_data (push_data),
       .pop_valid (pre_pop_valid[1]),
-      .pop_ready (pre_pop),
+      .pop_ready (pre_lane_pop[1]),
       .pop_data  (pre_mid_head),
       .fill_count(pre_fill[1])
   );
@@ -250,7 +278,7 @@ module hr_cfar
       .push_ready(pre_push_ready[2]),
       .push_data (push_data[0]),
       .pop_valid (pre_pop_valid[2]),
-      .pop_ready (pre_pop),
+      .pop_ready (pre_lane_pop[2]),
       .pop_data  (pre_high_head),
       .fill_count(pre_fill[2])
   );
@@ -259,6 +287,7 @@ module hr_cfar
   hr_cfar_doppler_sum u_sum (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .clear                 (clear),
       .cfg_train_doppler_log2(train_doppler_log2_q),
       .sum_valid             (sum_valid),
       .sum_load              (sum_load),
@@ -279,7 +308,7 @@ module hr_cfar
       .push_ready(ca_push_ready),
       .push_data (ca_push_data),
       .pop_valid (ca_valid),
-      .pop_ready (ca_pop),
+      .pop_ready (ca_lane_pop),
       .pop_data  (ca_head),
       .fill_count(ca_fill)
   );
@@ -293,6 +322,7 @@ module hr_cfar
       .clk               (clk),
       .rst_n             (rst_n),
       .start             (start),
+      .clear             (clear),
       .cfg_log2_doppler  (log2_doppler_q),
       .cfg_groups        (groups_q),
       .cfg_training_mask (training_mask_q),
@@ -325,6 +355,7 @@ module hr_cfar
       .clk                     (clk),
       .rst_n                   (rst_n),
       .start                   (start),
+      .clear                   (clear),
       .cfg_log2_doppler        (log2_doppler_q),
       .cfg_groups              (groups_q),
       .cfg_capacity            (capacity_q),
@@ -338,6 +369,7 @@ module hr_cfar
       .det                     (det),
       .detections_total        (detections_total),
       .detections_not_forwarded(detections_not_forwarded),
+      .pending                 (emit_pending),
       .done                    (emit_done)
   );
 

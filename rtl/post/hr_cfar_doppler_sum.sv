@@ -6,6 +6,7 @@ module hr_cfar_doppler_sum
 (
     input  logic          clk,
     input  logic          rst_n,
+    input  logic          clear,
     input  logic    [2:0] cfg_train_doppler_log2,
     input  logic          sum_valid,
     input  logic          sum_load,
@@ -43,7 +44,7 @@ module hr_cfar_doppler_sum
     if (!rst_n) begin
       emit_q <= 1'b0;
     end else begin
-      emit_q <= sum_valid && sum_emit;
+      emit_q <= sum_valid && sum_emit && !clear;
     end
   end
 

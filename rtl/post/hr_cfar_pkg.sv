@@ -24,6 +24,8 @@ package hr_cfar_pkg;
   localparam int unsigned SumWidth = Log2Width + 5;
   localparam int unsigned GroupCountWidth = GroupWidth + 1;
   localparam int unsigned CellWidth = $clog2(GroupBins);
+  localparam int unsigned PairCells = 2;
+  localparam int unsigned PairWidth = CellWidth - 1;
   localparam int unsigned SnrConstant = 24660;
 
   /* verilator lint_on UNUSEDPARAM */
@@ -55,12 +57,17 @@ package hr_cfar_pkg;
     logic [DopplerWidth-1:0] doppler;
   } cell_place_t;
 
-  // Cell travelling through the rank pipeline
+  // Values of one cell that the decision needs after the rank select
   typedef struct packed {
-    cell_place_t          place;
     logic                 peak;
     logic [Log2Width-1:0] ca;
     logic [Log2Width-1:0] value;
+  } cell_test_t;
+
+  // Cell pair travelling through the rank pipeline, the place riding with the first cell
+  typedef struct packed {
+    cell_place_t place;
+    cell_test_t  test;
   } cell_tag_t;
 
 endpackage

@@ -8,6 +8,7 @@ module hr_cfar_rank #(
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
+    input  logic                 clear,
     input  logic                 in_valid,
     input  logic [    WIDTH-1:0] in_value [COUNT],
     input  logic [    COUNT-1:0] in_active,
@@ -55,7 +56,7 @@ module hr_cfar_rank #(
         if (!rst_n) begin
           valid_q <= 1'b0;
         end else begin
-          valid_q <= in_valid;
+          valid_q <= in_valid && !clear;
         end
       end
 
@@ -84,7 +85,7 @@ module hr_cfar_rank #(
         if (!rst_n) begin
           valid_q <= 1'b0;
         end else begin
-          valid_q <= g_stage[stage-1].valid_q;
+          valid_q <= g_stage[stage-1].valid_q && !clear;
         end
       end
 

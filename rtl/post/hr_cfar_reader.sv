@@ -14,6 +14,7 @@ module hr_cfar_reader
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          start,
+    input  logic                          clear,
     input  logic    [   Log2LenWidth-1:0] cfg_log2_doppler,
     input  logic    [GroupCountWidth-1:0] cfg_groups,
     input  logic    [                2:0] cfg_guard_doppler,
@@ -160,6 +161,8 @@ module hr_cfar_reader
       group_q   <= '0;
       doppler_q <= '0;
       index_q   <= '0;
+    end else if (clear) begin
+      phase_q <= PhaseIdle;
     end else if (start) begin
       phase_q   <= PhasePre;
       group_q   <= '0;
@@ -195,6 +198,9 @@ module hr_cfar_reader
     if (!rst_n) begin
       bundle_credit_q <= '0;
       pre_credit_q    <= '0;
+    end else if (clear) begin
+      bundle_credit_q <= '0;
+      pre_credit_q    <= '0;
     end else begin
       bundle_credit_q <= bundle_credit_q +
           BundleCountWidth'(advance && phase_q == PhaseBundle && index_q == '0) -
@@ -210,6 +216,10 @@ module hr_cfar_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      issue_valid_q  <= 1'b0;
+      return_valid_q <= 1'b0;
+      data_valid_q   <= 1'b0;
+    end else if (clear) begin
       issue_valid_q  <= 1'b0;
       return_valid_q <= 1'b0;
       data_valid_q   <= 1'b0;
@@ -234,7 +244,7 @@ module hr_cfar_reader
     end
   end
 
-  assign read_enable  = issue_fire && !issue_op_q.constant;
+  assign read_enable  = issue_fire && !clear && !issue_op_q.constant;
   assign read_address = issue_address_q;
 
   // Register the bank outputs before they are routed
@@ -253,16 +263,16 @@ module hr_cfar_reader
   always_comb begin
     bundle_push = '0;
     pre_push    = '0;
-    if (data_valid_q && data_kind_q == ReadBundle) begin
+    if (data_valid_q && !clear && data_kind_q == ReadBundle) begin
       bundle_push[data_lane_q] = 1'b1;
     end
-    if (data_valid_q && data_kind_q == ReadPre) begin
+    if (data_valid_q && !clear && data_kind_q == ReadPre) begin
       pre_push[data_lane_q[1:0]] = 1'b1;
     end
   end
 
   assign push_data    = data_q;
-  assign sum_valid    = data_valid_q && data_kind_q == ReadSum;
+  assign sum_valid    = data_valid_q && !clear && data_kind_q == ReadSum;
   assign sum_load     = data_load_q;
   assign sum_subtract = data_subtract_q;
   assign sum_emit     = data_emit_q;

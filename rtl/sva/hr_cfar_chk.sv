@@ -10,6 +10,10 @@ module hr_cfar_chk
     input logic                             clk,
     input logic                             rst_n,
     input logic                             start,
+    // Waive the C++ word warning on abort, which only touches generated model names
+    /* verilator lint_off SYMRSVDWORD */
+    input logic                             abort,
+    /* verilator lint_on SYMRSVDWORD */
     input logic                             busy,
     input logic                             done,
     input logic                             map_wr_valid,
@@ -40,13 +44,15 @@ module hr_cfar_chk
     input logic                             result_valid,
     input logic       [      SlotWidth-1:0] result_slot,
     input logic       [      SlotWidth-1:0] emit_slot,
-    input logic                             emit_forward,
-    input logic                             emit_push_ready,
+    input logic       [      PairCells-1:0] emit_forward,
+    input logic       [      PairCells-1:0] emit_push_ready,
     input logic       [GroupCountWidth-1:0] emit_group,
     input logic       [GroupCountWidth-1:0] emit_written,
     input logic                             reader_active,
     input logic                             engine_active
 );
+
+  localparam int unsigned AbortBusyCycles = 8;
 
   logic                    det_fire;
   logic                    seen_q;
@@ -75,12 +81,12 @@ module hr_cfar_chk
     end
   end
 
-  // Hold a detection until it is taken
+  // Hold a detection until it is taken or an abort drops it
   a_det_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    det_valid && !det_ready |=> det_valid && $stable(
+    det_valid && !det_ready |=> abort || (det_valid && $stable(
       det
-  ));
+  )));
 
   // Leave in map order, within the capacity
   a_det_order :
@@ -102,6 +108,19 @@ module hr_cfar_chk
   a_done_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     done |-> !reader_active && !engine_active && !det_valid);
+
+  // Forward nothing during an abort and go idle within the bound
+  a_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !det_valid);
+
+  a_abort_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      abort
+  ) |-> ##[0:AbortBusyCycles] !busy);
+
+  a_abort_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort && !busy |-> !reader_active && !engine_active ##1 !busy);
 
   // Take group completions in order and never write a finished group
   assign write_group = (map_wr_address >> log2_doppler) >> CellWidth;
@@ -138,7 +157,7 @@ module hr_cfar_chk
   assert property (@(posedge clk) disable iff (!rst_n) ca_pop |-> ca_valid);
 
   a_out_push :
-  assert property (@(posedge clk) disable iff (!rst_n) emit_forward |-> emit_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (emit_forward & ~emit_push_ready) == '0);
 
   // Never write the result slot that is being read out
   a_result_slot :

@@ -605,6 +605,7 @@ module hr_top
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
       .start                   (seq_post_start),
+      .abort                   (seq_abort_active),
       .cfg                     (seq_post_desc),
       .map_wr_valid            (doppler_map_wr_valid),
       .map_wr                  (doppler_map_wr),

@@ -2,6 +2,7 @@
 
 module hr_cfar_tb
   import hr_pkg::*;
+  import hr_cfar_pkg::*;
 #(
     parameter int unsigned DOPPLER_LEN_MAX = 256,
     parameter int unsigned MAP_CELLS_MAX   = 65536
@@ -9,6 +10,7 @@ module hr_cfar_tb
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      start,
+    input  logic                      abort_active,
     input  logic [  Log2LenWidth-1:0] cfg_log2_doppler,
     input  logic [     KeptWidth-1:0] cfg_kept_bins,
     input  logic [               4:0] cfg_guard_range,
@@ -32,7 +34,11 @@ module hr_cfar_tb
     output logic [              31:0] detections_total,
     output logic [              31:0] detections_not_forwarded,
     output logic                      done,
-    output logic                      busy
+    output logic                      busy,
+    output logic                      map_read,
+    output logic                      verdict_write,
+    output logic [GroupCountWidth-1:0] reader_group,
+    output logic [  DopplerWidth-1:0] reader_doppler
 );
 
   desc_t      cfg;
@@ -64,6 +70,7 @@ module hr_cfar_tb
       .clk                     (clk),
       .rst_n                   (rst_n),
       .start                   (start),
+      .abort                   (abort_active),
       .cfg                     (cfg),
       .map_wr_valid            (map_wr_valid),
       .map_wr                  (map_wr),
@@ -81,5 +88,11 @@ module hr_cfar_tb
   assign det_range_bin   = det.range_bin;
   assign det_doppler_bin = det.doppler_bin;
   assign det_snr         = det.snr;
+
+  // Show the map reads and verdict writes for the rate measurement
+  assign map_read        = u_cfar.read_enable;
+  assign verdict_write   = u_cfar.result_valid;
+  assign reader_group    = u_cfar.u_reader.group_q;
+  assign reader_doppler  = u_cfar.u_reader.doppler_q;
 
 endmodule

@@ -40,6 +40,24 @@ struct Frame {
   Timing timing;
 };
 
+// Abort raised once this many detections are taken and the last one sits inside a group
+struct AbortPlan {
+  size_t after = 0;  // 0 runs the frame to its done pulse
+  int cycles = 0;    // cycles the abort stays high
+};
+
+// Cycles of one frame, counted from the first edge after the start pulse
+struct FrameCycles {
+  uint64_t to_done = 0;       // to the done pulse, or from the first group done with hold_done
+  uint64_t first_read = 0;    // first cycle with a map read
+  uint64_t last_verdict = 0;  // last cycle that writes a verdict into the result slots
+  bool complete = false;
+};
+
+// Bound on the cycles from the rise of abort to busy low, from the Abort section of the
+// interface specification
+constexpr int kAbortBusyCycles = 8;
+
 class Bench {
  public:
   explicit Bench(hr_unit::Checker &checker) : checker_(checker) {
@@ -53,6 +71,7 @@ class Bench {
 
   void clear_inputs() {
     top_.start = 0;
+    top_.abort_active = 0;
     top_.map_wr_valid = 0;
     top_.group_done_valid = 0;
     top_.det_ready = 0;
@@ -83,8 +102,9 @@ class Bench {
   }
 
   // Run one frame and compare its detections with the model
-  // Returns the cycles from the start pulse to the done pulse.
-  uint64_t run(const Frame &frame, hr_unit::Random &random, size_t reset_after = 0) {
+  FrameCycles run(const Frame &frame, size_t reset_after = 0,
+                 const AbortPlan &abort = AbortPlan()) {
+    FrameCycles result;
     const hr::Descriptor &desc = frame.desc;
     const uint32_t length = desc.doppler();
     const uint32_t groups = desc.groups();
@@ -99,7 +119,7 @@ class Bench {
       for (uint32_t b = 0; b < 16; ++b) {
         for (uint32_t k = 0; k < length; ++k) cells.push_back((16 * g + b) * length + k);
       }
-      for (size_t i = cells.size(); i > 1; --i) std::swap(cells[i - 1], cells[random.below(i)]);
+      for (size_t i = cells.size(); i > 1; --i) std::swap(cells[i - 1], cells[timing_.below(i)]);
       order.insert(order.end(), cells.begin(), cells.end());
       group_end.push_back(order.size());
     }
@@ -127,24 +147,31 @@ class Bench {
     bool finished = false;
     uint64_t done_cycle = 0;
     uint64_t first_done_cycle = 0;
+    bool read_seen = false;
+    uint32_t last_range = 0;
     while (!finished) {
       if (cycle_ - start_cycle > kFrameCycleLimit) {
         checker_.check(false, "%s: no done pulse within %llu cycles", frame.label.c_str(),
                        static_cast<unsigned long long>(kFrameCycleLimit));
-        return 0;
+        return result;
       }
       if (reset_after != 0 && received == reset_after) {
         checker_.progress("%s: reset after %llu cycles with %zu detections taken",
                           frame.label.c_str(),
                           static_cast<unsigned long long>(cycle_ - start_cycle), received);
         reset_pulse();
-        return 0;
+        return result;
+      }
+      const uint32_t bin_in_group = last_range % 16;
+      if (abort.after != 0 && received >= abort.after && bin_in_group >= 4 && bin_in_group < 12) {
+        abort_frame(frame, abort, cycle_ - start_cycle, received, last_range);
+        return result;
       }
 
       // Drive map writes and group completions
       top_.map_wr_valid = 0;
       top_.group_done_valid = 0;
-      if (written < order.size() && random.chance(frame.timing.write_rate)) {
+      if (written < order.size() && timing_.chance(frame.timing.write_rate)) {
         const uint32_t address = order[written];
         top_.map_wr_valid = 1;
         top_.map_wr_address = address;
@@ -154,7 +181,7 @@ class Bench {
       const bool release = !frame.timing.hold_done || written == order.size();
       while (release && next_done + done_due.size() < groups &&
              written >= group_end[next_done + done_due.size()]) {
-        done_due.push_back(cycle_ + random.below(frame.timing.done_delay_max + 1));
+        done_due.push_back(cycle_ + timing_.below(frame.timing.done_delay_max + 1));
       }
       if (!done_due.empty() && cycle_ >= done_due.front()) {
         top_.group_done_valid = 1;
@@ -165,7 +192,7 @@ class Bench {
       }
 
       // Take detections with random backpressure
-      top_.det_ready = random.chance(frame.timing.ready_rate) ? 1 : 0;
+      top_.det_ready = timing_.chance(frame.timing.ready_rate) ? 1 : 0;
       top_.eval();
       if (top_.det_valid && top_.det_ready) {
         if (received < forwarded) {
@@ -181,7 +208,13 @@ class Bench {
                          received, forwarded);
         }
         received++;
+        last_range = top_.det_range_bin;
       }
+      if (top_.map_read && !read_seen) {
+        read_seen = true;
+        result.first_read = cycle_ - start_cycle;
+      }
+      if (top_.verdict_write) result.last_verdict = cycle_ - start_cycle;
       if (top_.done) {
         finished = true;
         done_cycle = cycle_;
@@ -212,16 +245,58 @@ class Bench {
       tick();
     }
     top_.det_ready = 0;
-    const uint64_t cycles = done_cycle - (frame.timing.hold_done ? first_done_cycle : start_cycle);
+    result.to_done = done_cycle - (frame.timing.hold_done ? first_done_cycle : start_cycle);
+    result.complete = true;
     checker_.progress("%s: K %u D %u, %zu detections, %zu forwarded, %llu cycles",
                       frame.label.c_str(), desc.kept_bins, length, all.size(), forwarded,
-                      static_cast<unsigned long long>(cycles));
-    return cycles;
+                      static_cast<unsigned long long>(result.to_done));
+    return result;
+  }
+
+  // Raise abort, check that nothing leaves and that busy falls within the bound
+  void abort_frame(const Frame &frame, const AbortPlan &abort,
+                   uint64_t at_cycle, size_t received, uint32_t last_range) {
+    const uint32_t reader_group = top_.reader_group;
+    const uint32_t reader_doppler = top_.reader_doppler;
+    top_.map_wr_valid = 0;
+    top_.group_done_valid = 0;
+    top_.abort_active = 1;
+    int busy_low = -1;
+    const int watch = std::max(abort.cycles, kAbortBusyCycles + 1) + 16;
+    for (int i = 0; i < watch; ++i) {
+      top_.abort_active = i < abort.cycles ? 1 : 0;
+      top_.det_ready = timing_.chance(0.5) ? 1 : 0;
+      top_.eval();
+      if (busy_low < 0 && !top_.busy) busy_low = i;
+      checker_.check(!top_.det_valid, "%s: detection offered %d cycles after the abort rose",
+                     frame.label.c_str(), i);
+      checker_.check(!top_.done, "%s: done pulse %d cycles after the abort rose",
+                     frame.label.c_str(), i);
+      if (busy_low >= 0) {
+        checker_.check(!top_.busy, "%s: busy high again %d cycles after the abort rose",
+                       frame.label.c_str(), i);
+      }
+      tick();
+    }
+    top_.abort_active = 0;
+    top_.det_ready = 0;
+    checker_.check(busy_low >= 0 && busy_low <= kAbortBusyCycles,
+                   "%s: busy low %d cycles after the abort rose, bound %d", frame.label.c_str(),
+                   busy_low, kAbortBusyCycles);
+    checker_.progress("%s: abort for %d cycles at cycle %llu, %zu detections taken, last in "
+                      "group %u bin %u, map reads at group %u Doppler bin %u, busy low after %d "
+                      "cycles",
+                      frame.label.c_str(), abort.cycles, static_cast<unsigned long long>(at_cycle),
+                      received, last_range / 16, last_range % 16, reader_group, reader_doppler,
+                      busy_low);
   }
 
  private:
   Vtb top_;
   hr_unit::Checker &checker_;
+  // Draw the write order and handshakes apart from the frames, so that a change in the design's
+  // timing leaves the frames of the test unchanged
+  hr_unit::Random timing_{0x5449'4d45};
   uint64_t cycle_ = 0;
 };
 
@@ -403,7 +478,7 @@ int main(int argc, char **argv) {
   Bench bench(checker);
 
   // Directed maps
-  for (const Frame &frame : directed_frames()) bench.run(frame, random);
+  for (const Frame &frame : directed_frames()) bench.run(frame);
 
   // Random maps over several shapes, three passes with new parameters
   const std::vector<std::pair<uint32_t, uint32_t>> shapes = {
@@ -425,7 +500,7 @@ int main(int argc, char **argv) {
       frame.timing.write_rate = 0.2 + 0.8 * static_cast<double>(random.below(100)) / 100.0;
       frame.timing.done_delay_max = static_cast<int>(random.below(200));
       frame.timing.ready_rate = 0.1 + 0.9 * static_cast<double>(random.below(100)) / 100.0;
-      bench.run(frame, random);
+      bench.run(frame);
       index++;
     }
   }
@@ -439,18 +514,43 @@ int main(int argc, char **argv) {
     frame.timing.ready_rate = 0.5;
     checker.check(hr::cfar(frame.map, frame.desc).size() > 20,
                   "reset case has too few detections");
-    bench.run(frame, random, 20);
+    bench.run(frame, 20);
     frame.label = "after-reset";
-    bench.run(frame, random);
+    bench.run(frame);
+  }
+
+  // Abort in the middle of a group, long and single-cycle, each followed by a clean frame
+  for (const int abort_cycles : {24, 1}) {
+    Frame frame;
+    frame.label = "abort-" + std::to_string(abort_cycles);
+    frame.desc = make_desc(64, 5, 2, 8, 8, 1, 2, 0, 0, 4096);
+    frame.map = random_map(random, frame.desc, 0);
+    frame.timing.ready_rate = 0.5;
+    frame.timing.done_delay_max = 20;
+    checker.check(hr::cfar(frame.map, frame.desc).size() > 40,
+                  "abort case has too few detections");
+    AbortPlan plan;
+    plan.after = 30;
+    plan.cycles = abort_cycles;
+    bench.run(frame, 0, plan);
+    frame.label = "after-abort-" + std::to_string(abort_cycles);
+    frame.map = random_map(random, frame.desc, 0);
+    bench.run(frame);
   }
 
   // Throughput with the whole map written before the start
+  // The rate is taken from the first map read to the last verdict written into the result
+  // slots, both cycles included, and must reach one cell per cycle.
   for (const auto &shape : std::vector<std::pair<uint32_t, uint32_t>>{
-           {512, 4}, {256, 6}, {128, 8}, {64, 6}}) {
+           {16, 4}, {16, 6}, {16, 8}, {64, 4}, {64, 6}, {64, 8}, {512, 4}, {512, 6}, {512, 8},
+           {256, 6}, {128, 8}}) {
     const uint32_t kept = shape.first;
     const uint32_t log2_doppler = shape.second;
     if (kept > kKeptBinsMax || (1u << log2_doppler) > kDopplerLenMax ||
         kept * (1u << log2_doppler) > kMapCellsMax) {
+      checker.progress("rate-%ux%u: not run, beyond the %u-cell map or %u-bin Doppler length of "
+                       "this build",
+                       kept, 1u << log2_doppler, kMapCellsMax, kDopplerLenMax);
       continue;
     }
     Frame frame;
@@ -462,12 +562,19 @@ int main(int argc, char **argv) {
                            1024, 4096);
     frame.map = random_map(random, frame.desc, 1);
     frame.timing.hold_done = true;
-    const uint64_t cycles = bench.run(frame, random);
-    const uint32_t cells = kept << log2_doppler;
-    const uint64_t readout = 16u << log2_doppler;
-    checker.progress("%s: %.3f cells per cycle, %.3f without the last group's readout",
-                     frame.label.c_str(), static_cast<double>(cells) / static_cast<double>(cycles),
-                     static_cast<double>(cells) / static_cast<double>(cycles - readout));
+    const FrameCycles cycles = bench.run(frame);
+    if (!checker.check(cycles.complete && cycles.last_verdict > cycles.first_read,
+                       "%s: no map read or verdict seen", frame.label.c_str())) {
+      continue;
+    }
+    const double cells = static_cast<double>(kept << log2_doppler);
+    const uint64_t span = cycles.last_verdict - cycles.first_read + 1;
+    const double rate = cells / static_cast<double>(span);
+    checker.progress("%s: %.3f cells per cycle over %llu cycles from the first map read to the "
+                     "last verdict (%.3f from the first group done to the done pulse)",
+                     frame.label.c_str(), rate, static_cast<unsigned long long>(span),
+                     cells / static_cast<double>(cycles.to_done));
+    checker.check(rate >= 1.0, "%s: %.3f cells per cycle, below one", frame.label.c_str(), rate);
   }
 
   return checker.finish();
