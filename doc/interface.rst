@@ -201,6 +201,7 @@ While the abort runs:
 * no new AXI transaction is issued, and every outstanding one is allowed to
   complete with its response discarded;
 * ``frame_start`` and ``chirp_trigger`` are ignored.
+* CFAR forwards no detection and is idle at most 8 cycles after the abort starts.
 
 When the last outstanding transaction has completed, both cube buffers and
 the spare region are free, both ingest contexts are closed, the descriptor

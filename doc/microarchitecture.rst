@@ -62,7 +62,7 @@ Units and their streams
      - read and write streams, ``map_wr_t`` writes, group-done pulses, tag
        close pulses
    * - ``hr_cfar``
-     - ``map_wr_t`` writes, group-done pulses
+     - ``map_wr_t`` writes, group-done pulses, abort level
      - ``detection_t`` stream, overflow count
    * - ``hr_angle``
      - ``detection_t`` stream, read data, readable status of the group tags,

@@ -65,7 +65,13 @@ Unit tests
    * - ``cfar``
      - ``hr_cfar``
      - Directed maps (range edges, Doppler wraparound, ties, rank ties,
-       capacity) and random maps against the model
+       capacity) and random maps against the model, abort in mid-group
+       (long and single-cycle) with no detection after it, ``busy`` low
+       within 8 cycles and the next frame bit-exact, and cells per cycle at
+       K of 16, 64 and 512 and D of 16, 64 and 256 within the map size of
+       the build. The rate is counted from the cycle of the first map read
+       to the cycle that writes the last verdict into the result slots, both
+       included, and a run below 1.0 fails
    * - ``angle``
      - ``hr_angle``
      - Records bit-exact for random detections, two-peak scenes, a 16-row
