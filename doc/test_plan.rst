@@ -71,7 +71,9 @@ Unit tests
        K of 16, 64 and 512 and D of 16, 64 and 256 within the map size of
        the build. The rate is counted from the cycle of the first map read
        to the cycle that writes the last verdict into the result slots, both
-       included, and a run below 1.0 fails
+       included, and a run below 1.0 fails. The figure from the first
+       group done to the done pulse, which adds the readout of the last
+       group, is printed beside it and not checked
    * - ``angle``
      - ``hr_angle``
      - Records bit-exact for random detections, two-peak scenes, a 16-row
