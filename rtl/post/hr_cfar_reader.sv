@@ -244,7 +244,7 @@ module hr_cfar_reader
     end
   end
 
-  assign read_enable  = issue_fire && !clear && !issue_op_q.constant;
+  assign read_enable  = issue_fire && !issue_op_q.constant;
   assign read_address = issue_address_q;
 
   // Register the bank outputs before they are routed
