@@ -35,8 +35,13 @@ module hr_cfar_emit
   localparam int unsigned BankAddrWidth = $clog2(BankDepth);
   localparam int unsigned HalfDopplerWidth = Log2DopplerMax - 1;
   localparam int unsigned CapacityWidth = ListCountWidth + 1;
+  localparam int unsigned SegmentBins = 16;
+  localparam int unsigned SegmentShift = $clog2(SegmentBins);
+  localparam int unsigned SegmentCount = DOPPLER_LEN_MAX / SegmentBins;
+  localparam int unsigned SegmentWidth = (SegmentCount > 1) ? $clog2(SegmentCount) : 1;
 
   // Scan position, two Doppler bins of one range bin per read
+  // A 16-bin segment of a range bin without a detection is passed over in one step.
   logic                             active_q;
   logic       [GroupCountWidth-1:0] written_q;
   logic       [GroupCountWidth-1:0] group_q;
@@ -45,17 +50,23 @@ module hr_cfar_emit
   logic       [   DopplerWidth-1:0] doppler_q;
   logic       [   DopplerWidth-1:0] doppler_last;
   logic                             scan_done;
+  logic                             scan_step;
+  logic                             skip;
+  logic                             row_end;
   logic                             read_issue;
   logic                             cell_last;
+  logic       [   SegmentWidth-1:0] scan_segment;
+  logic       [   SegmentWidth-1:0] write_segment;
+  logic       [   SegmentCount-1:0] flag_q            [ResultSlots] [GroupBins];
   logic       [ LaneCountWidth+1:0] in_flight;
 
   // Result banks
   // A cell (b, k) sits in bank (b + k) mod 2, so the engine's two range bins of one Doppler bin
   // and the scan's two Doppler bins of one range bin always fall in different banks.
   logic       [      PairCells-1:0] bank_write;
-  logic       [  BankAddrWidth-1:0] bank_write_address[PairCells];
-  logic       [         SnrWidth:0] bank_write_data   [PairCells];
-  logic       [         SnrWidth:0] bank_read_data    [PairCells];
+  logic       [  BankAddrWidth-1:0] bank_write_address[  PairCells];
+  logic       [         SnrWidth:0] bank_write_data   [  PairCells];
+  logic       [         SnrWidth:0] bank_read_data    [  PairCells];
   logic       [      SlotWidth-1:0] write_slot;
   logic       [      PairWidth-1:0] write_pair;
   logic       [ Log2DopplerMax-1:0] write_doppler;
@@ -68,7 +79,7 @@ module hr_cfar_emit
   logic                             data_valid_q;
   logic       [       BinWidth-1:0] data_range_q;
   logic       [   DopplerWidth-1:0] data_doppler_q;
-  logic       [         SnrWidth:0] data_q            [PairCells];
+  logic       [         SnrWidth:0] data_q            [  PairCells];
   logic       [      PairCells-1:0] detected;
   logic       [      PairCells-1:0] forward;
   logic       [  CapacityWidth-1:0] forwarded_next;
@@ -79,14 +90,14 @@ module hr_cfar_emit
   logic       [      PairCells-1:0] lane_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [      PairCells-1:0] lane_push;
-  detection_t                       lane_push_det     [PairCells];
+  detection_t                       lane_push_det     [  PairCells];
   logic       [      PairCells-1:0] lane_valid;
   logic       [      PairCells-1:0] lane_pop;
-  detection_t                       lane_det          [PairCells];
-  logic       [ LaneCountWidth-1:0] lane_count        [PairCells];
+  detection_t                       lane_det          [  PairCells];
+  logic       [ LaneCountWidth-1:0] lane_count        [  PairCells];
   logic                             push_lane_q;
   logic                             pop_lane_q;
-  detection_t                       pair_det          [PairCells];
+  detection_t                       pair_det          [  PairCells];
   logic       [ ListCountWidth-1:0] forwarded_q;
   logic       [               31:0] total_q;
   logic       [               31:0] not_forwarded_q;
@@ -94,15 +105,19 @@ module hr_cfar_emit
 
   assign doppler_last = DopplerWidth'((9'd1 << cfg_log2_doppler) - 9'd1);
   assign scan_done = group_q == cfg_groups;
-  assign cell_last = bin_q == CellWidth'(GroupBins - 1) &&
+  assign scan_segment = SegmentWidth'(doppler_q >> SegmentShift);
+  assign skip = doppler_q[SegmentShift-1:0] == '0 && !flag_q[slot_q][bin_q][scan_segment];
+  assign row_end = skip ? (doppler_q | DopplerWidth'(SegmentBins - 1)) == doppler_last :
       doppler_q == doppler_last - DopplerWidth'(1);
+  assign cell_last = bin_q == CellWidth'(GroupBins - 1) && row_end;
 
   // Read one pair per cycle while every lane has room for each pair in flight
   assign in_flight = (LaneCountWidth + 2)'(read_valid_q) + (LaneCountWidth + 2)'(data_valid_q) +
       (LaneCountWidth + 2)'(1);
-  assign read_issue = active_q && !clear && !scan_done && written_q > group_q &&
-      (LaneCountWidth + 2)'(lane_count[0]) + in_flight <= (LaneCountWidth + 2)'(LANE_DEPTH) &&
-      (LaneCountWidth + 2)'(lane_count[1]) + in_flight <= (LaneCountWidth + 2)'(LANE_DEPTH);
+  assign scan_step = active_q && !clear && !scan_done && written_q > group_q && (skip ||
+      ((LaneCountWidth + 2)'(lane_count[0]) + in_flight <= (LaneCountWidth + 2)'(LANE_DEPTH) &&
+       (LaneCountWidth + 2)'(lane_count[1]) + in_flight <= (LaneCountWidth + 2)'(LANE_DEPTH)));
+  assign read_issue = scan_step && !skip;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,9 +145,9 @@ module hr_cfar_emit
       if (group_written) begin
         written_q <= written_q + 1'b1;
       end
-      if (read_issue) begin
-        if (doppler_q != doppler_last - DopplerWidth'(1)) begin
-          doppler_q <= doppler_q + DopplerWidth'(PairCells);
+      if (scan_step) begin
+        if (!row_end) begin
+          doppler_q <= doppler_q + DopplerWidth'(skip ? SegmentBins : PairCells);
         end else begin
           doppler_q <= '0;
           bin_q     <= bin_q + 1'b1;
@@ -149,6 +164,38 @@ module hr_cfar_emit
   end
 
   assign groups_emitted = group_q;
+
+  // Flag the segments that hold a detection, and free the flags of a slot once it is read out
+  assign write_segment  = SegmentWidth'(write_doppler >> SegmentShift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < ResultSlots; slot++) begin
+        for (int bin = 0; bin < GroupBins; bin++) begin
+          flag_q[slot][bin] <= '0;
+        end
+      end
+    end else if (clear || start) begin
+      for (int slot = 0; slot < ResultSlots; slot++) begin
+        for (int bin = 0; bin < GroupBins; bin++) begin
+          flag_q[slot][bin] <= '0;
+        end
+      end
+    end else begin
+      if (scan_step && cell_last) begin
+        for (int bin = 0; bin < GroupBins; bin++) begin
+          flag_q[slot_q][bin] <= '0;
+        end
+      end
+      if (result_valid) begin
+        for (int member = 0; member < PairCells; member++) begin
+          if (result_data[member][SnrWidth]) begin
+            flag_q[write_slot][{write_pair, 1'(member)}][write_segment] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // Steer each verdict of the engine pair to its bank
   assign {write_slot, write_pair, write_doppler} = result_address;

@@ -104,7 +104,7 @@ these need and runs the same command. Other targets:
 | Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
 | Sustained-ingest, accuracy and detection targets not measured | Their runs are not built (`doc/test_plan.rst`) |
 | Frame latency with a 16-row antenna table not run | Design-review finding 10; the angle unit test measures 256 cycles per detection with such a table |
-| CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict (`make build/test/cfar/full/status`), but the last group is read out after its last test at two cells per cycle, so with one range group (K = 16) the time from the first group done to the done pulse gives 0.80 to 0.93 cells per cycle |
+| CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse (`make build/test/cfar/full/status`). The readout passes over a 16-bin segment without a detection in one cycle but reads the others at two cells per cycle, so with one range group (K = 16) and a detection in most segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds; it reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
 | Saturation events near a frame boundary may be charged to the neighbouring frame | Events are charged to the context last seen on the lane nearest where they are raised |
 | Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
