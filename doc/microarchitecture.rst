@@ -128,10 +128,10 @@ Arrival stamps
 --------------
 
 Every ingress beat carries the cycle stamp of its port acceptance through the
-skid FIFO, and the checker sends a header's stamp to the aligner in the data
-field of the header beat, which the aligner does not otherwise read. The
-aligner keeps the stamp of every header that joins a chirp and computes the
-arrival offsets when the chirp closes, because only then is the earliest
-header of the chirp known on every port, whatever the skid FIFOs held. The
-arrival-time logs and skew histograms therefore sit in the aligner
-(``hr_aligner_skew``), next to the close pipeline that feeds them.
+skid FIFO, and the checker passes a header's stamp to the aligner in the
+``stamp`` field of ``frag_beat_t``. The aligner keeps the stamp of every
+header that joins a chirp and computes the arrival offsets when the chirp
+closes, because only then is the earliest header of the chirp known on every
+port, whatever the skid FIFOs held. The arrival-time logs and skew histograms
+therefore sit in the aligner (``hr_aligner_skew``), next to the close
+pipeline that feeds them.

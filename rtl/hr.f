@@ -24,6 +24,7 @@ rtl/ingest/hr_aligner_bank.sv
 rtl/ingest/hr_aligner_builder.sv
 rtl/ingest/hr_aligner_lane.sv
 rtl/ingest/hr_aligner_readout.sv
+rtl/ingest/hr_aligner_skew.sv
 rtl/ingest/hr_aligner.sv
 rtl/ingest/hr_frag_map.sv
 rtl/ingest/hr_conditioner_lane.sv

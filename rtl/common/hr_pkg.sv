@@ -55,6 +55,9 @@ package hr_pkg;
   localparam int unsigned ListCountWidth = $clog2(ListRecordsMax) + 1;
   localparam int unsigned FrameNumberWidth = 16;
   localparam int unsigned ContextWidth = 1;
+  localparam int unsigned StampWidth = 32;
+  localparam int unsigned StatsWords = 64;
+  localparam int unsigned StatsBits = StatsWords * 32;
 
   // Bus widths
   localparam int unsigned StreamWidth = 128;
@@ -190,6 +193,7 @@ package hr_pkg;
   } beat_kind_e;
 
   typedef struct packed {
+    logic [StampWidth-1:0] stamp;
     beat_kind_e kind;
     logic [ContextWidth-1:0] ctx;
     logic [ChirpWidth-1:0] chirp;

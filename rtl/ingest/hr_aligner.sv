@@ -4,8 +4,11 @@ module hr_aligner
   import hr_pkg::*;
   import hr_aligner_pkg::*;
 #(
-    parameter int unsigned NUM_MMIC      = hr_pkg::NumMmic,
-    parameter int unsigned RANGE_LEN_MAX = hr_pkg::RangeLenMax
+    parameter  int unsigned NUM_MMIC        = hr_pkg::NumMmic,
+    parameter  int unsigned RANGE_LEN_MAX   = hr_pkg::RangeLenMax,
+    localparam int unsigned ShiftWidth      = 5,
+    localparam int unsigned ReadIndexWidth  = 4,
+    localparam int unsigned LogPointerWidth = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,7 +47,20 @@ module hr_aligner
     output logic [    NUM_MMIC-1:0]                   late_fragment,
     output logic [    NUM_MMIC-1:0][ContextWidth-1:0] late_ctx,
     output logic                                      ctx_end,
-    output logic [ContextWidth-1:0]                   ctx_end_ctx
+    output logic [ContextWidth-1:0]                   ctx_end_ctx,
+
+    // Arrival offsets of each closed chirp
+    input  logic [  ShiftWidth-1:0]                 skew_shift,
+    output logic                                    offset_valid,
+    output logic [ContextWidth-1:0]                 offset_ctx,
+    output logic [    NUM_MMIC-1:0]                 offset_joined,
+    output logic [    NUM_MMIC-1:0][StampWidth-1:0] offset,
+
+    // Log and histogram reads
+    input  logic [ReadIndexWidth-1:0]                      read_index,
+    output logic [      NUM_MMIC-1:0][   ApbDataWidth-1:0] arrival_data,
+    output logic [      NUM_MMIC-1:0][   ApbDataWidth-1:0] histogram_data,
+    output logic [      NUM_MMIC-1:0][LogPointerWidth-1:0] arrival_pointer
 );
 
   localparam int unsigned MmicPerLane = NUM_MMIC / NumLanes;
@@ -56,6 +72,9 @@ module hr_aligner
   logic          [   NUM_MMIC-1:0]                                   port_builder_request;
   logic          [   NUM_MMIC-1:0][ ContextWidth-1:0]                port_builder_ctx;
   logic          [   NUM_MMIC-1:0][   ChirpWidth-1:0]                port_builder_chirp;
+  logic          [   NUM_MMIC-1:0][   StampWidth-1:0]                port_builder_stamp;
+  logic          [   NUM_MMIC-1:0]                                   builder_skew_joined;
+  logic          [   NUM_MMIC-1:0][   StampWidth-1:0]                builder_skew_stamps;
   logic          [   NUM_MMIC-1:0]                                   builder_port_grant;
   logic          [   NUM_MMIC-1:0]                                   builder_port_accept;
   logic          [   NUM_MMIC-1:0][    SlotWidth-1:0]                builder_port_slot;
@@ -101,6 +120,7 @@ module hr_aligner
         .port_builder_request_q   (port_builder_request[mmic]),
         .port_builder_ctx_q       (port_builder_ctx[mmic]),
         .port_builder_chirp_q     (port_builder_chirp[mmic]),
+        .port_builder_stamp_q     (port_builder_stamp[mmic]),
         .builder_port_grant       (builder_port_grant[mmic]),
         .builder_port_accept      (builder_port_accept[mmic]),
         .builder_port_slot        (builder_port_slot[mmic]),
@@ -142,6 +162,7 @@ module hr_aligner
       .port_builder_request     (port_builder_request),
       .port_builder_ctx         (port_builder_ctx),
       .port_builder_chirp       (port_builder_chirp),
+      .port_builder_stamp       (port_builder_stamp),
       .builder_port_grant       (builder_port_grant),
       .builder_port_accept      (builder_port_accept),
       .builder_port_slot        (builder_port_slot),
@@ -170,7 +191,31 @@ module hr_aligner
       .missing_count_q          (missing_count),
       .chirp_ctx_q              (chirp_ctx),
       .late_fragment_q          (late_fragment),
-      .late_ctx_q               (late_ctx)
+      .late_ctx_q               (late_ctx),
+      .close_joined_q           (builder_skew_joined),
+      .close_stamps_q           (builder_skew_stamps)
+  );
+
+  // Log the arrival offsets of each closed chirp
+  hr_aligner_skew #(
+      .NUM_MMIC(NUM_MMIC)
+  ) u_skew (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .close_valid          (chirp_closed),
+      .close_ctx            (chirp_ctx),
+      .close_chirp          (map_write_chirp),
+      .close_joined         (builder_skew_joined),
+      .close_stamps         (builder_skew_stamps),
+      .skew_shift           (skew_shift),
+      .offset_valid_q       (offset_valid),
+      .offset_ctx_q         (offset_ctx),
+      .offset_joined_q      (offset_joined),
+      .offset_q             (offset),
+      .read_index           (read_index),
+      .arrival_read_data_q  (arrival_data),
+      .histogram_read_data_q(histogram_data),
+      .arrival_pointer      (arrival_pointer)
   );
 
   hr_aligner_readout #(

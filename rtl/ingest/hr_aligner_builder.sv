@@ -19,6 +19,7 @@ module hr_aligner_builder
     input  logic [NUM_MMIC-1:0]                   port_builder_request,
     input  logic [NUM_MMIC-1:0][ContextWidth-1:0] port_builder_ctx,
     input  logic [NUM_MMIC-1:0][  ChirpWidth-1:0] port_builder_chirp,
+    input  logic [NUM_MMIC-1:0][  StampWidth-1:0] port_builder_stamp,
     output logic [NUM_MMIC-1:0]                   builder_port_grant,
     output logic [NUM_MMIC-1:0]                   builder_port_accept,
     output logic [NUM_MMIC-1:0][   SlotWidth-1:0] builder_port_slot,
@@ -57,7 +58,11 @@ module hr_aligner_builder
     output logic [     MmicWidth:0]                   missing_count_q,
     output logic [ContextWidth-1:0]                   chirp_ctx_q,
     output logic [    NUM_MMIC-1:0]                   late_fragment_q,
-    output logic [    NUM_MMIC-1:0][ContextWidth-1:0] late_ctx_q
+    output logic [    NUM_MMIC-1:0][ContextWidth-1:0] late_ctx_q,
+
+    // Headers that joined the closed chirp and their port stamps
+    output logic [NUM_MMIC-1:0]                 close_joined_q,
+    output logic [NUM_MMIC-1:0][StampWidth-1:0] close_stamps_q
 );
 
   localparam int unsigned ChirpTimerWidth = 20;
@@ -66,67 +71,69 @@ module hr_aligner_builder
   localparam int unsigned MaskWidth = NUM_MMIC;
 
   // Context copies taken at frame start
-  logic      [   NumContexts-1:0][       ChirpWidth:0] ctx_chirps_q;
-  logic      [   NumContexts-1:0][     ChirpWidth-1:0] ctx_last_q;
-  logic      [   NumContexts-1:0][ChirpTimerWidth-1:0] ctx_chirp_timeout_q;
-  logic      [   NumContexts-1:0][FrameTimerWidth-1:0] ctx_frame_timeout_q;
-  logic      [   NumContexts-1:0]                      ctx_buffer_q;
-  logic      [   NumContexts-1:0][FrameTimerWidth-1:0] frame_timer_q;
-  logic      [   NumContexts-1:0]                      frame_expired_q;
-  logic      [   NumContexts-1:0][       ChirpWidth:0] open_chirps;
-  logic      [   NumContexts-1:0]                      open_buffer;
-  logic      [   NumContexts-1:0]                      trigger_restart;
+  logic      [   NumContexts-1:0][       ChirpWidth:0]                 ctx_chirps_q;
+  logic      [   NumContexts-1:0][     ChirpWidth-1:0]                 ctx_last_q;
+  logic      [   NumContexts-1:0][ChirpTimerWidth-1:0]                 ctx_chirp_timeout_q;
+  logic      [   NumContexts-1:0][FrameTimerWidth-1:0]                 ctx_frame_timeout_q;
+  logic      [   NumContexts-1:0]                                      ctx_buffer_q;
+  logic      [   NumContexts-1:0][FrameTimerWidth-1:0]                 frame_timer_q;
+  logic      [   NumContexts-1:0]                                      frame_expired_q;
+  logic      [   NumContexts-1:0][       ChirpWidth:0]                 open_chirps;
+  logic      [   NumContexts-1:0]                                      open_buffer;
+  logic      [   NumContexts-1:0]                                      trigger_restart;
 
   // Frame order
-  logic                                                cur_valid_q;
-  logic      [  ContextWidth-1:0]                      cur_ctx_q;
-  logic                                                next_valid_q;
-  logic      [  ContextWidth-1:0]                      next_ctx_q;
-  logic                                                newest_valid_q;
-  logic      [  ContextWidth-1:0]                      newest_ctx_q;
-  logic                                                cur_valid_after;
+  logic                                                                cur_valid_q;
+  logic      [  ContextWidth-1:0]                                      cur_ctx_q;
+  logic                                                                next_valid_q;
+  logic      [  ContextWidth-1:0]                                      next_ctx_q;
+  logic                                                                newest_valid_q;
+  logic      [  ContextWidth-1:0]                                      newest_ctx_q;
+  logic                                                                cur_valid_after;
 
   // Oldest unclosed chirp and the open window behind it
-  logic      [    ChirpWidth-1:0]                      close_chirp_q;
-  logic      [     SlotWidth-1:0]                      close_slot_q;
-  logic      [OpenCountWidth-1:0]                      open_count_q;
+  logic      [    ChirpWidth-1:0]                                      close_chirp_q;
+  logic      [     SlotWidth-1:0]                                      close_slot_q;
+  logic      [OpenCountWidth-1:0]                                      open_count_q;
 
   // Slot state
-  logic      [     RingSlots-1:0]                      slot_busy_q;
-  logic      [     RingSlots-1:0]                      slot_open_q;
-  logic      [     RingSlots-1:0][      MaskWidth-1:0] seen_q;
-  logic      [     RingSlots-1:0][      MaskWidth-1:0] ended_q;
-  logic      [     RingSlots-1:0][      MaskWidth-1:0] good_q;
-  logic      [     RingSlots-1:0][ChirpTimerWidth-1:0] chirp_timer_q;
-  logic      [     RingSlots-1:0][   ContextWidth-1:0] slot_ctx_q;
+  logic      [     RingSlots-1:0]                                      slot_busy_q;
+  logic      [     RingSlots-1:0]                                      slot_open_q;
+  logic      [     RingSlots-1:0][      MaskWidth-1:0]                 seen_q;
+  logic      [     RingSlots-1:0][      MaskWidth-1:0]                 ended_q;
+  logic      [     RingSlots-1:0][      MaskWidth-1:0]                 good_q;
+  logic      [     RingSlots-1:0][ChirpTimerWidth-1:0]                 chirp_timer_q;
+  logic      [     RingSlots-1:0][   ContextWidth-1:0]                 slot_ctx_q;
+  logic      [     RingSlots-1:0][       NUM_MMIC-1:0][StampWidth-1:0] slot_stamp_q;
 
   // Pending header requests
-  logic      [      NUM_MMIC-1:0]                      pend_q;
-  distance_t [      NUM_MMIC-1:0]                      dist_q;
-  logic      [      NUM_MMIC-1:0][   ContextWidth-1:0] pend_ctx_q;
-  logic      [      NUM_MMIC-1:0]                      dist_negative;
-  logic      [      NUM_MMIC-1:0]                      dist_in_window;
-  logic      [      NUM_MMIC-1:0][      SlotWidth-1:0] dist_slot;
-  logic      [      NUM_MMIC-1:0]                      decide_accept;
-  logic      [      NUM_MMIC-1:0]                      decide_late;
-  logic      [      NUM_MMIC-1:0]                      wants_force;
-  logic      [      NUM_MMIC-1:0]                      wants_open;
+  logic      [      NUM_MMIC-1:0]                                      pend_q;
+  distance_t [      NUM_MMIC-1:0]                                      dist_q;
+  logic      [      NUM_MMIC-1:0][   ContextWidth-1:0]                 pend_ctx_q;
+  logic      [      NUM_MMIC-1:0][     StampWidth-1:0]                 pend_stamp_q;
+  logic      [      NUM_MMIC-1:0]                                      dist_negative;
+  logic      [      NUM_MMIC-1:0]                                      dist_in_window;
+  logic      [      NUM_MMIC-1:0][      SlotWidth-1:0]                 dist_slot;
+  logic      [      NUM_MMIC-1:0]                                      decide_accept;
+  logic      [      NUM_MMIC-1:0]                                      decide_late;
+  logic      [      NUM_MMIC-1:0]                                      wants_force;
+  logic      [      NUM_MMIC-1:0]                                      wants_open;
 
   // Close and open decisions
-  logic                                                close_opened;
-  logic                                                close_want;
-  logic                                                close_fire;
-  logic                                                close_last;
-  logic                                                close_queued;
-  logic                                                close_untriggered;
-  logic      [     MaskWidth-1:0]                      close_good;
-  logic                                                force_close;
-  logic      [      ChirpWidth:0]                      open_index;
-  logic                                                open_in_next;
-  logic      [  ContextWidth-1:0]                      open_ctx;
-  logic                                                open_exists;
-  logic      [     SlotWidth-1:0]                      open_slot;
-  logic                                                open_fire;
+  logic                                                                close_opened;
+  logic                                                                close_want;
+  logic                                                                close_fire;
+  logic                                                                close_last;
+  logic                                                                close_queued;
+  logic                                                                close_untriggered;
+  logic      [     MaskWidth-1:0]                                      close_good;
+  logic                                                                force_close;
+  logic      [      ChirpWidth:0]                                      open_index;
+  logic                                                                open_in_next;
+  logic      [  ContextWidth-1:0]                                      open_ctx;
+  logic                                                                open_exists;
+  logic      [     SlotWidth-1:0]                                      open_slot;
+  logic                                                                open_fire;
 
   // Distance of a header's chirp from the oldest unclosed chirp
   function automatic distance_t header_distance(input logic [ContextWidth-1:0] ctx,
@@ -371,6 +378,15 @@ module hr_aligner_builder
       end
     end
 
+    // Keep the port stamp of every header that joins the chirp
+    always_ff @(posedge clk) begin
+      for (int port = 0; port < NUM_MMIC; port++) begin
+        if (decide_accept[port] && dist_slot[port] == SlotWidth'(slot)) begin
+          slot_stamp_q[slot][port] <= pend_stamp_q[port];
+        end
+      end
+    end
+
     // Record headers and fragment ends of the open chirp
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -422,7 +438,8 @@ module hr_aligner_builder
   always_ff @(posedge clk) begin
     for (int port = 0; port < NUM_MMIC; port++) begin
       if (port_builder_request[port]) begin
-        pend_ctx_q[port] <= port_builder_ctx[port];
+        pend_ctx_q[port]   <= port_builder_ctx[port];
+        pend_stamp_q[port] <= port_builder_stamp[port];
       end
     end
   end
@@ -434,6 +451,13 @@ module hr_aligner_builder
       builder_port_accept[port] = decide_accept[port];
       builder_port_slot[port] = dist_slot[port];
       builder_port_log2_samples[port] = builder_readout_params_q[slot_ctx_q[dist_slot[port]]].log2_samples;
+    end
+  end
+
+  // Pass on the stamps of the closed chirp
+  always_ff @(posedge clk) begin
+    if (close_fire) begin
+      close_stamps_q <= slot_stamp_q[close_slot_q];
     end
   end
 
@@ -454,6 +478,7 @@ module hr_aligner_builder
       missing_count_q    <= '0;
       chirp_ctx_q        <= '0;
       late_ctx_q         <= '0;
+      close_joined_q     <= '0;
     end else begin
       map_write_valid_q <= close_fire;
       chirp_closed_q    <= close_fire;
@@ -472,6 +497,7 @@ module hr_aligner_builder
           late_ctx_q[port] <= pend_ctx_q[port];
         end
       end
+      close_joined_q    <= close_fire && close_opened ? seen_q[close_slot_q] : '0;
       map_limit_valid_q <= |ctx_open_pulse;
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
         if (ctx_open_pulse[ctx]) begin

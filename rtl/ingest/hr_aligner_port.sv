@@ -22,6 +22,7 @@ module hr_aligner_port
     output logic                    port_builder_request_q,
     output logic [ContextWidth-1:0] port_builder_ctx_q,
     output logic [  ChirpWidth-1:0] port_builder_chirp_q,
+    output logic [  StampWidth-1:0] port_builder_stamp_q,
     input  logic                    builder_port_grant,
     input  logic                    builder_port_accept,
     input  logic [   SlotWidth-1:0] builder_port_slot,
@@ -217,6 +218,7 @@ module hr_aligner_port
     if (beat_fire && beat_header) begin
       port_builder_ctx_q   <= frag_beat.ctx;
       port_builder_chirp_q <= frag_beat.chirp;
+      port_builder_stamp_q <= frag_beat.stamp;
     end
   end
 

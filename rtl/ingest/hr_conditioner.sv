@@ -17,6 +17,7 @@ module hr_conditioner #(
     output hr_pkg::lane_t [hr_pkg::NumLanes-1:0] lane_out,
 
     output logic [hr_pkg::NumLanes-1:0] cal_saturation,
+    output logic [hr_pkg::NumLanes-1:0][hr_pkg::ContextWidth-1:0] event_ctx,
 
     input  logic                      table_req_valid,
     output logic                      table_req_ready,
@@ -113,6 +114,7 @@ module hr_conditioner #(
         .lane_out_ready     (lane_out_ready[lane]),
         .lane_out           (lane_out[lane]),
         .cal_saturation     (cal_saturation[lane]),
+        .event_ctx          (event_ctx[lane]),
         .table_access_valid (access_pending_q[lane]),
         .table_access_taken (access_taken[lane]),
         .table_access_write (access_q.write),

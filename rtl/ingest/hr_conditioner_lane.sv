@@ -18,6 +18,7 @@ module hr_conditioner_lane #(
     output hr_pkg::lane_t lane_out,
 
     output logic cal_saturation,
+    output logic [hr_pkg::ContextWidth-1:0] event_ctx,
 
     input  logic                                     table_access_valid,
     output logic                                     table_access_taken,
@@ -310,6 +311,7 @@ module hr_conditioner_lane #(
 
   // Pulse calibration events as samples leave, the window raises none
   assign cal_saturation = enable && valid_s8 && (meta_s8.kind == LaneSample) && cal_sat_s8;
+  assign event_ctx = meta_s8.ctx;
 
   // Hand the conditioned sample to the output skid
   always_comb begin

@@ -23,7 +23,8 @@ module hr_cube_writer #(
     output logic [    hr_pkg::TagWidth-1:0] tag_close_tag,
     output logic [hr_pkg::ContextWidth-1:0] tag_close_ctx,
 
-    output logic [hr_pkg::NumLanes-1:0] saturation
+    output logic [hr_pkg::NumLanes-1:0]                           saturation,
+    output logic [hr_pkg::NumLanes-1:0][hr_pkg::ContextWidth-1:0] saturation_ctx
 );
 
   import hr_pkg::*;
@@ -89,7 +90,8 @@ module hr_cube_writer #(
         .row_beat_valid   (path_beat_valid[lane]),
         .row_beat_ready   (path_beat_ready[lane]),
         .row_beat         (path_beat[lane]),
-        .saturation       (saturation[lane])
+        .saturation       (saturation[lane]),
+        .saturation_ctx   (saturation_ctx[lane])
     );
   end
 

@@ -21,7 +21,8 @@ module hr_cube_writer_path #(
     input  logic                                        row_beat_ready,
     output hr_pkg::wr_beat_t                            row_beat,
 
-    output logic saturation
+    output logic                            saturation,
+    output logic [hr_pkg::ContextWidth-1:0] saturation_ctx
 );
 
   import hr_pkg::*;
@@ -209,6 +210,7 @@ module hr_cube_writer_path #(
   end
 
   assign saturation = valid_s2 && sample_s2 && keep_s2 && sat_s2;
+  assign saturation_ctx = meta_s2.ctx;
 
   // Track the two halves
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,33 +3,42 @@
 module hr_ingress
   import hr_pkg::*;
 #(
-    parameter  int unsigned PORT_INDEX  = 0,
-    localparam int unsigned StatusWidth = 8
+    parameter  int unsigned PORT_INDEX      = 0,
+    localparam int unsigned StatusWidth     = 8,
+    localparam int unsigned LogIndexWidth   = 4,
+    localparam int unsigned LogPointerWidth = 4,
+    localparam int unsigned SkidDepth       = 64,
+    localparam int unsigned FillWidth       = $clog2(SkidDepth + 1)
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic        [     StreamWidth-1:0] s_axis_tdata,
-    input  logic                               s_axis_tvalid,
-    output logic                               s_axis_tready,
-    input  logic                               s_axis_tlast,
-    input  ingest_ctx_t [     NumContexts-1:0] ctx_info,
-    input  logic        [     NumContexts-1:0] ctx_open_pulse,
-    input  logic        [     StatusWidth-1:0] status_mask,
-    input  logic                               discard,
-    output logic                               frag_valid,
-    input  logic                               frag_ready,
-    output frag_beat_t                         frag_beat,
-    output logic                               bad_header_pulse,
-    output logic                               late_duplicate_pulse,
-    output logic                               sequence_gap_pulse,
-    output logic                               length_error_pulse,
-    output logic                               crc_error_pulse,
-    output logic        [FrameNumberWidth-1:0] log_frame_number,
-    output logic        [      ChirpWidth-1:0] log_chirp
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic        [     StampWidth-1:0] cycle_stamp,
+    input  logic        [    StreamWidth-1:0] s_axis_tdata,
+    input  logic                              s_axis_tvalid,
+    output logic                              s_axis_tready,
+    input  logic                              s_axis_tlast,
+    input  ingest_ctx_t [    NumContexts-1:0] ctx_info,
+    input  logic        [    NumContexts-1:0] ctx_open_pulse,
+    input  logic        [    StatusWidth-1:0] status_mask,
+    input  logic                              discard,
+    output logic                              frag_valid,
+    input  logic                              frag_ready,
+    output frag_beat_t                        frag_beat,
+    output logic                              bad_header_pulse,
+    output logic                              late_duplicate_pulse,
+    output logic                              sequence_gap_pulse,
+    output logic                              length_error_pulse,
+    output logic                              crc_error_pulse,
+    output logic                              event_charged,
+    output logic        [   ContextWidth-1:0] event_ctx,
+    input  logic        [  LogIndexWidth-1:0] log_read_index,
+    output logic        [   ApbDataWidth-1:0] crc_log_read_data,
+    output logic        [LogPointerWidth-1:0] crc_log_pointer,
+    output logic        [      FillWidth-1:0] skid_high_water
 );
 
-  localparam int unsigned SkidDepth = 64;
-  localparam int unsigned FillWidth = $clog2(SkidDepth + 1);
+  localparam int unsigned LogEntries = 8;
+  localparam int unsigned LogEntryWidth = $clog2(LogEntries);
   localparam int unsigned SampleCountWidth = 11;
   localparam int unsigned ExpectedWidth = ChirpWidth + 1;
   localparam int unsigned CrcWidth = 32;
@@ -37,8 +46,15 @@ module hr_ingress
   typedef struct packed {
     logic                   header;
     logic                   last;
+    logic [StampWidth-1:0]  stamp;
     logic [StreamWidth-1:0] data;
   } skid_word_t;
+
+  typedef struct packed {
+    logic [ChirpWidth-1:0]       chirp;
+    logic [FrameNumberWidth-1:0] frame_number;
+    logic [StampWidth-1:0]       stamp;
+  } crc_entry_t;
 
   typedef enum logic [1:0] {
     ModeIdle    = 2'd0,
@@ -80,7 +96,12 @@ module hr_ingress
   logic fifo_pop_ready;
   logic [FillWidth-1:0] fifo_fill_count;
 
-  assign fifo_push_word = '{header: header_next_q, last: s_axis_tlast, data: s_axis_tdata};
+  assign fifo_push_word = '{
+          header: header_next_q,
+          last: s_axis_tlast,
+          stamp: cycle_stamp,
+          data: s_axis_tdata
+      };
 
   hr_fifo #(
       .WIDTH($bits(skid_word_t)),
@@ -255,6 +276,7 @@ module hr_ingress
   logic skid_in_valid;
   logic skid_in_ready;
   logic insert_done;
+  logic fragment_stale_q;
 
   assign expected_s4 = next_expected_q[header_ctx_s4];
   assign consume = valid_s4_q && pipe_enable && !discard;
@@ -264,6 +286,7 @@ module hr_ingress
     remaining_d = remaining_q;
     emit = 1'b0;
     emit_beat = '{
+        stamp: word_s4_q.stamp,
         kind: BeatPayload,
         ctx: fragment_ctx_q,
         chirp: fragment_chirp_q,
@@ -395,6 +418,17 @@ module hr_ingress
     end
   end
 
+  // Mark the fragment stale once its context reopens
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fragment_stale_q <= 1'b0;
+    end else if (consume && accept_d) begin
+      fragment_stale_q <= 1'b0;
+    end else if (ctx_open_pulse[fragment_ctx_q]) begin
+      fragment_stale_q <= 1'b1;
+    end
+  end
+
   // Track the next expected chirp of each context
   // An open pulse wins over an update in the same cycle, because it starts a new frame.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -413,6 +447,18 @@ module hr_ingress
 
   // Register counter pulses and log fields
   logic any_event_d;
+  logic header_event;
+  logic event_charged_d;
+  logic [ContextWidth-1:0] event_ctx_d;
+  logic [FrameNumberWidth-1:0] log_frame_number;
+  logic [ChirpWidth-1:0] log_chirp;
+  logic [StampWidth-1:0] log_stamp_q;
+
+  // Charge header events to the context the header names, fragment events to the fragment's
+  assign header_event = !insert_pending_q && word_s4_q.header;
+  assign event_ctx_d = header_event ? header_ctx_s4 : fragment_ctx_q;
+  assign event_charged_d = header_event ? frame_still_open_s4 :
+      ctx_info[fragment_ctx_q].open && !fragment_stale_q;
 
   assign any_event_d = insert_done ||
       (consume && (bad_header_d || late_duplicate_d || sequence_gap_d || length_error_d ||
@@ -427,12 +473,18 @@ module hr_ingress
       crc_error_pulse      <= 1'b0;
       log_frame_number     <= '0;
       log_chirp            <= '0;
+      event_charged        <= 1'b0;
+      event_ctx            <= '0;
     end else begin
       bad_header_pulse     <= consume && bad_header_d;
       late_duplicate_pulse <= consume && late_duplicate_d;
       sequence_gap_pulse   <= consume && sequence_gap_d;
       length_error_pulse   <= (consume && length_error_d) || insert_done;
       crc_error_pulse      <= consume && crc_error_d;
+      event_charged        <= any_event_d && event_charged_d;
+      if (any_event_d) begin
+        event_ctx <= event_ctx_d;
+      end
       if (any_event_d) begin
         if (!insert_pending_q && word_s4_q.header) begin
           log_frame_number <= frame_s4;
@@ -442,6 +494,61 @@ module hr_ingress
           log_chirp        <= fragment_chirp_q;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (any_event_d) begin
+      log_stamp_q <= word_s4_q.stamp;
+    end
+  end
+
+  // Write the CRC-error log
+  crc_entry_t [LogEntries-1:0] crc_log_q;
+  logic [LogEntryWidth-1:0] crc_pointer_q;
+  logic crc_wrapped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_log_q     <= '0;
+      crc_pointer_q <= '0;
+      crc_wrapped_q <= 1'b0;
+    end else if (crc_error_pulse) begin
+      crc_log_q[crc_pointer_q] <= '{
+          chirp: log_chirp,
+          frame_number: log_frame_number,
+          stamp: log_stamp_q
+      };
+      crc_pointer_q <= crc_pointer_q + 1'b1;
+      if (crc_pointer_q == LogEntryWidth'(LogEntries - 1)) begin
+        crc_wrapped_q <= 1'b1;
+      end
+    end
+  end
+
+  // Read one log word, the entry's first word at even indices
+  crc_entry_t crc_read_entry;
+
+  assign crc_read_entry = crc_log_q[log_read_index[LogIndexWidth-1:1]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_log_read_data <= '0;
+    end else if (log_read_index[0]) begin
+      crc_log_read_data <= crc_read_entry.stamp;
+    end else begin
+      crc_log_read_data <= ApbDataWidth'({crc_read_entry.chirp, crc_read_entry.frame_number});
+    end
+  end
+
+  assign crc_log_pointer = {crc_wrapped_q, crc_pointer_q};
+
+  // Keep the skid FIFO high-water mark
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_high_water <= '0;
+    end else if (fifo_fill_count > skid_high_water) begin
+      skid_high_water <= fifo_fill_count;
     end
   end
 

@@ -24,6 +24,7 @@ module hr_report_source
     input  logic    [                31:0] missing_fragments,
     input  logic    [                31:0] ingest_saturation,
     input  logic    [                31:0] post_saturation,
+    input  logic    [       StatsBits-1:0] stats_block,
     output logic                           frag_read_enable,
     output logic    [   FragWordWidth-1:0] frag_read_address,
     input  logic    [                31:0] frag_read_data,
@@ -232,10 +233,14 @@ module hr_report_source
 
   // Build a statistics beat, with the counters this unit holds
   always_comb begin
-    stats_words = '0;
+    stats_words = stats_block[stats_beat_q*AxiDataWidth+:AxiDataWidth];
     if (stats_beat_q == 3'd3) begin
       stats_words[4] = cfar_detections;
       stats_words[5] = written;
+    end
+    if (stats_beat_q == 3'd6) begin
+      stats_words[5] = 32'(cfg_frame_number);
+      stats_words[6] = 32'(cfg_desc_tag[15:0]);
     end
   end
 

@@ -56,7 +56,13 @@ module hr_aligner_chk
     // Queue fills
     input logic [      NumLanes-1:0][LaneFillWidth-1:0] lane_fill,
     input logic [      NumLanes-1:0][LaneFillWidth-1:0] lane_reserved,
-    input logic [QueueFillWidth-1:0]                    queue_fill
+    input logic [QueueFillWidth-1:0]                    queue_fill,
+
+    // Arrival offsets and logs
+    input logic                     offset_valid,
+    input logic [NUM_MMIC-1:0]      offset_joined,
+    input logic [NUM_MMIC-1:0]      close_joined,
+    input logic [NUM_MMIC-1:0][4:0] arrival_pointer
 );
 
   localparam int unsigned SlotLow = BANK_ADDR_WIDTH - SlotWidth;
@@ -228,5 +234,32 @@ module hr_aligner_chk
   endproperty
   a_discard_quiet :
   assert property (p_discard_quiet);
+
+  // Offsets follow a close that had joined headers, and each log takes one entry per offset
+  a_offset_joined :
+  assert property (@(posedge clk) disable iff (!rst_n) offset_valid |-> offset_joined != '0)
+  else $error("offset reported without a joined header");
+
+  a_offset_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n) offset_valid |-> $past(
+      chirp_closed && close_joined != '0, 2
+  ))
+  else $error("offset reported without a close two cycles earlier");
+
+  a_joined_at_close :
+  assert property (@(posedge clk) disable iff (!rst_n) close_joined != '0 |-> chirp_closed)
+  else $error("joined headers reported outside a close");
+
+  for (genvar port = 0; port < NUM_MMIC; port++) begin : g_arrival
+    a_arrival_step :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n, 2
+    ) |-> arrival_pointer[port][3:0] == $past(
+        arrival_pointer[port][3:0]
+    ) + 4'($past(
+        offset_valid && offset_joined[port], 2
+    )))
+    else $error("arrival-time log pointer of port %0d moved without an offset", port);
+  end
 
 endmodule

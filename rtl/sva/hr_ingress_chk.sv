@@ -31,7 +31,11 @@ module hr_ingress_chk
     input logic                         skid_in_ready,
     input logic                         insert_pending_q,
     input logic                         output_open_q,
-    input logic                         pipe_enable
+    input logic                         pipe_enable,
+    input logic                         event_charged,
+    input logic       [            3:0] crc_log_pointer,
+    input logic       [ FILL_WIDTH-1:0] skid_high_water,
+    input logic       [ StampWidth-1:0] cycle_stamp
 );
 
   localparam int unsigned SampleCountWidth = 11;
@@ -222,5 +226,44 @@ module hr_ingress_chk
   ) |-> !(bad_header_pulse || late_duplicate_pulse || sequence_gap_pulse || length_error_pulse ||
           crc_error_pulse))
   else $error("event counted while discarding");
+
+  a_charge_with_event :
+  assert property (@(posedge clk) disable iff (!rst_n) event_charged |-> (bad_header_pulse ||
+      late_duplicate_pulse || sequence_gap_pulse || length_error_pulse || crc_error_pulse))
+  else $error("event charged to a frame without an event pulse");
+
+  // Check the CRC-error log pointer and the high-water mark
+  a_crc_pointer_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> crc_log_pointer[2:0] == $past(
+      crc_log_pointer[2:0]
+  ) + 3'($past(
+      crc_error_pulse
+  )))
+  else $error("CRC-error log pointer moved without a CRC error");
+
+  a_crc_wrap_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      crc_log_pointer[3]
+  ) |-> crc_log_pointer[3])
+  else $error("CRC-error log wrap flag cleared");
+
+  a_high_water :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> skid_high_water >= $past(
+      skid_high_water
+  ) && skid_high_water >= $past(
+      fifo_fill_count
+  ))
+  else $error("skid high-water mark below an earlier fill");
+
+  a_header_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frag_valid && frag_beat.kind == BeatHeader |-> frag_beat.stamp != cycle_stamp)
+  else $error("header stamp equals the current cycle, it cannot have been accepted yet");
 
 endmodule

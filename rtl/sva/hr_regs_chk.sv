@@ -24,13 +24,26 @@ module hr_regs_chk
     input logic       [IRQ_BITS-1:0]       irq_enable,
     input logic                            irq_frame_done,
     input logic                            irq_error,
-    input logic       [COUNTERS-1:0][31:0] counter_value
+    input logic       [COUNTERS-1:0][31:0] counter_value,
+    input logic                            window_hit,
+    input logic                            pwrite
 );
 
   // Hold every response and interrupt low in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq_frame_done && !irq_error &&
                    table_req_valid == '0);
+
+  // Answer a log or histogram read after one wait state, and refuse a write there at once
+  a_window_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && window_hit && !access_error |=> !pready ##1 pready && !pslverr)
+  else $error("log or histogram read not answered after one wait state");
+
+  a_window_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && window_hit && pwrite |-> access_error)
+  else $error("write to a log or histogram window accepted");
 
   // Answer only inside an access phase
   a_ready_in_access :

@@ -30,7 +30,11 @@ bind hr_ingress hr_ingress_chk #(
     .skid_in_ready       (skid_in_ready),
     .insert_pending_q    (insert_pending_q),
     .output_open_q       (output_open_q),
-    .pipe_enable         (pipe_enable)
+    .pipe_enable         (pipe_enable),
+    .event_charged       (event_charged),
+    .crc_log_pointer     (crc_log_pointer),
+    .skid_high_water     (skid_high_water),
+    .cycle_stamp         (cycle_stamp)
 );
 
 // Chirp aligner
@@ -76,7 +80,11 @@ bind hr_aligner hr_aligner_chk #(
     .close_last               (u_builder.ctx_last_q[u_builder.cur_ctx_q]),
     .lane_fill                ({g_lane[1].u_lane.fill_q, g_lane[0].u_lane.fill_q}),
     .lane_reserved            ({g_lane[1].u_lane.reserved_q, g_lane[0].u_lane.reserved_q}),
-    .queue_fill               (u_readout.fill_q)
+    .queue_fill               (u_readout.fill_q),
+    .offset_valid             (offset_valid),
+    .offset_joined            (offset_joined),
+    .close_joined             (builder_skew_joined),
+    .arrival_pointer          (arrival_pointer)
 );
 
 // Conditioner
@@ -461,5 +469,7 @@ bind hr_regs hr_regs_chk u_chk (
     .irq_enable     (irq_enable_q),
     .irq_frame_done (irq_frame_done),
     .irq_error      (irq_error),
-    .counter_value  (counter_value)
+    .counter_value  (counter_value),
+    .window_hit     (window_hit),
+    .pwrite         (pwrite)
 );

@@ -10,7 +10,9 @@ module hr_regs
     localparam int unsigned NumCounters        = 29,
     localparam int unsigned IrqBits            = 10,
     localparam int unsigned TableCount         = 5,
-    localparam int unsigned RingIndexWidth     = 3
+    localparam int unsigned RingIndexWidth     = 3,
+    localparam int unsigned ReadIndexWidth     = 4,
+    localparam int unsigned FillWidth          = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,6 +62,15 @@ module hr_regs
     output logic                                           irq_frame_done,
     output logic                                           irq_error,
     input  logic [NumCounters-1:0][COUNTER_STEP_WIDTH-1:0] counter_step,
+
+    // Logs, histograms and skid high-water marks
+    output logic [ReadIndexWidth-1:0]                   log_read_index,
+    input  logic [       NumMmic-1:0][ApbDataWidth-1:0] crc_log_read_data,
+    input  logic [       NumMmic-1:0][             3:0] crc_log_pointer,
+    input  logic [       NumMmic-1:0][ApbDataWidth-1:0] arrival_data,
+    input  logic [       NumMmic-1:0][             4:0] arrival_pointer,
+    input  logic [       NumMmic-1:0][ApbDataWidth-1:0] histogram_data,
+    input  logic [       NumMmic-1:0][   FillWidth-1:0] skid_high_water,
 
     // Table windows
     output logic       [TableCount-1:0]                   table_req_valid,
@@ -123,11 +134,12 @@ module hr_regs
   localparam int unsigned VirtualEntries = 16 * TX_MAX;
   localparam int unsigned RingCountLimit = RingEntries;
 
-  typedef enum logic [1:0] {
-    ApbIdle    = 2'd0,
-    ApbRespond = 2'd1,
-    ApbTable   = 2'd2,
-    ApbWait    = 2'd3
+  typedef enum logic [2:0] {
+    ApbIdle    = 3'd0,
+    ApbRespond = 3'd1,
+    ApbTable   = 3'd2,
+    ApbWait    = 3'd3,
+    ApbWindow  = 3'd4
   } apb_state_e;
 
   // Register state
@@ -161,6 +173,9 @@ module hr_regs
   logic                                                                  counter_hit;
   logic       [                 4:0]                                     counter_index;
   logic                                                                  desc_hit;
+  logic                                                                  window_hit;
+  logic       [    ApbDataWidth-1:0]                                     window_data;
+  logic       [       MmicWidth-1:0]                                     window_port;
   logic       [                 1:0]                                     desc_entry;
   logic       [                 3:0]                                     desc_word;
   logic                                                                  table_hit;
@@ -205,8 +220,21 @@ module hr_regs
   assign counter_hit = paddr[ApbAddrWidth-1:7] == 9'h002 && 32'(paddr[6:2]) < NumCounters;
   assign counter_index = paddr[6:2];
   assign desc_hit = paddr[ApbAddrWidth-1:8] == 8'h08;
+  assign window_hit = paddr[ApbAddrWidth-1:8] == 8'h02 || paddr[ApbAddrWidth-1:8] == 8'h03 ||
+      paddr[ApbAddrWidth-1:8] == 8'h04;
+  assign window_port = paddr[7:6];
+  assign log_read_index = paddr[5:2];
+
+  // Select the window word, read one cycle after the address
+  always_comb begin
+    unique case (paddr[9:8])
+      2'd2: window_data = crc_log_read_data[window_port];
+      2'd3: window_data = arrival_data[window_port];
+      default: window_data = histogram_data[window_port];
+    endcase
+  end
   assign desc_entry = paddr[7:6];
-  assign desc_word = paddr[5:2];
+  assign desc_word  = paddr[5:2];
 
   always_comb begin
     reg_hit       = 1'b1;
@@ -264,6 +292,21 @@ module hr_regs
         end else if (desc_hit) begin
           reg_hit       = 1'b1;
           reg_read_data = desc_q[desc_entry][desc_word];
+        end else if (window_hit) begin
+          reg_hit       = 1'b1;
+          reg_read_only = 1'b1;
+        end else if (paddr[ApbAddrWidth-1:4] == 12'h050) begin
+          reg_hit            = 1'b1;
+          reg_read_only      = 1'b1;
+          reg_read_data[3:0] = crc_log_pointer[paddr[3:2]];
+        end else if (paddr[ApbAddrWidth-1:4] == 12'h051) begin
+          reg_hit            = 1'b1;
+          reg_read_only      = 1'b1;
+          reg_read_data[4:0] = arrival_pointer[paddr[3:2]];
+        end else if (paddr[ApbAddrWidth-1:4] == 12'h053) begin
+          reg_hit                      = 1'b1;
+          reg_read_only                = 1'b1;
+          reg_read_data[FillWidth-1:0] = skid_high_water[paddr[3:2]];
         end
       end
     endcase
@@ -328,7 +371,13 @@ module hr_regs
         ApbIdle: begin
           if (access) begin
             error_q <= access_error;
-            state_q <= start_table ? ApbTable : ApbRespond;
+            if (start_table) begin
+              state_q <= ApbTable;
+            end else if (window_hit && !access_error) begin
+              state_q <= ApbWindow;
+            end else begin
+              state_q <= ApbRespond;
+            end
           end
         end
         ApbTable: begin
@@ -341,7 +390,8 @@ module hr_regs
             state_q <= ApbRespond;
           end
         end
-        default: state_q <= ApbIdle;
+        ApbWindow: state_q <= ApbRespond;
+        default:   state_q <= ApbIdle;
       endcase
     end
   end
@@ -352,6 +402,8 @@ module hr_regs
       rdata_q <= (pwrite || access_error || table_hit) ? '0 : reg_read_data;
     end else if (state_q == ApbWait && table_rsp_valid[request_q.table_id]) begin
       rdata_q <= table_rsp_data[request_q.table_id];
+    end else if (state_q == ApbWindow) begin
+      rdata_q <= window_data;
     end
     if (start_table) begin
       request_q.table_id <= table_id;

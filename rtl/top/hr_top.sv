@@ -128,10 +128,7 @@ module hr_top
   logic [15:0] regs_write_weights;
   logic [15:0] regs_read_weights;
   logic [5:0] regs_ingest_slots;
-  // Leave the skew shift open, because the skew histograms are not built
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [4:0] regs_skew_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [RingIndexWidth-1:0] regs_ring_producer;
   logic [RingEntries-1:0][15:0][ApbDataWidth-1:0] regs_desc_words;
   logic [TableCount-1:0] regs_table_req_valid;
@@ -173,6 +170,17 @@ module hr_top
   logic [31:0] events_missing_fragments;
   logic [31:0] events_ingest_saturation;
   logic [31:0] events_post_saturation;
+  logic [StampWidth-1:0] events_cycle_stamp;
+  logic [StatsBits-1:0] events_stats_block;
+
+  // Logs, histograms and high-water marks to the registers
+  logic [3:0] regs_log_read_index;
+  logic [NumMmic-1:0][ApbDataWidth-1:0] ingress_crc_log_read_data;
+  logic [NumMmic-1:0][3:0] ingress_crc_log_pointer;
+  logic [NumMmic-1:0][6:0] ingress_skid_high_water;
+  logic [NumMmic-1:0][ApbDataWidth-1:0] aligner_arrival_data;
+  logic [NumMmic-1:0][4:0] aligner_arrival_pointer;
+  logic [NumMmic-1:0][ApbDataWidth-1:0] aligner_histogram_data;
 
   // Ingress checkers to the aligner
   logic [NumMmic-1:0][StreamWidth-1:0] stream_tdata;
@@ -187,11 +195,8 @@ module hr_top
   logic [NumMmic-1:0] ingress_sequence_gap;
   logic [NumMmic-1:0] ingress_length_error;
   logic [NumMmic-1:0] ingress_crc_error;
-  // Leave the log fields open, because the CRC-error logs are not built
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumMmic-1:0][FrameNumberWidth-1:0] ingress_log_frame_number;
-  logic [NumMmic-1:0][ChirpWidth-1:0] ingress_log_chirp;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumMmic-1:0] ingress_event_charged;
+  logic [NumMmic-1:0][ContextWidth-1:0] ingress_event_ctx;
 
   // Aligner to the conditioner and the fragment map
   logic [NumLanes-1:0] aligner_conditioner_valid;
@@ -212,13 +217,16 @@ module hr_top
   logic [ChirpWidth-1:0] doppler_frag_chirp;
   logic [6:0] report_frag_address;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Leave the aligner's chirp flags and frame ends open, because the statistics block is not built
-  // and the missing count already carries what the counters need
-  /* verilator lint_off UNUSEDSIGNAL */
   logic aligner_chirp_missing;
   logic aligner_chirp_empty;
   logic [ContextWidth-1:0] aligner_chirp_ctx;
   logic [NumMmic-1:0][ContextWidth-1:0] aligner_late_ctx;
+  logic aligner_offset_valid;
+  logic [ContextWidth-1:0] aligner_offset_ctx;
+  logic [NumMmic-1:0] aligner_offset_joined;
+  logic [NumMmic-1:0][StampWidth-1:0] aligner_offset;
+  // Leave the aligner's frame ends open, because the cube writer closes each context
+  /* verilator lint_off UNUSEDSIGNAL */
   logic aligner_ctx_end;
   logic [ContextWidth-1:0] aligner_ctx_end_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -228,9 +236,10 @@ module hr_top
   logic [NumLanes-1:0] fft_conditioner_ready;
   lane_t [NumLanes-1:0] conditioner_fft_lane;
   logic [NumLanes-1:0] conditioner_cal_saturation;
+  logic [NumLanes-1:0][ContextWidth-1:0] conditioner_event_ctx;
+  logic [NumLanes-1:0] conditioner_flag_event;
+  logic [NumLanes-1:0] conditioner_flag_adc_event;
   logic conditioner_table_req_valid;
-  logic [NumLanes-1:0] conditioned_fire;
-  logic [NumLanes-1:0][ContextWidth-1:0] conditioned_ctx;
   logic [NumLanes-1:0] range_fire;
   logic [NumLanes-1:0][ContextWidth-1:0] range_ctx;
   logic [NumLanes-1:0] fft_writer_valid;
@@ -238,6 +247,7 @@ module hr_top
   range_out_t [NumLanes-1:0] fft_writer_range;
   logic [NumLanes-1:0][3:0] fft_sat_event_count;
   logic [NumLanes-1:0] writer_saturation;
+  logic [NumLanes-1:0][ContextWidth-1:0] writer_saturation_ctx;
   logic writer_tag_close_valid;
   logic [TagWidth-1:0] writer_tag_close_tag;
   logic [ContextWidth-1:0] writer_tag_close_ctx;
@@ -262,10 +272,10 @@ module hr_top
   logic [TagWidth-1:0] port_write_error_tag;
   logic port_read_error_valid;
   logic port_idle;
-  // Leave error IDs and outstanding counts open, because per-requester statistics are not built
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [AxiIdWidth-1:0] port_write_error_id;
   logic [AxiIdWidth-1:0] port_read_error_id;
+  // Leave the outstanding counts open, because no unit paces itself on them
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(MaxWritesOutstanding + 1)-1:0] port_writes_outstanding;
   logic [$clog2(MaxWritesOutstanding + 1)-1:0] port_post_writes_outstanding;
   logic [$clog2(MaxReadsOutstanding + 1)-1:0] port_reads_outstanding;
@@ -299,7 +309,7 @@ module hr_top
   logic report_frame_done;
   logic [GroupsMax-1:0] post_groups_readable;
   // Leave busy flags and the record count open, because frame ownership comes from the sequencer
-  // and the statistics block is not built
+  // and the report writer fills its own words of the statistics block
   /* verilator lint_off UNUSEDSIGNAL */
   logic doppler_busy;
   logic cfar_busy;
@@ -325,6 +335,7 @@ module hr_top
     ) u_ingress (
         .clk                 (clk),
         .rst_n               (rst_sync_n),
+        .cycle_stamp         (events_cycle_stamp),
         .s_axis_tdata        (stream_tdata[port]),
         .s_axis_tvalid       (stream_tvalid[port]),
         .s_axis_tready       (stream_tready[port]),
@@ -341,8 +352,12 @@ module hr_top
         .sequence_gap_pulse  (ingress_sequence_gap[port]),
         .length_error_pulse  (ingress_length_error[port]),
         .crc_error_pulse     (ingress_crc_error[port]),
-        .log_frame_number    (ingress_log_frame_number[port]),
-        .log_chirp           (ingress_log_chirp[port])
+        .event_charged       (ingress_event_charged[port]),
+        .event_ctx           (ingress_event_ctx[port]),
+        .log_read_index      (regs_log_read_index),
+        .crc_log_read_data   (ingress_crc_log_read_data[port]),
+        .crc_log_pointer     (ingress_crc_log_pointer[port]),
+        .skid_high_water     (ingress_skid_high_water[port])
     );
   end
 
@@ -378,7 +393,16 @@ module hr_top
       .late_fragment   (aligner_late_fragment),
       .late_ctx        (aligner_late_ctx),
       .ctx_end         (aligner_ctx_end),
-      .ctx_end_ctx     (aligner_ctx_end_ctx)
+      .ctx_end_ctx     (aligner_ctx_end_ctx),
+      .skew_shift      (regs_skew_shift),
+      .offset_valid    (aligner_offset_valid),
+      .offset_ctx      (aligner_offset_ctx),
+      .offset_joined   (aligner_offset_joined),
+      .offset          (aligner_offset),
+      .read_index      (regs_log_read_index),
+      .arrival_data    (aligner_arrival_data),
+      .histogram_data  (aligner_histogram_data),
+      .arrival_pointer (aligner_arrival_pointer)
   );
 
   // Keep the fragment map of each cube buffer
@@ -421,6 +445,7 @@ module hr_top
       .lane_out_ready (fft_conditioner_ready),
       .lane_out       (conditioner_fft_lane),
       .cal_saturation (conditioner_cal_saturation),
+      .event_ctx      (conditioner_event_ctx),
       .table_req_valid(conditioner_table_req_valid),
       .table_req_ready(regs_table_req_ready[TableRangeWindow]),
       .table_req      (regs_table_req),
@@ -468,7 +493,8 @@ module hr_top
       .tag_close_valid(writer_tag_close_valid),
       .tag_close_tag  (writer_tag_close_tag),
       .tag_close_ctx  (writer_tag_close_ctx),
-      .saturation     (writer_saturation)
+      .saturation     (writer_saturation),
+      .saturation_ctx (writer_saturation_ctx)
   );
 
   assign port_tag_close_valid[WriterCube] = writer_tag_close_valid;
@@ -703,6 +729,7 @@ module hr_top
       .missing_fragments  (events_missing_fragments),
       .ingest_saturation  (events_ingest_saturation),
       .post_saturation    (events_post_saturation),
+      .stats_block        (events_stats_block),
       .frag_read_enable   (report_frag_read_enable),
       .frag_read_address  (report_frag_address),
       .frag_read_data     (report_frag_data),
@@ -825,6 +852,13 @@ module hr_top
       .irq_frame_done   (irq_frame_done),
       .irq_error        (irq_error),
       .counter_step     (events_counter_step),
+      .log_read_index   (regs_log_read_index),
+      .crc_log_read_data(ingress_crc_log_read_data),
+      .crc_log_pointer  (ingress_crc_log_pointer),
+      .arrival_data     (aligner_arrival_data),
+      .arrival_pointer  (aligner_arrival_pointer),
+      .histogram_data   (aligner_histogram_data),
+      .skid_high_water  (ingress_skid_high_water),
       .table_req_valid  (regs_table_req_valid),
       .table_req_ready  (regs_table_req_ready),
       .table_req        (regs_table_req),
@@ -834,11 +868,13 @@ module hr_top
 
   // Collect counter steps, interrupt sets and the figures of each frame
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_ctx
-    assign conditioned_fire[lane] = conditioner_fft_valid[lane] && fft_conditioner_ready[lane];
-    assign conditioned_ctx[lane]  = conditioner_fft_lane[lane].ctx;
-    assign range_fire[lane]       = fft_writer_valid[lane] && writer_fft_ready[lane];
-    assign range_ctx[lane]        = fft_writer_range[lane].ctx;
+    assign range_fire[lane] = fft_writer_valid[lane] && writer_fft_ready[lane];
+    assign range_ctx[lane]  = fft_writer_range[lane].ctx;
   end
+
+  // Tie the conditioner flag events low until the detector drives them
+  assign conditioner_flag_event     = '0;
+  assign conditioner_flag_adc_event = '0;
 
   hr_top_events #(
       .COUNTERS  (NumCounters),
@@ -846,24 +882,39 @@ module hr_top
   ) u_events (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
+      .cycle_stamp             (events_cycle_stamp),
       .bad_header              (ingress_bad_header),
       .crc_error               (ingress_crc_error),
       .length_error            (ingress_length_error),
       .sequence_gap            (ingress_sequence_gap),
       .late_duplicate          (ingress_late_duplicate),
+      .port_event_charged      (ingress_event_charged),
+      .port_event_ctx          (ingress_event_ctx),
       .chirp_closed            (aligner_chirp_closed),
       .map_write_valid         (aligner_map_write_valid),
       .map_write_buffer        (aligner_map_write_buffer),
       .missing_count           (aligner_missing_count),
       .late_fragment           (aligner_late_fragment),
+      .chirp_missing           (aligner_chirp_missing),
+      .chirp_empty             (aligner_chirp_empty),
+      .chirp_ctx               (aligner_chirp_ctx),
+      .map_write_bits          (aligner_map_write_bits),
+      .late_ctx                (aligner_late_ctx),
+      .offset_valid            (aligner_offset_valid),
+      .offset_ctx              (aligner_offset_ctx),
+      .offset_joined           (aligner_offset_joined),
+      .offset                  (aligner_offset),
       .ctx_buffer              (seq_ctx_buffer),
-      .conditioned_fire        (conditioned_fire),
-      .conditioned_ctx         (conditioned_ctx),
+      .ctx_open                (seq_ctx_open),
       .range_fire              (range_fire),
       .range_ctx               (range_ctx),
       .cal_saturation          (conditioner_cal_saturation),
+      .flag_event              (conditioner_flag_event),
+      .flag_adc_event          (conditioner_flag_adc_event),
+      .conditioner_event_ctx   (conditioner_event_ctx),
       .range_saturation        (fft_sat_event_count),
       .cube_saturation         (writer_saturation),
+      .cube_saturation_ctx     (writer_saturation_ctx),
       .doppler_saturation      (doppler_sat_event_count),
       .post_start              (seq_post_start),
       .post_buffer             (seq_post_buffer),
@@ -872,7 +923,9 @@ module hr_top
       .tag_open                (seq_tag_open),
       .write_error_valid       (port_write_error_valid),
       .write_error_tag         (port_write_error_tag),
+      .write_error_id          (port_write_error_id),
       .read_error_valid        (port_read_error_valid),
+      .read_error_id           (port_read_error_id),
       .frame_done              (seq_frame_done),
       .frame_skipped           (seq_frame_skipped),
       .desc_refused            (seq_desc_refused),
@@ -882,7 +935,8 @@ module hr_top
       .frame_status            (events_frame_status),
       .missing_fragments       (events_missing_fragments),
       .ingest_saturation       (events_ingest_saturation),
-      .post_saturation         (events_post_saturation)
+      .post_saturation         (events_post_saturation),
+      .stats_words             (events_stats_block)
   );
 
 endmodule

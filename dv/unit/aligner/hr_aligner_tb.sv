@@ -30,6 +30,7 @@ module hr_aligner_tb
     input  logic [NumMmic-1:0][  ChirpWidth-1:0] frag_chirp,
     input  logic [NumMmic-1:0]                   frag_good,
     input  logic [NumMmic-1:0][ StreamWidth-1:0] frag_data,
+    input  logic [NumMmic-1:0][  StampWidth-1:0] frag_stamp,
 
     // Lanes
     output logic [NumLanes-1:0]                       lane_valid,
@@ -72,9 +73,24 @@ module hr_aligner_tb
     output logic                                      ctx_end,
     output logic [ContextWidth-1:0]                   ctx_end_ctx,
 
+    // Arrival-time logs and skew histograms
+    input  logic [             4:0]      skew_shift,
+    input  logic [             3:0]      read_index,
+    output logic [     NumMmic-1:0][31:0] arrival_data,
+    output logic [     NumMmic-1:0][31:0] histogram_data,
+    output logic [     NumMmic-1:0][ 4:0] arrival_pointer,
+    output logic                          offset_valid,
+    output logic [ContextWidth-1:0]       offset_ctx,
+    output logic [     NumMmic-1:0]       offset_joined,
+
     // Closes held back by a full readout queue, for the timing allowance of the model
     output logic close_blocked
 );
+
+  // Offsets themselves are checked through the logs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumMmic-1:0][StampWidth-1:0] offset;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ingest_ctx_t [NumContexts-1:0] ctx_info;
   frag_beat_t  [    NumMmic-1:0] frag_beat;
@@ -108,6 +124,7 @@ module hr_aligner_tb
       frag_beat[port].chirp = frag_chirp[port];
       frag_beat[port].good  = frag_good[port];
       frag_beat[port].data  = frag_data[port];
+      frag_beat[port].stamp = frag_stamp[port];
     end
   end
 
@@ -142,7 +159,16 @@ module hr_aligner_tb
       .late_fragment   (late_fragment),
       .late_ctx        (late_ctx),
       .ctx_end         (ctx_end),
-      .ctx_end_ctx     (ctx_end_ctx)
+      .ctx_end_ctx     (ctx_end_ctx),
+      .skew_shift      (skew_shift),
+      .offset_valid    (offset_valid),
+      .offset_ctx      (offset_ctx),
+      .offset_joined   (offset_joined),
+      .offset          (offset),
+      .read_index      (read_index),
+      .arrival_data    (arrival_data),
+      .histogram_data  (histogram_data),
+      .arrival_pointer (arrival_pointer)
   );
 
   hr_frag_map u_map (

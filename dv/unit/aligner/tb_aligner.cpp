@@ -25,6 +25,12 @@ constexpr int kRxPerPort = 4;
 constexpr int kSkidDepth = 64;
 constexpr double kLineCycles = 14.4;  // 360 MHz clock over 25 Msample/s
 constexpr int64_t kNever = ref_aligner::kNever;
+constexpr int kSkewBins = 16;
+constexpr int kArrivalEntries = 16;
+// Stamps start near the top of their range so that offsets are taken across the wrap
+constexpr uint32_t kStampBase = 0xFFFFF000u;
+// SKEW_SHIFT of each case, in turn
+constexpr std::array<uint32_t, 7> kSkewShifts = {{4, 0, 6, 2, 8, 31, 5}};
 
 enum BeatKind { kHeader = 0, kPayload = 1, kTrailer = 2 };
 enum LaneKind { kSample = 0, kEmpty = 1, kEndFrame = 2 };
@@ -72,6 +78,7 @@ struct Case {
   int64_t discard_at = -1;  // raise discard for 24 cycles here
   int64_t readout_limit = 0;  // cycles from first to last sample of a chirp on a lane, 0 for no check
   bool offer_at_start = false;  // a header must be offered in the first cycle of the case
+  int skew_shift = -1;          // SKEW_SHIFT of the case, -1 to take the next of the rotation
   // Outcomes the stimulus is meant to produce, checked against the reference
   struct Intent {
     int frame, chirp, port;
@@ -87,6 +94,7 @@ struct Beat {
   bool good = true;
   std::array<uint32_t, kRxPerPort> data{};
   int fragment = -1;
+  uint32_t stamp = 0;
 };
 
 struct LaneItem {
@@ -183,6 +191,7 @@ class Bench {
     std::array<Port, kPorts> ports;
     std::vector<ref_aligner::Frame> frames;
     std::vector<ref_aligner::Fragment> fragments;
+    std::vector<uint32_t> header_stamp;  // port acceptance stamp of each fragment's header
     std::array<int, 2> ctx_frame{{-1, -1}};       // frame owning each context
     std::array<int, 2> ctx_eof_seen{{0, 0}};      // end-of-frame markers seen per context
     std::array<std::vector<LaneItem>, kLanes> lanes;
@@ -206,6 +215,8 @@ class Bench {
   };
 
   void drive_idle() {
+    top_->skew_shift = skew_shift_;
+    top_->read_index = read_index_;
     top_->discard = 0;
     top_->ctx_open_pulse = 0;
     top_->chirp_trigger = 0;
@@ -248,6 +259,7 @@ class Bench {
     top_->frag_chirp = (top_->frag_chirp & ~chirp_mask) | (uint64_t(beat.chirp) << (10 * port));
     top_->frag_good = (top_->frag_good & ~(1u << port)) | (beat.good << port);
     for (int rx = 0; rx < kRxPerPort; rx++) top_->frag_data[port * 4 + rx] = beat.data[rx];
+    top_->frag_stamp[port] = beat.stamp;
   }
 
   Beat make_beat(const Run &run, int index, int beat) {
@@ -356,7 +368,11 @@ class Bench {
       }
       if (state.current >= 0 && state.next_time <= local) {
         if (state.skid.size() < kSkidDepth) {
-          state.skid.push_back(make_beat(run, state.current, state.beat));
+          // The bench skid stands for the ingress FIFO, so a beat is stamped as it enters it
+          Beat beat = make_beat(run, state.current, state.beat);
+          beat.stamp = kStampBase + static_cast<uint32_t>(cycle_);
+          if (beat.kind == kHeader) run.header_stamp[state.current] = beat.stamp;
+          state.skid.push_back(beat);
           double gap = run.plan[state.current].beat_cycles > 0 ? run.plan[state.current].beat_cycles : test.beat_cycles;
           state.next_time += gap;
           if (++state.beat == beats_of(run, state.current)) state.current = -1;
@@ -514,6 +530,10 @@ class Bench {
     run.plan = test.fragments;
     frame_ctx_.assign(test.frames.size(), -1);
     run.fragments.resize(run.plan.size());
+    run.header_stamp.assign(run.plan.size(), 0);
+    skew_shift_ = kSkewShifts[case_index_++ % kSkewShifts.size()];
+    if (test.skew_shift >= 0) skew_shift_ = static_cast<uint32_t>(test.skew_shift);
+    const Windows before = read_windows();
     std::vector<int> order(run.plan.size());
     for (size_t i = 0; i < order.size(); i++) order[i] = static_cast<int>(i);
     std::stable_sort(order.begin(), order.end(),
@@ -533,10 +553,18 @@ class Bench {
         checker_.progress("%s: reset at cycle %lld with %zu and %zu lane items out", test.name.c_str(),
                           (long long)local, run.lanes[0].size(), run.lanes[1].size());
         reset(5);
+        check_windows_clear(test);
       } else {
         checker_.progress("%s: discard at cycle %lld with %zu and %zu lane items out", test.name.c_str(),
                           (long long)local, run.lanes[0].size(), run.lanes[1].size());
         drain_discard();
+        // Chirps open at the discard are dropped unlogged, and the closes before it are not
+        // modelled, so the log position is taken again from the block
+        const Windows after = read_windows();
+        for (int port = 0; port < kPorts; port++) {
+          arrival_count_[port] = (after.pointer[port] & 0x10) ? kArrivalEntries + (after.pointer[port] & 0xF)
+                                                              : after.pointer[port];
+        }
       }
       return;
     }
@@ -590,6 +618,7 @@ class Bench {
     check_closes(run, result);
     check_lanes(run, result);
     check_map(run, result);
+    check_skew(run, result, before);
 
     // Late fragments per port and context ends in frame order
     for (int port = 0; port < kPorts; port++) {
@@ -640,6 +669,105 @@ class Bench {
       checker_.progress("%s: longest chirp readout %lld cycles over %zu lane chirps (limit %lld)", test.name.c_str(),
                         (long long)longest, chirps, (long long)test.readout_limit);
     }
+  }
+
+  // Logs and histograms as read through the register port
+  struct Windows {
+    std::array<std::array<uint32_t, kSkewBins>, kPorts> histogram{};
+    std::array<std::array<uint32_t, kArrivalEntries>, kPorts> log{};
+    std::array<uint32_t, kPorts> pointer{};
+  };
+
+  Windows read_windows() {
+    Windows windows;
+    drive_idle();
+    for (int index = 0; index < kSkewBins; index++) {
+      read_index_ = static_cast<uint32_t>(index);
+      drive_idle();
+      tick();
+      for (int port = 0; port < kPorts; port++) {
+        windows.histogram[port][index] = top_->histogram_data[port];
+        windows.log[port][index] = top_->arrival_data[port];
+      }
+    }
+    for (int port = 0; port < kPorts; port++) windows.pointer[port] = top_->arrival_pointer >> (5 * port) & 31u;
+    return windows;
+  }
+
+  void check_windows_clear(const Case &test) {
+    const Windows after = read_windows();
+    for (int port = 0; port < kPorts; port++) {
+      checker_.check(after.pointer[port] == 0, "%s: arrival pointer %u of port %d after reset", test.name.c_str(),
+                     after.pointer[port], port);
+      for (int index = 0; index < kSkewBins; index++) {
+        checker_.check(after.histogram[port][index] == 0 && after.log[port][index] == 0,
+                       "%s: port %d word %d reads %08x %08x after reset", test.name.c_str(), port, index,
+                       after.histogram[port][index], after.log[port][index]);
+      }
+      arrival_count_[port] = 0;
+    }
+  }
+
+  // Offsets from the port stamps of the headers that joined each chirp, against the reference
+  void check_skew(const Run &run, const ref_aligner::Result &result, const Windows &before) {
+    const Case &test = *run.test;
+    std::array<std::array<uint32_t, kSkewBins>, kPorts> added{};
+    std::array<std::vector<uint32_t>, kPorts> entries;
+    uint64_t headers = 0;
+    for (size_t frame = 0; frame < test.frames.size(); frame++) {
+      for (int chirp = 0; chirp < test.frames[frame].desc.chirps(); chirp++) {
+        std::array<int, kPorts> joined;
+        joined.fill(-1);
+        for (size_t index = 0; index < run.plan.size(); index++) {
+          const PlanFragment &plan = run.plan[index];
+          if (plan.frame != static_cast<int>(frame) || plan.chirp != chirp) continue;
+          if (run.fragments[index].header == kNever || result.outcomes[index] == ref_aligner::Outcome::Late) continue;
+          joined[plan.port] = static_cast<int>(index);
+        }
+        bool any = false;
+        int64_t first = 0;
+        for (int port = 0; port < kPorts; port++) {
+          if (joined[port] < 0) continue;
+          // Stamps are compared as signed differences, so the wrap does not reorder them
+          const int32_t relative = static_cast<int32_t>(run.header_stamp[joined[port]] - kStampBase);
+          if (!any || relative < first) first = relative;
+          any = true;
+        }
+        for (int port = 0; port < kPorts; port++) {
+          if (joined[port] < 0) continue;
+          const uint32_t offset = run.header_stamp[joined[port]] - (kStampBase + static_cast<uint32_t>(first));
+          const uint32_t bin = std::min<uint32_t>(offset >> skew_shift_, kSkewBins - 1);
+          added[port][bin]++;
+          entries[port].push_back(static_cast<uint32_t>(chirp) << 16 | std::min<uint32_t>(offset, 0xFFFFu));
+          headers++;
+        }
+      }
+    }
+
+    const Windows after = read_windows();
+    for (int port = 0; port < kPorts; port++) {
+      for (int bin = 0; bin < kSkewBins; bin++) {
+        const uint32_t got = after.histogram[port][bin] - before.histogram[port][bin];
+        checker_.check(got == added[port][bin], "%s: MMIC %d bin %d rose by %u, expected %u (SKEW_SHIFT %u)",
+                       test.name.c_str(), port, bin, got, added[port][bin], skew_shift_);
+      }
+      const uint32_t count = arrival_count_[port] + static_cast<uint32_t>(entries[port].size());
+      const uint32_t pointer = (count % kArrivalEntries) | (count >= kArrivalEntries ? 0x10u : 0u);
+      checker_.check(after.pointer[port] == pointer, "%s: arrival pointer of port %d is %02x, expected %02x",
+                     test.name.c_str(), port, after.pointer[port], pointer);
+      const size_t shown = std::min<size_t>(entries[port].size(), kArrivalEntries);
+      for (size_t index = entries[port].size() - shown; index < entries[port].size(); index++) {
+        const uint32_t slot = (arrival_count_[port] + static_cast<uint32_t>(index)) % kArrivalEntries;
+        checker_.check(after.log[port][slot] == entries[port][index],
+                       "%s: arrival log of port %d entry %u reads %08x, expected %08x", test.name.c_str(), port,
+                       slot, after.log[port][slot], entries[port][index]);
+      }
+      arrival_count_[port] = std::min<uint32_t>(count, kArrivalEntries) == kArrivalEntries
+                                 ? kArrivalEntries + count % kArrivalEntries
+                                 : count;
+    }
+    checker_.progress("%s: %llu headers binned with SKEW_SHIFT %u", test.name.c_str(),
+                      (unsigned long long)headers, skew_shift_);
   }
 
   // Compare every close with the reference, in sequence order
@@ -821,6 +949,10 @@ class Bench {
   int64_t cycle_ = 0;
   std::vector<int> frame_ctx_;
   std::array<size_t, 2> trigger_counts_{};
+  uint32_t skew_shift_ = 4;
+  uint32_t read_index_ = 0;
+  size_t case_index_ = 0;
+  std::array<uint32_t, kPorts> arrival_count_{};
 };
 
 
@@ -1121,6 +1253,32 @@ std::vector<Case> build_cases() {
       if (fragment.port == 1) fragment.beat_cycles = 1;
     }
     test.intents = {{0, 15, 3, Outcome::Good}};
+    cases.push_back(test);
+  }
+
+  // Header skews on both sides of the last bin's lower edge, with SKEW_SHIFT 0
+  {
+    Case test;
+    test.name = "skew_bins";
+    test.lane_ready = 0.9;
+    test.skew_shift = 0;
+    Desc desc{4, 1, 4, 2000, 4000, 0, 0};
+    test.frames.push_back(regular_frame(desc, 10, 40, 600));
+    add_fragments(test, 0, {{0, 15, 16, 17}});
+    test.intents = {{0, 0, 2, Outcome::Good}, {0, 15, 3, Outcome::Good}};
+    cases.push_back(test);
+  }
+
+  // One MMIC 70,000 cycles behind, past the 16-bit offset of the arrival-time log
+  {
+    Case test;
+    test.name = "skew_wide";
+    test.lane_ready = 0.9;
+    test.skew_shift = 4;
+    Desc desc{4, 1, 4, 100000, 200000, 0, 0};
+    test.frames.push_back(regular_frame(desc, 10, 40, 80000, 2));
+    add_fragments(test, 0, {{0, 255, 256, 70000}});
+    test.intents = {{0, 0, 3, Outcome::Good}, {0, 1, 3, Outcome::Good}};
     cases.push_back(test);
   }
 

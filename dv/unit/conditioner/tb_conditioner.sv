@@ -35,6 +35,7 @@ module tb_conditioner (
     output logic [1:0][31:0] out_sample,
 
     output logic [1:0] cal_saturation,
+    output logic [1:0] event_ctx,
 
     input  logic        table_req_valid,
     output logic        table_req_ready,
@@ -112,6 +113,7 @@ module tb_conditioner (
       .lane_out_ready (out_ready),
       .lane_out       (lane_out),
       .cal_saturation (cal_saturation),
+      .event_ctx      (event_ctx),
       .table_req_valid(table_req_valid),
       .table_req_ready(table_req_ready),
       .table_req      (table_req),

@@ -55,8 +55,10 @@ module tb_ingest_chain (
     output logic       tag_close_ctx,
 
     output logic [1:0]      cal_saturation,
+    output logic [1:0]      cal_saturation_ctx,
     output logic [1:0][3:0] fft_saturation,
     output logic [1:0]      cube_saturation,
+    output logic [1:0]      cube_saturation_ctx,
     output logic [1:0]      fft_enable,
     output logic [3:0]      cover_events
 );
@@ -131,6 +133,7 @@ module tb_ingest_chain (
       .lane_out_ready (conditioned_ready),
       .lane_out       (conditioned),
       .cal_saturation (cal_saturation),
+      .event_ctx      (cal_saturation_ctx),
       .table_req_valid(table_req_valid),
       .table_req_ready(table_req_ready),
       .table_req      (table_req),
@@ -171,7 +174,8 @@ module tb_ingest_chain (
       .tag_close_valid(tag_close_valid),
       .tag_close_tag  (tag_close_tag),
       .tag_close_ctx  (tag_close_ctx),
-      .saturation     (cube_saturation)
+      .saturation     (cube_saturation),
+      .saturation_ctx (cube_saturation_ctx)
   );
 
   assign wr_cmd_address = wr_cmd.address;

@@ -7,6 +7,7 @@ module hr_ingress_tb
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
+    input  logic [      StampWidth-1:0] cycle_stamp,
     input  logic [     StreamWidth-1:0] s_axis_tdata,
     input  logic                        s_axis_tvalid,
     output logic                        s_axis_tready,
@@ -35,6 +36,7 @@ module hr_ingress_tb
     output logic [      ChirpWidth-1:0] frag_chirp,
     output logic                        frag_good,
     output logic [     StreamWidth-1:0] frag_data,
+    output logic [      StampWidth-1:0] frag_stamp,
     output logic                        bad_header_pulse,
     output logic                        late_duplicate_pulse,
     output logic                        sequence_gap_pulse,
@@ -42,6 +44,12 @@ module hr_ingress_tb
     output logic                        crc_error_pulse,
     output logic [FrameNumberWidth-1:0] log_frame_number,
     output logic [      ChirpWidth-1:0] log_chirp,
+    output logic                        event_charged,
+    output logic [    ContextWidth-1:0] event_ctx,
+    input  logic [                 3:0] log_read_index,
+    output logic [                31:0] crc_log_read_data,
+    output logic [                 3:0] crc_log_pointer,
+    output logic [                 6:0] skid_high_water,
     output logic [                 6:0] fifo_fill_count,
     output logic                        header_in_checks
 );
@@ -73,6 +81,7 @@ module hr_ingress_tb
   ) u_ingress (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .cycle_stamp         (cycle_stamp),
       .s_axis_tdata        (s_axis_tdata),
       .s_axis_tvalid       (s_axis_tvalid),
       .s_axis_tready       (s_axis_tready),
@@ -89,9 +98,17 @@ module hr_ingress_tb
       .sequence_gap_pulse  (sequence_gap_pulse),
       .length_error_pulse  (length_error_pulse),
       .crc_error_pulse     (crc_error_pulse),
-      .log_frame_number    (log_frame_number),
-      .log_chirp           (log_chirp)
+      .event_charged       (event_charged),
+      .event_ctx           (event_ctx),
+      .log_read_index      (log_read_index),
+      .crc_log_read_data   (crc_log_read_data),
+      .crc_log_pointer     (crc_log_pointer),
+      .skid_high_water     (skid_high_water)
   );
+
+  // Show the fields each event pulse was raised for
+  assign log_frame_number = u_ingress.log_frame_number;
+  assign log_chirp = u_ingress.log_chirp;
 
   // Flatten the output beat
   assign frag_kind = frag_beat.kind;
@@ -99,6 +116,7 @@ module hr_ingress_tb
   assign frag_chirp = frag_beat.chirp;
   assign frag_good = frag_beat.good;
   assign frag_data = frag_beat.data;
+  assign frag_stamp = frag_beat.stamp;
 
   // Expose the FIFO fill for the skid checks
   assign fifo_fill_count = u_ingress.fifo_fill_count;

@@ -53,6 +53,8 @@ void IngressModel::header(const Beat &beat) {
   for (int candidate = 0; candidate < 2 && index < 0; ++candidate) {
     if (ctx[candidate].open && ctx[candidate].frame == frame) index = candidate;
   }
+  // A bad header is charged to the open context its frame number names, if any
+  const bool named = index >= 0;
   bool good = sync == kSyncWord && index >= 0;
   if (good) {
     const Context &context = ctx[index];
@@ -61,32 +63,33 @@ void IngressModel::header(const Beat &beat) {
            samples == context.samples() && (status & status_mask) == 0;
   }
   if (!good) {
-    raise(kBadHeader, frame, chirp);
+    raise(kBadHeader, frame, chirp, beat.stamp, named, named ? index : 1);
     mode_ = after_drop;
     return;
   }
 
   // Sequence against the next expected index of the context
   if (chirp < next_expected_[index]) {
-    raise(kLate, frame, chirp);
+    raise(kLate, frame, chirp, beat.stamp, true, index);
     mode_ = after_drop;
     return;
   }
-  if (chirp > next_expected_[index]) raise(kGap, frame, chirp);
+  if (chirp > next_expected_[index]) raise(kGap, frame, chirp, beat.stamp, true, index);
   next_expected_[index] = chirp + 1;
 
   fragment_ctx_ = index;
+  fragment_stale_ = false;
   fragment_chirp_ = chirp;
   fragment_frame_ = frame;
   fragment_samples_ = samples;
   position_ = 0;
   payload_.clear();
-  expected.push_back({kHeader, static_cast<uint32_t>(index), chirp, true, beat.data});
+  expected.push_back({kHeader, static_cast<uint32_t>(index), chirp, true, beat.data, beat.stamp});
 
   // A one-beat fragment is closed at once by a bad trailer with zero data
   if (beat.last) {
     expected.push_back({kTrailer, static_cast<uint32_t>(index), chirp, false, Words{}});
-    raise(kLength, frame, chirp);
+    raise(kLength, frame, chirp, beat.stamp, true, index);
     mode_ = Mode::kIdle;
   } else {
     mode_ = Mode::kForward;
@@ -112,7 +115,7 @@ void IngressModel::accept(const Beat &beat) {
     if (beat.last) {
       // tlast before beat N + 1
       expected.push_back({kTrailer, ctx_index, fragment_chirp_, false, beat.data});
-      raise(kLength, fragment_frame_, fragment_chirp_);
+      raise(kLength, fragment_frame_, fragment_chirp_, beat.stamp, fragment_charged(), fragment_ctx_);
       mode_ = Mode::kIdle;
       return;
     }
@@ -126,13 +129,15 @@ void IngressModel::accept(const Beat &beat) {
   // Beat N + 1
   if (!beat.last) {
     expected.push_back({kTrailer, ctx_index, fragment_chirp_, false, beat.data});
-    raise(kLength, fragment_frame_, fragment_chirp_);
+    raise(kLength, fragment_frame_, fragment_chirp_, beat.stamp, fragment_charged(), fragment_ctx_);
     mode_ = Mode::kDrop;
     return;
   }
   const bool crc_good = hr::crc32_bytes(payload_.data(), payload_.size()) == beat.data[0];
   expected.push_back({kTrailer, ctx_index, fragment_chirp_, crc_good, beat.data});
-  if (!crc_good) raise(kCrc, fragment_frame_, fragment_chirp_);
+  if (!crc_good) {
+    raise(kCrc, fragment_frame_, fragment_chirp_, beat.stamp, fragment_charged(), fragment_ctx_);
+  }
   mode_ = Mode::kIdle;
 }
 

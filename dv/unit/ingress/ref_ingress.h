@@ -17,6 +17,7 @@ using Words = std::array<uint32_t, 4>;
 struct Beat {
   Words data{};
   bool last = false;
+  uint32_t stamp = 0;
 };
 
 enum BeatKind : uint32_t { kHeader = 0, kPayload = 1, kTrailer = 2 };
@@ -27,9 +28,11 @@ struct OutBeat {
   uint32_t chirp = 0;
   bool good = false;
   Words data{};
+  uint32_t stamp = 0;
+  // Only a header's stamp is defined, as the port acceptance cycle of the header beat
   bool operator==(const OutBeat &other) const {
     return kind == other.kind && ctx == other.ctx && chirp == other.chirp && good == other.good &&
-           data == other.data;
+           data == other.data && (kind != kHeader || stamp == other.stamp);
   }
   std::string describe() const;
 };
@@ -40,6 +43,9 @@ extern const char *const kEventNames[kEventCount];
 struct LogEntry {
   uint32_t frame = 0;
   uint32_t chirp = 0;
+  uint32_t stamp = 0;
+  bool charged = false;
+  uint32_t ctx = 0;
 };
 
 struct Context {
@@ -64,7 +70,10 @@ class IngressModel {
   std::array<std::deque<LogEntry>, kEventCount> events;
 
   void reset();
-  void open_context(int index) { next_expected_[index] = 0; }
+  void open_context(int index) {
+    next_expected_[index] = 0;
+    if (index == fragment_ctx_) fragment_stale_ = true;
+  }
   void accept(const Beat &beat);
   void discard_beat(const Beat &beat) { header_next_ = beat.last; }
   void begin_discard();
@@ -73,12 +82,17 @@ class IngressModel {
   enum class Mode { kIdle, kForward, kDrop };
 
   void header(const Beat &beat);
-  void raise(Event event, uint32_t frame, uint32_t chirp) { events[event].push_back({frame, chirp}); }
+  void raise(Event event, uint32_t frame, uint32_t chirp, uint32_t stamp, bool charged, int ctx_index) {
+    events[event].push_back({frame, chirp, stamp, charged, static_cast<uint32_t>(ctx_index)});
+  }
+  // A fragment event is charged while the fragment's context stays open and is not reopened
+  bool fragment_charged() const { return ctx[fragment_ctx_].open && !fragment_stale_; }
 
   bool header_next_ = true;
   Mode mode_ = Mode::kIdle;
   std::array<uint32_t, 2> next_expected_{};
   int fragment_ctx_ = 0;
+  bool fragment_stale_ = false;
   uint32_t fragment_chirp_ = 0;
   uint32_t fragment_frame_ = 0;
   uint32_t fragment_samples_ = 0;

@@ -20,6 +20,7 @@
 namespace {
 
 constexpr uint32_t kSkidDepth = 64;
+constexpr uint32_t kCrcLogEntries = 8;
 constexpr uint64_t kCycleLimit = 4000000;
 constexpr uint64_t kDrainLimit = 20000;
 constexpr uint32_t kIdleAfterDrain = 40;
@@ -232,6 +233,8 @@ class Bench {
       drive_beat_.last = (random_word() & 1u) != 0;
     }
     top_->rst_n = rst_n_;
+    top_->cycle_stamp = stamp_;
+    top_->log_read_index = log_read_index_;
     top_->s_axis_tvalid = drive_valid_;
     top_->s_axis_tlast = drive_beat_.last;
     for (int word = 0; word < 4; ++word) top_->s_axis_tdata[word] = drive_beat_.data[word];
@@ -270,6 +273,9 @@ class Bench {
     got.chirp = top_->frag_chirp;
     got.good = top_->frag_good;
     for (int word = 0; word < 4; ++word) got.data[word] = top_->frag_data[word];
+    got.stamp = top_->frag_stamp;
+    const bool event_charged = top_->event_charged != 0;
+    const uint32_t event_ctx = top_->event_ctx;
     const std::array<bool, ref::kEventCount> pulses = {
         top_->bad_header_pulse != 0, top_->late_duplicate_pulse != 0,
         top_->sequence_gap_pulse != 0, top_->length_error_pulse != 0,
@@ -294,12 +300,23 @@ class Bench {
     top_->clk = 1;
     top_->eval();
     ++cycle_;
+    ++stamp_;
+    const uint32_t high_water = top_->skid_high_water;
+    if (rst_n_) {
+      // The mark never falls and covers every fill seen since reset
+      if (high_water < high_water_seen_) fail("skid high-water mark fell");
+      if (high_water < fill_) fail("skid high-water mark below the fill of the last cycle");
+      high_water_seen_ = high_water;
+    } else {
+      high_water_seen_ = 0;
+    }
     cycles_since_reset_ = rst_n_ ? cycles_since_reset_ + 1 : 0;
     if (context_->gotError()) fail("assertion failed in the bound checker");
     if (cycle_ > kCycleLimit) fail("cycle watchdog expired");
 
     if (input_fire) {
       drive_valid_ = false;
+      drive_beat_.stamp = stamp_ - 1;
       ++accepted_;
       if (defer_) {
         deferred_.push_back(drive_beat_);
@@ -311,7 +328,9 @@ class Bench {
     }
     if (output_fire) check_output(got);
     for (int event = 0; event < ref::kEventCount; ++event) {
-      if (pulses[event]) check_event(static_cast<Event>(event), log_frame, log_chirp);
+      if (pulses[event]) {
+        check_event(static_cast<Event>(event), log_frame, log_chirp, event_charged, event_ctx);
+      }
     }
   }
 
@@ -363,6 +382,9 @@ class Bench {
     after_discard_ = false;
     last_delivered_ = OutBeat{ref::kTrailer, 0, 0, true, {}};
     model_.reset();
+    crc_log_ = {};
+    crc_written_ = {};
+    crc_pointer_ = 0;
     run(cycles);
     rst_n_ = true;
   }
@@ -431,7 +453,7 @@ class Bench {
     ++checks_;
   }
 
-  void check_event(Event event, uint32_t frame, uint32_t chirp) {
+  void check_event(Event event, uint32_t frame, uint32_t chirp, bool charged, uint32_t ctx) {
     auto &queue = model_.events[event];
     if (queue.empty()) {
       fail(std::string("unexpected ") + ref::kEventNames[event] + " event, frame " +
@@ -444,8 +466,62 @@ class Bench {
            " chirp " + std::to_string(chirp) + ", expected frame " + std::to_string(want.frame) +
            " chirp " + std::to_string(want.chirp));
     }
+    if (check_charges_) {
+      if (want.charged != charged || (charged && want.ctx != ctx)) {
+        fail(std::string(ref::kEventNames[event]) + " charged " + std::to_string(charged) +
+             " to context " + std::to_string(ctx) + ", expected " + std::to_string(want.charged) +
+             " to context " + std::to_string(want.ctx));
+      }
+      ++checks_;
+    }
+    if (event == ref::kCrc) {
+      last_crc_charged_ = charged;
+      crc_log_[crc_pointer_ % kCrcLogEntries] = want;
+      crc_written_[crc_pointer_ % kCrcLogEntries] = true;
+      ++crc_pointer_;
+    }
     ++seen_[event];
     ++checks_;
+  }
+
+ public:
+  // Read one CRC-error log word through the registered read port
+  uint32_t read_log_word(uint32_t index) {
+    log_read_index_ = index;
+    step();
+    return top_->crc_log_read_data;
+  }
+
+  // Compare the CRC-error log and its pointer with the events seen so far
+  void check_crc_log(const std::string &what) {
+    const uint32_t pointer = top_->crc_log_pointer;
+    const uint32_t want_pointer =
+        (crc_pointer_ % kCrcLogEntries) | (crc_pointer_ >= kCrcLogEntries ? kCrcLogEntries : 0u);
+    check(pointer == want_pointer, what + ": CRC log pointer " + std::to_string(pointer) +
+                                       ", expected " + std::to_string(want_pointer));
+    for (uint32_t entry = 0; entry < kCrcLogEntries; ++entry) {
+      const ref::LogEntry &want = crc_log_[entry];
+      const uint32_t want_first =
+          crc_written_[entry] ? (want.frame & 0xFFFFu) | (want.chirp & 0x3FFu) << 16 : 0u;
+      const uint32_t want_second = crc_written_[entry] ? want.stamp : 0u;
+      const uint32_t first = read_log_word(2 * entry);
+      const uint32_t second = read_log_word(2 * entry + 1);
+      check(first == want_first && second == want_second,
+            what + ": CRC log entry " + std::to_string(entry) + " reads " + hex(first) + " " +
+                hex(second) + ", expected " + hex(want_first) + " " + hex(want_second));
+    }
+  }
+
+  uint32_t high_water() const { return top_->skid_high_water; }
+  uint32_t crc_errors_logged() const { return crc_pointer_; }
+  void check_charges(bool enable) { check_charges_ = enable; }
+  bool last_crc_charged() const { return last_crc_charged_; }
+
+ private:
+  static std::string hex(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof text, "%08x", value);
+    return text;
   }
 
   std::unique_ptr<VerilatedContext> context_;
@@ -478,6 +554,14 @@ class Bench {
   uint64_t output_cycles_ = 0;
   uint64_t last_output_cycle_ = 0;
   std::array<uint64_t, ref::kEventCount> seen_{};
+  uint32_t stamp_ = 0x7FFFFF00u;
+  uint32_t log_read_index_ = 0;
+  uint32_t high_water_seen_ = 0;
+  bool check_charges_ = true;
+  bool last_crc_charged_ = false;
+  std::array<ref::LogEntry, kCrcLogEntries> crc_log_{};
+  std::array<bool, kCrcLogEntries> crc_written_{};
+  uint32_t crc_pointer_ = 0;
 };
 
 Context make_context(std::mt19937_64 &rng, uint32_t frame, uint32_t tx_count, uint32_t log2_doppler,
@@ -519,6 +603,7 @@ void start(Bench &bench) {
   bench.open_context(1, make_context(bench.rng(), 101, 5, 5, 5));
   bench.set_status_mask(0xF0);
   bench.run(5);
+  bench.check(bench.high_water() == 0, "skid high-water mark not 0 after reset");
 }
 
 void test_clean(Bench &bench) {
@@ -681,6 +766,9 @@ void test_sequence(Bench &bench) {
 
 void test_reopen_in_flight(Bench &bench) {
   std::printf("ingress: context reopened while a header is in the check stages\n");
+  // The model judges a fragment when its beats are accepted, so the contexts its events are
+  // charged to are not compared while a reopen overtakes it
+  bench.check_charges(false);
   Context context = make_context(bench.rng(), 900, 2, 4, 4);
   bench.open_context(0, context);
   bench.set_traffic(0.0, 0.0);
@@ -717,6 +805,7 @@ void test_reopen_in_flight(Bench &bench) {
     chirp = in_checks ? 0 : chirp + 2;
   }
   bench.check(caught > 0, "no header was ever held in the check stages");
+  bench.check_charges(true);
   std::printf("ingress: %u of 8 cases held a header in the check stages\n", caught);
 }
 
@@ -811,6 +900,8 @@ void test_skid_full(Bench &bench) {
   bench.check(bench.fill() == kSkidDepth, "tready dropped with " + std::to_string(bench.fill()) +
                                               " beats in the FIFO");
   bench.check(held >= kSkidDepth, "tready dropped with only " + std::to_string(held) + " beats held");
+  bench.check(bench.high_water() == kSkidDepth,
+              "skid high-water mark " + std::to_string(bench.high_water()) + " with tready low");
   std::printf("ingress: tready dropped at cycle %" PRIu64 " with %" PRIu64
               " beats held, %u in the FIFO\n",
               bench.cycle(), held, bench.fill());
@@ -1040,6 +1131,52 @@ void test_random(Bench &bench, uint32_t epochs) {
   }
 }
 
+// CRC-error log entries, their stamps and the pointer wrap
+void test_crc_log(Bench &bench) {
+  std::printf("ingress: CRC-error log across its wrap\n");
+  bench.set_traffic(0.3, 0.8);
+  bench.open_context(0, make_context(bench.rng(), 0x4A00, 4, 4, 4));
+  bench.open_context(1, make_context(bench.rng(), 0x4A01, 2, 5, 5));
+  bench.run(3);
+  bench.check_crc_log("before the CRC errors");
+  for (uint32_t chirp = 0; chirp < 13; ++chirp) {
+    const int ctx = static_cast<int>(chirp % 2);
+    const Fault fault = chirp % 3 == 2 ? Fault::kNone : Fault::kTrailerFlip;
+    bench.send(bench.build(bench.good_fragment(ctx, chirp), fault));
+    if (chirp % 4 == 1) bench.send(bench.build(bench.good_fragment(ctx, chirp), Fault::kEarlyLast, 2));
+    bench.drain("CRC errors");
+    bench.check_crc_log("CRC errors up to chirp " + std::to_string(chirp));
+  }
+  bench.check(bench.crc_errors_logged() > 8, "the CRC-error log never wrapped");
+  std::printf("ingress: %u CRC errors logged\n", bench.crc_errors_logged());
+}
+
+// Events of a fragment whose context reopened in flight are charged to no frame
+void test_stale_charge(Bench &bench) {
+  std::printf("ingress: CRC error of a fragment whose context reopened\n");
+  Context context = make_context(bench.rng(), 0x5100, 1, 4, 4);
+  bench.open_context(0, context);
+  bench.run(3);
+  bench.check_charges(false);
+  bench.set_traffic(0.0, 0.0);
+  bench.hold_ready_low(true);
+  const auto before = bench.seen();
+  bench.send(bench.build(bench.good_fragment(0, 0), Fault::kTrailerFlip));
+  bench.run(60);
+
+  // The header has been decided against the old frame, and its trailer waits behind the stall
+  context.frame += 1;
+  bench.open_context(0, context);
+  bench.run(3);
+  bench.hold_ready_low(false);
+  bench.set_traffic(0.0, 1.0);
+  bench.drain("stale fragment");
+  expect_events(bench, before, events_of({Event::kCrc}), "stale fragment");
+  bench.check(!bench.last_crc_charged(), "CRC error of a reopened context was charged to a frame");
+  bench.check_charges(true);
+  bench.check_crc_log("stale fragment");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1055,12 +1192,16 @@ int main(int argc, char **argv) {
   test_header_errors(bench);
   test_sequence(bench);
   test_faults(bench);
+  bench.check_crc_log("faults");
+  test_crc_log(bench);
+  test_stale_charge(bench);
   test_reopen_in_flight(bench);
   test_skid_full(bench);
   test_throughput(bench);
   test_discard(bench);
   test_reset(bench);
   test_random(bench, 120);
+  bench.check_crc_log("random traffic");
 
   const auto seen = bench.seen();
   std::printf("ingress: events seen: bad header %" PRIu64 ", late %" PRIu64 ", gap %" PRIu64

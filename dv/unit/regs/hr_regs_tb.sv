@@ -44,6 +44,11 @@ module hr_regs_tb
     output logic                         irq_frame_done,
     output logic                         irq_error,
     input  logic [             29*8-1:0] counter_step,
+    input  logic [                 15:0] window_generation,
+    input  logic [                 15:0] crc_log_pointer,
+    input  logic [                 19:0] arrival_pointer,
+    input  logic [                 27:0] skid_high_water,
+    output logic [                  3:0] log_read_index,
     output logic [                  4:0] table_req_valid,
     input  logic [                  4:0] table_req_ready,
     output logic [                  2:0] table_req_table,
@@ -54,6 +59,24 @@ module hr_regs_tb
     input  logic [                  4:0] table_rsp_valid,
     input  logic [             5*32-1:0] table_rsp_data
 );
+
+  // Log and histogram sources, read one cycle after the index as the units do
+  logic [NumMmic-1:0][ApbDataWidth-1:0] crc_data_q;
+  logic [NumMmic-1:0][ApbDataWidth-1:0] arrival_data_q;
+  logic [NumMmic-1:0][ApbDataWidth-1:0] histogram_data_q;
+
+  function automatic logic [31:0] window_word(input logic [15:0] generation, input int window,
+                                              input int port, input logic [3:0] index);
+    return {generation[7:0], 4'(window), 4'(port), index, 12'hA5C};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NumMmic; port++) begin
+      crc_data_q[port]       <= window_word(window_generation, 2, port, log_read_index);
+      arrival_data_q[port]   <= window_word(window_generation, 3, port, log_read_index);
+      histogram_data_q[port] <= window_word(window_generation, 4, port, log_read_index);
+    end
+  end
 
   table_req_t table_req;
   owner_e [1:0] owner;
@@ -103,6 +126,13 @@ module hr_regs_tb
       .irq_frame_done   (irq_frame_done),
       .irq_error        (irq_error),
       .counter_step     (counter_step),
+      .log_read_index   (log_read_index),
+      .crc_log_read_data(crc_data_q),
+      .crc_log_pointer  (crc_log_pointer),
+      .arrival_data     (arrival_data_q),
+      .arrival_pointer  (arrival_pointer),
+      .histogram_data   (histogram_data_q),
+      .skid_high_water  (skid_high_water),
       .table_req_valid  (table_req_valid),
       .table_req_ready  (table_req_ready),
       .table_req        (table_req),

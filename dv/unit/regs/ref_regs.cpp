@@ -15,6 +15,8 @@ constexpr uint32_t kSpareHigh = 0x0034, kWriteWeights = 0x0038, kReadWeights = 0
 constexpr uint32_t kReserved = 0x0040, kProducer = 0x0044, kConsumer = 0x0048;
 constexpr uint32_t kFrameNumber = 0x004C, kRawStatus = 0x0050, kSkewShift = 0x0520;
 constexpr uint32_t kCounterBase = 0x0100, kDescBase = 0x0800;
+constexpr uint32_t kWindowBase = 0x0200, kWindowEnd = 0x0500;
+constexpr uint32_t kCrcPointer = 0x0500, kArrivalPointer = 0x0510, kHighWater = 0x0530;
 
 constexpr uint32_t kIdValue = 0x48525350u;
 constexpr uint32_t kVersionValue = 0x00010000u;
@@ -115,6 +117,11 @@ TableTarget RegisterModel::decode_table(uint32_t address) const {
 bool RegisterModel::mapped(uint32_t address) const {
   const uint32_t word_address = address & ~3u;
   if (word_address <= kRawStatus || word_address == kSkewShift) return true;
+  if (word_address >= kWindowBase && word_address < kWindowEnd) return true;
+  if ((word_address & ~0xFu) == kCrcPointer || (word_address & ~0xFu) == kArrivalPointer ||
+      (word_address & ~0xFu) == kHighWater) {
+    return true;
+  }
   if (word_address >= kCounterBase && word_address < kCounterBase + 4 * kCounters) return true;
   if (word_address >= kDescBase && word_address < kDescBase + 4 * kEntries * kDescWords) return true;
   return decode_table(address).hit;
@@ -125,6 +132,12 @@ std::vector<uint32_t> RegisterModel::register_addresses() const {
   for (uint32_t address = 0; address <= kRawStatus; address += 4) addresses.push_back(address);
   for (int i = 0; i < kCounters; ++i) addresses.push_back(kCounterBase + 4 * i);
   addresses.push_back(kSkewShift);
+  for (uint32_t address = kWindowBase; address < kWindowEnd; address += 4) addresses.push_back(address);
+  for (uint32_t port = 0; port < 4; ++port) {
+    addresses.push_back(kCrcPointer + 4 * port);
+    addresses.push_back(kArrivalPointer + 4 * port);
+    addresses.push_back(kHighWater + 4 * port);
+  }
   for (int i = 0; i < kEntries * kDescWords; ++i) addresses.push_back(kDescBase + 4 * i);
   return addresses;
 }
@@ -158,6 +171,26 @@ Outcome RegisterModel::access(uint32_t address, bool write, uint32_t data, uint3
     }
     out.table = true;
     out.target = target;
+    return out;
+  }
+
+  // Logs, histograms, their pointers and the high-water marks, all read-only
+  if (address >= kWindowBase && address < kWindowEnd + 0x40 && address != kSkewShift) {
+    if (write) {
+      out.error = true;
+      return out;
+    }
+    const uint32_t port = (address >> 2) & 3;
+    if (address < kWindowEnd) {
+      out.read_data = window_word(view.window_generation, address >> 8, (address >> 6) & 3,
+                                  (address >> 2) & 0xF);
+    } else if ((address & ~0xFu) == kCrcPointer) {
+      out.read_data = view.crc_pointer[port] & 0xF;
+    } else if ((address & ~0xFu) == kArrivalPointer) {
+      out.read_data = view.arrival_pointer[port] & 0x1F;
+    } else {
+      out.read_data = view.high_water[port] & 0x7F;
+    }
     return out;
   }
 

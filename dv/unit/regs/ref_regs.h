@@ -33,7 +33,18 @@ struct SequencerView {
   uint32_t ctx_open = 0;
   uint32_t locked = 0;  // bit 2 * table + bank
   uint32_t raw_incomplete = 0;
+  // Log, histogram and high-water sources of each port
+  uint32_t window_generation = 0;
+  uint32_t crc_pointer[4] = {0, 0, 0, 0};
+  uint32_t arrival_pointer[4] = {0, 0, 0, 0};
+  uint32_t high_water[4] = {0, 0, 0, 0};
 };
+
+// Word that the testbench's log and histogram sources hold at one index
+inline uint32_t window_word(uint32_t generation, uint32_t window, uint32_t port, uint32_t index) {
+  return (generation & 0xFFu) << 24 | (window & 0xFu) << 20 | (port & 0xFu) << 16 |
+         (index & 0xFu) << 12 | 0xA5Cu;
+}
 
 struct TableTarget {
   bool hit = false;
@@ -53,7 +64,6 @@ struct Outcome {
 };
 
 // Follows the Registers, Descriptors and Tables sections of the interface specification.
-// Log and histogram windows are not built, so the map here leaves them out.
 class RegisterModel {
  public:
   explicit RegisterModel(const Limits &limits) : limits_(limits) { reset(); }

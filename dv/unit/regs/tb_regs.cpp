@@ -284,6 +284,16 @@ class Bench {
     top_.seq_ctx_open = view_.ctx_open;
     top_.seq_locked_banks = view_.locked;
     top_.raw_incomplete = view_.raw_incomplete;
+    top_.window_generation = view_.window_generation;
+    uint32_t crc = 0, arrival = 0, high_water = 0;
+    for (int port = 0; port < 4; ++port) {
+      crc |= (view_.crc_pointer[port] & 0xFu) << (4 * port);
+      arrival |= (view_.arrival_pointer[port] & 0x1Fu) << (5 * port);
+      high_water |= (view_.high_water[port] & 0x7Fu) << (7 * port);
+    }
+    top_.crc_log_pointer = crc;
+    top_.arrival_pointer = arrival;
+    top_.skid_high_water = high_water;
   }
 
   void drive_background() {
@@ -309,7 +319,7 @@ class Bench {
     }
 
     if (view_rate > 0.0 && random_.chance(view_rate)) {
-      switch (random_.below(7)) {
+      switch (random_.below(9)) {
         case 0: view_.abort_active = random_.chance(0.5); break;
         case 1: view_.abort_done = random_.chance(0.5); break;
         case 2: view_.consumer = static_cast<uint32_t>(random_.bits(3)); break;
@@ -319,6 +329,14 @@ class Bench {
           view_.owner[1] = static_cast<uint32_t>(random_.below(3));
           break;
         case 5: view_.ctx_open = static_cast<uint32_t>(random_.bits(2)); break;
+        case 6: view_.window_generation = static_cast<uint32_t>(random_.bits(16)); break;
+        case 7:
+          for (int port = 0; port < 4; ++port) {
+            view_.crc_pointer[port] = static_cast<uint32_t>(random_.bits(4));
+            view_.arrival_pointer[port] = static_cast<uint32_t>(random_.bits(5));
+            view_.high_water[port] = static_cast<uint32_t>(random_.below(65));
+          }
+          break;
         default:
           view_.locked = static_cast<uint32_t>(random_.bits(10));
           view_.raw_incomplete = static_cast<uint32_t>(random_.bits(16));
@@ -475,13 +493,15 @@ class Bench {
 };
 
 // Addresses that no register or table window uses
-const uint32_t kUnmapped[] = {0x0054, 0x00FC, 0x0174, 0x01FC, 0x0600, 0x0700, 0x0900, 0x0FFC,
+const uint32_t kUnmapped[] = {0x0054, 0x00FC, 0x0174, 0x01FC, 0x0524, 0x052C, 0x0540, 0x05FC,
+                              0x0600, 0x0700, 0x0900, 0x0FFC,
                               0x1000, 0x3FFC, 0x6880, 0x68FC, 0x7300, 0x73FC, 0x7B00, 0x7FFC,
                               0x8000, 0xFFFC};
 
 // Read-only addresses
 const uint32_t kReadOnly[] = {0x0000, 0x0004, 0x000C, 0x0048, 0x004C, 0x0050, 0x0100, 0x0124,
-                              0x0158, 0x0170};
+                              0x0158, 0x0170, 0x0200, 0x02C4, 0x033C, 0x0400, 0x04FC, 0x0500,
+                              0x050C, 0x0510, 0x051C, 0x0530, 0x053C};
 
 // Read-write registers with their defined bits
 const std::pair<uint32_t, uint32_t> kReadWrite[] = {
@@ -572,6 +592,26 @@ int main(int argc, char **argv) {
                     "descriptor word %d of entry %d keeps undefined bits", w, e);
       bench.write(address, 0x1357'9BDF, 0x5);
       bench.read(address);
+    }
+  }
+
+  // Read every log, histogram, pointer and high-water word with distinct sources
+  checker.progress("log and histogram windows");
+  for (uint32_t generation : {0x3Cu, 0xC3u}) {
+    bench.view().window_generation = generation;
+    for (int port = 0; port < 4; ++port) {
+      bench.view().crc_pointer[port] = (generation + 3 * port) & 0xF;
+      bench.view().arrival_pointer[port] = (generation + 7 * port) & 0x1F;
+      bench.view().high_water[port] = (generation + 11 * port) % 65;
+    }
+    for (uint32_t address = 0x0200; address < 0x0540; address += 4) {
+      if (address >= 0x0520 && address < 0x0530) continue;
+      const uint32_t value = bench.read(address);
+      if (address < 0x0500) {
+        checker.check(value == ref_regs::window_word(generation, address >> 8, (address >> 6) & 3,
+                                                     (address >> 2) & 0xF),
+                      "window word 0x%04x reads 0x%08x", address, value);
+      }
     }
   }
 

@@ -97,6 +97,8 @@ class Bench {
     const uint32_t ingest_sat = static_cast<uint32_t>(random_.bits(32));
     const uint32_t post_sat = static_cast<uint32_t>(random_.bits(32));
     for (int w = 0; w < kFragWords; ++w) frag_[w] = static_cast<uint32_t>(random_.bits(32));
+    std::array<uint32_t, 64> stats_in{};
+    for (uint32_t &word : stats_in) word = static_cast<uint32_t>(random_.bits(32));
 
     memory_.clear();
     bursts_.clear();
@@ -121,6 +123,7 @@ class Bench {
     top_.missing_fragments = missing;
     top_.ingest_saturation = ingest_sat;
     top_.post_saturation = post_sat;
+    for (int w = 0; w < 64; ++w) top_.stats_block[w] = stats_in[w];
     top_.other_writes_done = 0;
     top_.start = 1;
     tick();
@@ -329,8 +332,13 @@ class Bench {
     if (written % 2 == 1) {
       for (int b = 0; b < 16; ++b) expected[test.list_address + 64 + 16 * written + b] = 0;
     }
+    // The block comes from the event collector, except the words the report writer fills
     for (int w = 0; w < 64; ++w) {
-      const uint32_t value = w == 28 ? cfar_detections : (w == 29 ? written : 0);
+      uint32_t value = stats_in[w];
+      if (w == 28) value = cfar_detections;
+      if (w == 29) value = written;
+      if (w == 53) value = test.frame_number & 0xFFFFu;
+      if (w == 54) value = test.desc_tag & 0xFFFFu;
       put_word(stats + 4 * w, value);
     }
     for (uint32_t w = 0; w < 8 * frag_beats; ++w) {

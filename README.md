@@ -79,6 +79,8 @@ these need and runs the same command. Other targets:
 - AXI4 memory port with beat-counted write arbitration, reserved ingest
   slots and per-tag write tracking, frame sequencer with descriptor ring and
   buffer ownership, APB4 registers and table windows with bank locks.
+- CRC-error and arrival-time logs, per-MMIC skew histograms, skid FIFO
+  high-water marks and a per-frame statistics block in the detection list.
 
 ## Measured results
 
@@ -98,15 +100,14 @@ these need and runs the same command. Other targets:
 | --- | --- |
 | ADC-saturation and interference detection not built | Deferred to a later build; the specification defines it |
 | Raw-capture tap not built | Deferred; `RAW_STATUS` reads 0 and the raw writer port of the memory port is idle |
-| Skew histograms, CRC-error and arrival-time logs not built | Deferred; their register windows answer with `pslverr` |
-| Statistics block contents not built | Only words 28 and 29 are filled, the rest is written as zero |
+| Flag words of the statistics block read 0 | Words 26, 27 and 49 to 52 count the conditioner's flag events, which stay tied low until the detector is built |
 | Abort not built in the post units | Doppler, CFAR, angle and report writer have no abort input, so an abort during post is not expected to finish cleanly; untested at the top |
 | Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
 | Sustained-ingest, accuracy and detection targets not measured | Their runs are not built (`doc/test_plan.rst`) |
 | Frame latency with a 16-row antenna table not run | Design-review finding 10; the angle unit test measures 256 cycles per detection with such a table |
 | CFAR below one cell per cycle on average | The `cfar` unit test measures 0.79 to 0.96 cells per cycle (0.79 at K = 64 and D = 64), because of a bubble per group and the final readout |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds; it reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
-| Saturation events near a frame boundary may be charged to the neighbouring frame | Events are charged to the context last seen on the lane nearest where they are raised |
+| Range FFT saturation events near a frame boundary may be charged to the neighbouring frame | The range FFT raises them inside the transform without a context, so they are charged to the context last seen at its output (statistics words 24 and 47, header word 8); calibration and cube-conversion events carry their own context |
 | Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
 | Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
 | Mutants M06 and M25 survive | Both change a reset value that is reloaded before use; their equivalence proofs did not finish. Of the other 28 rows, 24 are killed, M07 and M28 are proved equivalent and M20 and M30 are waived with reasons (`dv/mutants/mutants.csv`). `make mutants` therefore fails and is not run by `.ci/run` yet, so the units' share of the mutants has not joined CI |
