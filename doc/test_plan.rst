@@ -39,13 +39,17 @@ Unit tests
      - Every header error alone (including a chirp index at the trigger
        count), late, duplicate and gap fragments, CRC and length faults,
        skid-full behaviour, discard, reset in mid-fragment, a beat in the
-       first cycle after reset
+       first cycle after reset, header stamps, the CRC-error log across its
+       wrap, the frame each event is charged to and the skid high-water mark
    * - ``aligner``
      - ``hr_aligner``
      - Skewed ports, a stalled MMIC past the timeout, a gap, late and
        duplicate fragments, a fragment needing an open slot, back-to-back
        frames with ``frame_start`` before the last trailer, triggers that stop
-       early, one MMIC dead for a frame with the skids never full
+       early, one MMIC dead for a frame with the skids never full, skew
+       histograms and arrival-time logs at seven ``SKEW_SHIFT`` values with
+       offsets across the stamp wrap, at the edge of the last bin and past
+       the 16-bit log field
    * - ``conditioner``
      - ``hr_conditioner``
      - Bit-exact against the model with random tables in both banks, two
@@ -73,7 +77,8 @@ Unit tests
    * - ``report``
      - ``hr_report``
      - Capacity below the record count with two-peak detections, 4 KB
-       splits, header last and only after every other response
+       splits, header last and only after every other response, statistics
+       block words from the event collector and the writer's own words
    * - ``mem_port``
      - ``hr_mem_port``
      - Random bursts of every requester, tag counts and readable bits,
@@ -81,7 +86,8 @@ Unit tests
    * - ``regs``, ``frame_seq``
      - ``hr_regs``, ``hr_frame_seq``
      - Register access types and ``pslverr`` cases, descriptor limits, ring
-       and repeat rule, buffer ownership, skipped frames, abort
+       and repeat rule, buffer ownership, skipped frames, abort, every log,
+       histogram, pointer and high-water word read through its window
 
 Top-level cases
 ---------------
