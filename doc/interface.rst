@@ -1386,8 +1386,10 @@ chirp, which means it passed every ingress check (it was neither a bad header
 nor late or duplicate at the port) and was not late at the aligner. For each
 MMIC ``m`` whose header joined chirp ``c``, ``offset = (s_m - s_0) mod
 2**32``, where ``s_m`` is the stamp of that header beat and ``s_0`` the
-smallest stamp among the headers that joined ``c`` on any port. The earliest
-header therefore has offset 0. A header that was dropped, for whatever
+earliest stamp among the headers that joined ``c`` on any port. Stamp ``a``
+is earlier than stamp ``b`` when ``(a - b) mod 2**32`` is 2**31 or more, so
+the order holds across the wrap of the counter. The earliest header therefore
+has offset 0. A header that was dropped, for whatever
 reason, is not counted and does not set ``s_0``. The offset does not depend on
 skid FIFO occupancy or on the order in which the aligner sees the headers.
 
