@@ -29,14 +29,16 @@ Units and their streams
      - Gives
    * - ``hr_ingress`` (x4)
      - AXI4-Stream port, the two ingest contexts (``ingest_ctx_t``),
-       ``STATUS_MASK``
-     - ``frag_beat_t`` stream of accepted fragments, counter pulses, CRC-error
-       log entries
+       ``STATUS_MASK``, the cycle stamp
+     - ``frag_beat_t`` stream of accepted fragments with the header stamps,
+       counter pulses with the context they are charged to, CRC-error log
+       and high-water reads
    * - ``hr_aligner``
      - four ``frag_beat_t`` streams, contexts, ``chirp_trigger``, context
-       open pulses
+       open pulses, ``SKEW_SHIFT``
      - two ``lane_t`` streams, fragment-map writes, chirp and fragment counter
-       pulses
+       pulses, arrival offsets of each closed chirp, arrival-time log and
+       histogram reads
    * - ``hr_frag_map``
      - fragment-map writes per cube buffer
      - read ports for the Doppler engine and the report writer
