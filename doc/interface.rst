@@ -997,7 +997,9 @@ in time, so words 0 to 27 and 34 to 58 add up to the frame's own events:
   still count in the registers at 0x0100.
 * Aligner events, fragment-map bits and arrival offsets are charged to the
   chirp's context, and ingest saturation and flag events to the context of
-  the sample that raised them.
+  the sample that raised them. An ingest event is charged only while its
+  context is open, so a late fragment seen after the close of its frame's
+  context is charged to no frame.
 * Doppler saturation, CFAR detections and records belong to the frame in
   post.
 * Memory errors are charged as for header status bit 0 and split by AXI ID.
@@ -1428,8 +1430,10 @@ chirp, which means it passed every ingress check (it was neither a bad header
 nor late or duplicate at the port) and was not late at the aligner. For each
 MMIC ``m`` whose header joined chirp ``c``, ``offset = (s_m - s_0) mod
 2**32``, where ``s_m`` is the stamp of that header beat and ``s_0`` the
-smallest stamp among the headers that joined ``c`` on any port. The earliest
-header therefore has offset 0. A header that was dropped, for whatever
+earliest stamp among the headers that joined ``c`` on any port. Stamp ``a``
+is earlier than stamp ``b`` when ``(a - b) mod 2**32`` is 2**31 or more, so
+the order holds across the wrap of the counter. The earliest header therefore
+has offset 0. A header that was dropped, for whatever
 reason, is not counted and does not set ``s_0``. The offset does not depend on
 skid FIFO occupancy or on the order in which the aligner sees the headers.
 
