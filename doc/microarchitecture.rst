@@ -29,14 +29,16 @@ Units and their streams
      - Gives
    * - ``hr_ingress`` (x4)
      - AXI4-Stream port, the two ingest contexts (``ingest_ctx_t``),
-       ``STATUS_MASK``
-     - ``frag_beat_t`` stream of accepted fragments, counter pulses, CRC-error
-       log entries
+       ``STATUS_MASK``, the cycle stamp
+     - ``frag_beat_t`` stream of accepted fragments with the header stamps,
+       counter pulses with the context they are charged to, CRC-error log
+       and high-water reads
    * - ``hr_aligner``
      - four ``frag_beat_t`` streams, contexts, ``chirp_trigger``, context
-       open pulses
+       open pulses, ``SKEW_SHIFT``
      - two ``lane_t`` streams, fragment-map writes, chirp and fragment counter
-       pulses
+       pulses, arrival offsets of each closed chirp, arrival-time log and
+       histogram reads
    * - ``hr_frag_map``
      - fragment-map writes per cube buffer
      - read ports for the Doppler engine and the report writer
@@ -128,10 +130,10 @@ Arrival stamps
 --------------
 
 Every ingress beat carries the cycle stamp of its port acceptance through the
-skid FIFO, and the checker sends a header's stamp to the aligner in the data
-field of the header beat, which the aligner does not otherwise read. The
-aligner keeps the stamp of every header that joins a chirp and computes the
-arrival offsets when the chirp closes, because only then is the earliest
-header of the chirp known on every port, whatever the skid FIFOs held. The
-arrival-time logs and skew histograms therefore sit in the aligner
-(``hr_aligner_skew``), next to the close pipeline that feeds them.
+skid FIFO, and the checker passes a header's stamp to the aligner in the
+``stamp`` field of ``frag_beat_t``. The aligner keeps the stamp of every
+header that joins a chirp and computes the arrival offsets when the chirp
+closes, because only then is the earliest header of the chirp known on every
+port, whatever the skid FIFOs held. The arrival-time logs and skew histograms
+therefore sit in the aligner (``hr_aligner_skew``), next to the close
+pipeline that feeds them.
