@@ -102,8 +102,9 @@ Top-level cases
 
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, ingress-faults, mem-error, adc-interference, raw-capture, raw-full,
-skew, range-saturation and latency) compare the range cube, the Doppler output and the
-detection list with the model and check ownership of every memory access,
+skew, range-saturation and latency) compare the range cube, the Doppler
+output, the detection list and the statistics block with the model, read
+back the logs and histograms, and check ownership of every memory access,
 the raw capture region included.
 
 .. list-table::
