@@ -116,8 +116,8 @@ the raw capture region included.
        sample 0 and the last sample, some beyond ``ADC_LEVEL``
      - Flagged samples zeroed and tapered exactly as the model, cube,
        Doppler output, list and statistics block bit-exact
-   * - ``raw-capture``: three chirps captured, an empty chirp, one with two
-       dropped fragments and one with a CRC error
+   * - ``raw-capture``: an empty chirp, chirps with dropped fragments and
+       CRC errors, and the largest capture up to a frame's last chirp
      - Raw buffer equal to the samples sent, zeros for missing channels,
        nothing flagged
    * - ``raw-full``: two consecutive chirps captured at a 25 % grant with the

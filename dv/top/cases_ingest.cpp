@@ -71,21 +71,30 @@ CaseSpec adc_interference() {
   return spec;
 }
 
-// Three chirps captured at full grant: an empty one, one with a dropped fragment and one with a CRC error
+// Captures at full grant: in the first frame an empty chirp, one with two dropped fragments and one with a CRC
+// error, in the second the largest capture (16 chirps of 16 samples) up to the frame's last chirp
 CaseSpec raw_capture() {
   CaseSpec spec;
   spec.name = "raw-capture";
   spec.seed = 122;
-  spec.cycle_limit = 300'000;
-  FrameSpec frame = resized(6, 32, {0, 1}, 4, 0);
-  frame.desc.raw_address = kRawBase;
-  frame.desc.raw_first = 3;
-  frame.desc.raw_count = 3;
-  frame.desc.chirp_timeout = 400;
-  frame.desc.frame_timeout = 40000;
-  frame.faults = {{3, 0, Fault::kDrop}, {3, 1, Fault::kDrop}, {3, 2, Fault::kDrop}, {3, 3, Fault::kDrop},
+  spec.cycle_limit = 400'000;
+  FrameSpec first = resized(6, 32, {0, 1}, 4, 0);
+  first.desc.raw_address = kRawBase;
+  first.desc.raw_first = 3;
+  first.desc.raw_count = 3;
+  first.desc.chirp_timeout = 400;
+  first.desc.frame_timeout = 40000;
+  first.faults = {{3, 0, Fault::kDrop}, {3, 1, Fault::kDrop}, {3, 2, Fault::kDrop}, {3, 3, Fault::kDrop},
                   {4, 0, Fault::kDrop}, {4, 2, Fault::kDrop}, {5, 1, Fault::kCrc}};
-  spec.frames = {frame};
+  FrameSpec second = resized(4, 16, {0, 1}, 4, 1);
+  second.bank = 1;
+  second.desc.raw_address = kRawBase + 0x10'0000;
+  second.desc.raw_first = 16;
+  second.desc.raw_count = 16;
+  second.desc.chirp_timeout = 400;
+  second.desc.frame_timeout = 40000;
+  second.faults = {{20, 3, Fault::kDrop}, {31, 0, Fault::kCrc}};
+  spec.frames = {first, second};
   spec.skew = {0, 30, 60, 90};
   spec.check_observe = true;
   spec.need_raw_complete = true;
@@ -109,6 +118,10 @@ CaseSpec raw_full() {
   // meet only the reads of group 0, which leave the W channel to the capture.
   second.desc.raw_first = 7;
   second.desc.raw_count = 2;
+
+  // A dropped fragment in the second capture puts zero rows behind the samples of lane 0
+  second.desc.chirp_timeout = 1500;
+  second.faults = {{8, 0, Fault::kDrop}};
   spec.frames = {first, second};
   spec.memory = quarter_grant();
   spec.skew = {0, 15, 30, 45};

@@ -45,6 +45,35 @@ uint32_t word_at(const uint8_t *bytes) {
 void check_observe(Bench &bench, const std::vector<std::unique_ptr<FramePlan>> &plans, const CaseSpec &spec,
                    hr_unit::Checker &checker) {
   checker.progress("reading the statistics blocks, logs, histograms and capture status");
+
+  // Capture status of the last frame with a capture
+  int captured = -1;
+  for (size_t k = 0; k < plans.size(); ++k) {
+    if (plans[k]->desc.raw_count > 0) captured = static_cast<int>(k);
+  }
+  const uint32_t raw_status = bench.apb_read(kRegRawStatus) & 0xFFFF;
+  const uint32_t raw_want = captured >= 0 ? plans[captured]->raw_incomplete : 0;
+  checker.check(raw_status == raw_want, "RAW_STATUS 0x%04x, the memory saw captures 0x%04x end early", raw_status,
+                raw_want);
+  if (spec.need_raw_incomplete) {
+    checker.check(raw_want != 0, "no capture ended early, so the case did not fill the capture FIFO");
+  }
+  if (spec.need_raw_complete) checker.check(captured >= 0 && raw_want == 0, "a capture ended early at full grant");
+  if (spec.need_raw_during_post && captured >= 0) {
+    const uint64_t beats = bench.tracker().raw_beats_during_post(static_cast<uint32_t>(captured));
+    checker.progress("frame %d: %llu raw beats issued while another frame was in post", captured,
+                     static_cast<ull>(beats));
+    checker.check(beats > 0, "no raw write was issued while the previous frame was in post");
+  }
+
+  // No backpressure beyond the skid FIFO
+  if (spec.tready_always_high) {
+    for (uint32_t port = 0; port < 4; ++port) {
+      const uint64_t low = bench.tready_low_cycles(port);
+      checker.check(low == 0, "port %u: tready low for %llu cycles, beyond the skid", port, static_cast<ull>(low));
+    }
+  }
+
   std::vector<hr::FrameCounts> counts(plans.size());
   std::array<std::vector<hr::CrcEvent>, 4> crc_events;
   std::array<std::vector<hr::ArrivalEvent>, 4> arrival_events;
@@ -175,9 +204,6 @@ void check_observe(Bench &bench, const std::vector<std::unique_ptr<FramePlan>> &
     checker.check(low > 0 ? high_water == kSkidDepth : high_water < kSkidDepth,
                   "port %u: skid high-water mark %u with tready low for %llu cycles", port, high_water,
                   static_cast<ull>(low));
-    if (spec.tready_always_high) {
-      checker.check(low == 0, "port %u: tready low for %llu cycles, beyond the skid", port, static_cast<ull>(low));
-    }
   }
 
   // Logs are read-only and the shift reads back
@@ -185,26 +211,6 @@ void check_observe(Bench &bench, const std::vector<std::unique_ptr<FramePlan>> &
   bench.apb_write(kSkewHistogram, 0, true);
   const uint32_t shift = bench.apb_read(kRegSkewShift);
   checker.check(shift == spec.skew_shift, "SKEW_SHIFT reads %u, written %u", shift, spec.skew_shift);
-
-  // Capture status of the last frame with a capture
-  int captured = -1;
-  for (size_t k = 0; k < plans.size(); ++k) {
-    if (plans[k]->desc.raw_count > 0) captured = static_cast<int>(k);
-  }
-  const uint32_t raw_status = bench.apb_read(kRegRawStatus) & 0xFFFF;
-  const uint32_t raw_want = captured >= 0 ? plans[captured]->raw_incomplete : 0;
-  checker.check(raw_status == raw_want, "RAW_STATUS 0x%04x, the memory saw captures 0x%04x end early", raw_status,
-                raw_want);
-  if (spec.need_raw_incomplete) {
-    checker.check(raw_want != 0, "no capture ended early, so the case did not fill the capture FIFO");
-  }
-  if (spec.need_raw_complete) checker.check(captured >= 0 && raw_want == 0, "a capture ended early at full grant");
-  if (spec.need_raw_during_post && captured >= 0) {
-    const uint64_t beats = bench.tracker().raw_beats_during_post(static_cast<uint32_t>(captured));
-    checker.progress("frame %d: %llu raw beats issued while another frame was in post", captured,
-                     static_cast<ull>(beats));
-    checker.check(beats > 0, "no raw write was issued while the previous frame was in post");
-  }
 }
 
 }  // namespace top_tb

@@ -111,7 +111,9 @@ CASES = {
                                        Burst(6, (8, 9, 10, 11, 12), 30, 5, 16000.0),
                                        Burst(19, (15,), 63, 1, 50000.0),
                                        Burst(31, (0, 5, 10), 61, 3, 46000.0, 0.45)))],
-    "raw-capture": [Frame(**SMALL, targets=[Target(18.7, 2.2, -0.09, 0.04, 2000.0)], seed=93)],
+    "raw-capture": [Frame(**SMALL, targets=[Target(18.7, 2.2, -0.09, 0.04, 2000.0)], seed=93),
+                    Frame(log2_samples=4, tx_sequence=(0, 1), log2_doppler=4,
+                          targets=[Target(5.2, -4.3, 0.18, 0.06, 2000.0)], seed=94)],
     "raw-full": [
         Frame(log2_samples=6, tx_sequence=(0, 1), log2_doppler=6,
               targets=[Target(21.4, 9.6, 0.16, -0.08, 2000.0)], seed=95),
