@@ -122,7 +122,13 @@ CaseSpec raw_full() {
   // A dropped fragment in the second capture puts zero rows behind the samples of lane 0
   second.desc.chirp_timeout = 1500;
   second.faults = {{8, 0, Fault::kDrop}};
-  spec.frames = {first, second};
+
+  // A later frame without capture must leave RAW_STATUS as the capture left it
+  FrameSpec third = resized(9, 32, {0}, 4, 2);
+  third.bank = 1;
+  third.trigger_period = 5000;
+  third.start_after_previous = 20000;
+  spec.frames = {first, second, third};
   spec.memory = quarter_grant();
   spec.skew = {0, 15, 30, 45};
   spec.check_observe = true;

@@ -119,6 +119,8 @@ CASES = {
               targets=[Target(21.4, 9.6, 0.16, -0.08, 2000.0)], seed=95),
         Frame(log2_samples=9, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(11.2, -2.3, -0.14, 0.0, 2000.0)], seed=96),
+        Frame(log2_samples=9, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(27.5, 4.6, 0.23, 0.0, 2000.0)], seed=99),
     ],
     "range-saturation": [
         Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
