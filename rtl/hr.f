@@ -26,6 +26,7 @@ rtl/ingest/hr_aligner_lane.sv
 rtl/ingest/hr_aligner_readout.sv
 rtl/ingest/hr_aligner.sv
 rtl/ingest/hr_frag_map.sv
+rtl/ingest/hr_conditioner_detect.sv
 rtl/ingest/hr_conditioner_lane.sv
 rtl/ingest/hr_conditioner.sv
 rtl/ingest/hr_range_fft_path.sv

@@ -17,6 +17,8 @@ module hr_conditioner #(
     output hr_pkg::lane_t [hr_pkg::NumLanes-1:0] lane_out,
 
     output logic [hr_pkg::NumLanes-1:0] cal_saturation,
+    output logic [hr_pkg::NumLanes-1:0] flag_event,
+    output logic [hr_pkg::NumLanes-1:0] flag_adc_event,
 
     input  logic                      table_req_valid,
     output logic                      table_req_ready,
@@ -29,26 +31,36 @@ module hr_conditioner #(
 
   localparam int unsigned WindowIndexWidth = $clog2(RANGE_LEN_MAX);
 
-  logic       [NumContexts-1:0] ctx_window_bank;
-  logic       [NumContexts-1:0] ctx_cal_bank;
+  logic       [NumContexts-1:0]       ctx_window_bank;
+  logic       [NumContexts-1:0]       ctx_cal_bank;
+  logic       [NumContexts-1:0]       ctx_intf_enable;
+  logic       [NumContexts-1:0][ 7:0] ctx_intf_ratio;
+  logic       [NumContexts-1:0][ 3:0] ctx_intf_tc;
+  logic       [NumContexts-1:0][15:0] ctx_adc_level;
+  logic       [NumContexts-1:0][15:0] ctx_est_init;
 
   // Table access state
-  table_req_t                   access_q;
-  logic       [   NumLanes-1:0] access_pending_q;
-  logic       [   NumLanes-1:0] access_taken;
-  logic       [   NumLanes-1:0] access_pending_d;
-  logic                         access_accept;
-  logic                         read_wait_q;
-  logic                         awake_q;
-  logic                         rsp_valid_q;
-  logic       [           31:0] rsp_data_q;
-  logic       [           15:0] window_read_data [NumLanes];
-  cal_t                         cal_read_data    [NumLanes];
+  table_req_t                         access_q;
+  logic       [   NumLanes-1:0]       access_pending_q;
+  logic       [   NumLanes-1:0]       access_taken;
+  logic       [   NumLanes-1:0]       access_pending_d;
+  logic                               access_accept;
+  logic                               read_wait_q;
+  logic                               awake_q;
+  logic                               rsp_valid_q;
+  logic       [           31:0]       rsp_data_q;
+  logic       [           15:0]       window_read_data [NumLanes];
+  cal_t                               cal_read_data    [NumLanes];
 
-  // Pick the table banks of each context
+  // Pick the table banks and detector settings of each context
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_bank
     assign ctx_window_bank[ctx] = ctx_info[ctx].desc.bank_range_window;
     assign ctx_cal_bank[ctx]    = ctx_info[ctx].desc.bank_rx_cal;
+    assign ctx_intf_enable[ctx] = ctx_info[ctx].desc.intf_enable;
+    assign ctx_intf_ratio[ctx]  = ctx_info[ctx].desc.intf_ratio;
+    assign ctx_intf_tc[ctx]     = ctx_info[ctx].desc.intf_tc;
+    assign ctx_adc_level[ctx]   = ctx_info[ctx].desc.adc_level;
+    assign ctx_est_init[ctx]    = ctx_info[ctx].desc.est_init;
   end
 
   // Accept one table access at a time, none in reset
@@ -106,6 +118,11 @@ module hr_conditioner #(
         .rst_n              (rst_n),
         .ctx_window_bank    (ctx_window_bank),
         .ctx_cal_bank       (ctx_cal_bank),
+        .ctx_intf_enable    (ctx_intf_enable),
+        .ctx_intf_ratio     (ctx_intf_ratio),
+        .ctx_intf_tc        (ctx_intf_tc),
+        .ctx_adc_level      (ctx_adc_level),
+        .ctx_est_init       (ctx_est_init),
         .lane_in_valid      (lane_in_valid[lane]),
         .lane_in_ready      (lane_in_ready[lane]),
         .lane_in            (lane_in[lane]),
@@ -113,6 +130,8 @@ module hr_conditioner #(
         .lane_out_ready     (lane_out_ready[lane]),
         .lane_out           (lane_out[lane]),
         .cal_saturation     (cal_saturation[lane]),
+        .flag_event         (flag_event[lane]),
+        .flag_adc_event     (flag_adc_event[lane]),
         .table_access_valid (access_pending_q[lane]),
         .table_access_taken (access_taken[lane]),
         .table_access_write (access_q.write),

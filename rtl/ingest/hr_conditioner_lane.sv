@@ -8,6 +8,11 @@ module hr_conditioner_lane #(
 
     input logic [hr_pkg::NumContexts-1:0] ctx_window_bank,
     input logic [hr_pkg::NumContexts-1:0] ctx_cal_bank,
+    input logic [hr_pkg::NumContexts-1:0] ctx_intf_enable,
+    input logic [hr_pkg::NumContexts-1:0][7:0] ctx_intf_ratio,
+    input logic [hr_pkg::NumContexts-1:0][3:0] ctx_intf_tc,
+    input logic [hr_pkg::NumContexts-1:0][15:0] ctx_adc_level,
+    input logic [hr_pkg::NumContexts-1:0][15:0] ctx_est_init,
 
     input  logic          lane_in_valid,
     output logic          lane_in_ready,
@@ -18,6 +23,8 @@ module hr_conditioner_lane #(
     output hr_pkg::lane_t lane_out,
 
     output logic cal_saturation,
+    output logic flag_event,
+    output logic flag_adc_event,
 
     input  logic                                     table_access_valid,
     output logic                                     table_access_taken,
@@ -53,6 +60,13 @@ module hr_conditioner_lane #(
     logic capture;
   } meta_t;
 
+  // Fields carried past the detector
+  typedef struct packed {
+    meta_t meta;
+    logic signed [SampleWidth-1:0] window;
+    logic cal_sat;
+  } pass_t;
+
   logic                                  enable;
   logic                                  accept;
 
@@ -84,6 +98,23 @@ module hr_conditioner_lane #(
   logic signed [        SampleWidth-1:0] x2_im_s6;
   logic                                  cal_sat_s6;
   logic signed [        SampleWidth-1:0] window_s6;
+  iq16_t                                 x2_s6;
+  logic signed [          SampleWidth:0] raw_re;
+  logic signed [          SampleWidth:0] raw_im;
+  logic signed [          SampleWidth:0] adc_level;
+  logic                                  adc;
+  logic                                  adc_s2;
+  logic        [         CmulStages-1:0] adc_mul;
+  logic                                  adc_s6;
+  logic                                  detect_valid;
+  logic                                  detect_flag;
+  logic                                  detect_flag_adc;
+  iq16_t                                 detect_x3;
+  pass_t                                 detect_pass;
+  logic                                  flag_s7;
+  logic                                  flag_adc_s7;
+  logic                                  flag_s8;
+  logic                                  flag_adc_s8;
   logic                                  valid_s7;
   meta_t                                 meta_s7;
   logic signed [ WindowProductWidth-1:0] weighted_re_s7;
@@ -173,7 +204,7 @@ module hr_conditioner_lane #(
       valid_s2  <= valid_s1;
       valid_mul <= {valid_mul[CmulStages-2:0], valid_s2};
       valid_s6  <= valid_mul[CmulStages-1];
-      valid_s7  <= valid_s6;
+      valid_s7  <= detect_valid;
       valid_s8  <= valid_s7;
     end
   end
@@ -184,6 +215,13 @@ module hr_conditioner_lane #(
       lane_s1 <= lane_in;
     end
   end
+
+  // Check the raw parts against the ADC level of the context
+  assign raw_re = (SampleWidth + 1)'(lane_s1.sample.i);
+  assign raw_im = (SampleWidth + 1)'(lane_s1.sample.q);
+  assign adc_level = $signed({1'b0, ctx_adc_level[lane_s1.ctx]});
+  assign adc = (raw_re >= adc_level) || (raw_re <= -adc_level) || (raw_im >= adc_level) ||
+      (raw_im <= -adc_level);
 
   // Remove the DC mean and register the table words
   always_ff @(posedge clk) begin
@@ -202,6 +240,7 @@ module hr_conditioner_lane #(
       x1_im_s2              <= DiffWidth'(lane_s1.sample.q) - DiffWidth'(lane_s1.dc_mean.q);
       cal_s2                <= cal_read_data;
       window_s2             <= window_read_data;
+      adc_s2                <= adc;
     end
   end
 
@@ -224,6 +263,7 @@ module hr_conditioner_lane #(
     if (enable) begin
       meta_mul[0]   <= meta_s2;
       window_mul[0] <= window_s2;
+      adc_mul       <= {adc_mul[CmulStages-2:0], adc_s2};
       for (int stage = 1; stage < CmulStages; stage++) begin
         meta_mul[stage]   <= meta_mul[stage-1];
         window_mul[stage] <= window_mul[stage-1];
@@ -258,19 +298,51 @@ module hr_conditioner_lane #(
     if (enable && valid_mul[CmulStages-1]) begin
       meta_s6    <= meta_mul[CmulStages-1];
       window_s6  <= window_mul[CmulStages-1];
+      adc_s6     <= adc_mul[CmulStages-1];
       x2_re_s6   <= x2_re;
       x2_im_s6   <= x2_im;
       cal_sat_s6 <= x2_re_sat || x2_im_sat;
     end
   end
 
+  // Flag interference, zero the flagged samples and taper their neighbours
+  assign x2_s6.i = x2_re_s6;
+  assign x2_s6.q = x2_im_s6;
+
+  hr_conditioner_detect #(
+      .PASS_WIDTH($bits(pass_t))
+  ) u_detect (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (enable),
+      .ctx_enable  (ctx_intf_enable),
+      .ctx_ratio   (ctx_intf_ratio),
+      .ctx_tc      (ctx_intf_tc),
+      .ctx_est_init(ctx_est_init),
+      .in_valid    (valid_s6),
+      .in_sample   (meta_s6.kind == LaneSample),
+      .in_first    (meta_s6.first),
+      .in_last     (meta_s6.last),
+      .in_ctx      (meta_s6.ctx),
+      .in_adc      (adc_s6),
+      .in_x2       (x2_s6),
+      .in_pass     ({meta_s6, window_s6, cal_sat_s6}),
+      .out_valid   (detect_valid),
+      .out_flag    (detect_flag),
+      .out_flag_adc(detect_flag_adc),
+      .out_x3      (detect_x3),
+      .out_pass    (detect_pass)
+  );
+
   // Apply the range window
   always_ff @(posedge clk) begin
-    if (enable && valid_s6) begin
-      meta_s7        <= meta_s6;
-      cal_sat_s7     <= cal_sat_s6;
-      weighted_re_s7 <= x2_re_s6 * window_s6;
-      weighted_im_s7 <= x2_im_s6 * window_s6;
+    if (enable && detect_valid) begin
+      meta_s7        <= detect_pass.meta;
+      cal_sat_s7     <= detect_pass.cal_sat;
+      flag_s7        <= detect_flag;
+      flag_adc_s7    <= detect_flag_adc;
+      weighted_re_s7 <= detect_x3.i * detect_pass.window;
+      weighted_im_s7 <= detect_x3.q * detect_pass.window;
     end
   end
 
@@ -303,6 +375,8 @@ module hr_conditioner_lane #(
     if (enable && valid_s7) begin
       meta_s8    <= meta_s7;
       cal_sat_s8 <= cal_sat_s7;
+      flag_s8    <= flag_s7;
+      flag_adc_s8 <= flag_adc_s7;
       x4_re_s8   <= x4_re;
       x4_im_s8   <= x4_im;
     end
@@ -310,6 +384,8 @@ module hr_conditioner_lane #(
 
   // Pulse calibration events as samples leave, the window raises none
   assign cal_saturation = enable && valid_s8 && (meta_s8.kind == LaneSample) && cal_sat_s8;
+  assign flag_event = enable && valid_s8 && (meta_s8.kind == LaneSample) && flag_s8;
+  assign flag_adc_event = enable && valid_s8 && (meta_s8.kind == LaneSample) && flag_adc_s8;
 
   // Hand the conditioned sample to the output skid
   always_comb begin

@@ -1,25 +1,34 @@
 // Conditioner checker
 
 module hr_conditioner_chk (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic               [hr_pkg::NumLanes-1:0] lane_in_valid,
-    input logic               [hr_pkg::NumLanes-1:0] lane_in_ready,
-    input hr_pkg::lane_t      [hr_pkg::NumLanes-1:0] lane_in,
-    input logic               [hr_pkg::NumLanes-1:0] lane_out_valid,
-    input logic               [hr_pkg::NumLanes-1:0] lane_out_ready,
-    input hr_pkg::lane_t      [hr_pkg::NumLanes-1:0] lane_out,
-    input logic               [hr_pkg::NumLanes-1:0] access_pending_q,
-    input logic                                      table_req_valid,
-    input logic                                      table_req_ready,
-    input hr_pkg::table_req_t                        table_req,
-    input logic                                      table_rsp_valid
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input hr_pkg::ingest_ctx_t [hr_pkg::NumContexts-1:0]      ctx_info,
+    input logic                [   hr_pkg::NumLanes-1:0]      lane_in_valid,
+    input logic                [   hr_pkg::NumLanes-1:0]      lane_in_ready,
+    input hr_pkg::lane_t       [   hr_pkg::NumLanes-1:0]      lane_in,
+    input logic                [   hr_pkg::NumLanes-1:0]      lane_out_valid,
+    input logic                [   hr_pkg::NumLanes-1:0]      lane_out_ready,
+    input hr_pkg::lane_t       [   hr_pkg::NumLanes-1:0]      lane_out,
+    input logic                [   hr_pkg::NumLanes-1:0]      access_pending_q,
+    input logic                                               table_req_valid,
+    input logic                                               table_req_ready,
+    input hr_pkg::table_req_t                                 table_req,
+    input logic                                               table_rsp_valid,
+    input logic                [   hr_pkg::NumLanes-1:0]      flag_event,
+    input logic                [   hr_pkg::NumLanes-1:0]      flag_adc_event,
+    input logic                [   hr_pkg::NumLanes-1:0]      skid_push,
+    input hr_pkg::lane_t       [   hr_pkg::NumLanes-1:0]      skid_item,
+    input logic                [   hr_pkg::NumLanes-1:0]      detect_push,
+    input logic                [   hr_pkg::NumLanes-1:0]      detect_pop,
+    input logic                [   hr_pkg::NumLanes-1:0][3:0] detect_fill
 );
 
   import hr_pkg::*;
 
-  // Samples a lane can hold: eight stages and a two-entry skid
-  localparam int unsigned LaneCapacity = 10;
+  // Samples a lane can hold: fourteen stages, the taper queue and a two-entry skid
+  localparam int unsigned TaperQueueDepth = 8;
+  localparam int unsigned LaneCapacity = 14 + TaperQueueDepth + 2;
   localparam int unsigned FlightWidth = 8;
 
   logic [FlightWidth-1:0] in_flight_q         [NumLanes];
@@ -73,6 +82,28 @@ module hr_conditioner_chk (
     a_table_blocks_input :
     assert property (@(posedge clk) disable iff (!rst_n)
         access_pending_q[lane] |-> !lane_in_ready[lane]);
+
+    // Raise detector events only for a sample leaving the lane, an ADC event only with a flag
+    a_flag_with_sample :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flag_event[lane] |-> skid_push[lane] && skid_item[lane].kind == LaneSample);
+    a_adc_with_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) flag_adc_event[lane] |-> flag_event[lane]);
+
+    // Flag only where the detector of the context is enabled, and zero every flagged sample
+    a_flag_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flag_event[lane] |-> ctx_info[skid_item[lane].ctx].desc.intf_enable);
+    a_flag_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flag_event[lane] |-> skid_item[lane].sample == '0);
+
+    // Keep the taper queue within its depth, so that a full queue always releases its head
+    a_queue_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) detect_fill[lane] <= 4'(TaperQueueDepth));
+    a_queue_full_pops :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        detect_push[lane] && detect_fill[lane] == 4'(TaperQueueDepth) |-> detect_pop[lane]);
 
     // Stay closed in reset
     a_reset_closed :

@@ -83,6 +83,7 @@ bind hr_aligner hr_aligner_chk #(
 bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .ctx_info        (ctx_info),
     .lane_in_valid   (lane_in_valid),
     .lane_in_ready   (lane_in_ready),
     .lane_in         (lane_in),
@@ -93,7 +94,15 @@ bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
     .table_req_valid (table_req_valid),
     .table_req_ready (table_req_ready),
     .table_req       (table_req),
-    .table_rsp_valid (table_rsp_valid)
+    .table_rsp_valid (table_rsp_valid),
+    .flag_event      (flag_event),
+    .flag_adc_event  (flag_adc_event),
+    .skid_push       ({g_lane[1].u_lane.u_out_skid.in_valid && g_lane[1].u_lane.enable,
+                       g_lane[0].u_lane.u_out_skid.in_valid && g_lane[0].u_lane.enable}),
+    .skid_item       ({g_lane[1].u_lane.skid_in, g_lane[0].u_lane.skid_in}),
+    .detect_push     ({g_lane[1].u_lane.u_detect.push, g_lane[0].u_lane.u_detect.push}),
+    .detect_pop      ({g_lane[1].u_lane.u_detect.pop, g_lane[0].u_lane.u_detect.pop}),
+    .detect_fill     ({g_lane[1].u_lane.u_detect.fill_q, g_lane[0].u_lane.u_detect.fill_q})
 );
 
 // Range FFT paths

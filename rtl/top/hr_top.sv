@@ -228,6 +228,11 @@ module hr_top
   logic [NumLanes-1:0] fft_conditioner_ready;
   lane_t [NumLanes-1:0] conditioner_fft_lane;
   logic [NumLanes-1:0] conditioner_cal_saturation;
+  // The statistics block takes the detector events
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumLanes-1:0] conditioner_flag_event;
+  logic [NumLanes-1:0] conditioner_flag_adc_event;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic conditioner_table_req_valid;
   logic [NumLanes-1:0] conditioned_fire;
   logic [NumLanes-1:0][ContextWidth-1:0] conditioned_ctx;
@@ -421,6 +426,8 @@ module hr_top
       .lane_out_ready (fft_conditioner_ready),
       .lane_out       (conditioner_fft_lane),
       .cal_saturation (conditioner_cal_saturation),
+      .flag_event     (conditioner_flag_event),
+      .flag_adc_event (conditioner_flag_adc_event),
       .table_req_valid(conditioner_table_req_valid),
       .table_req_ready(regs_table_req_ready[TableRangeWindow]),
       .table_req      (regs_table_req),

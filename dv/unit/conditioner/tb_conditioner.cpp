@@ -1,5 +1,6 @@
 // Conditioner testbench
 
+#include <algorithm>
 #include <cstdio>
 #include <deque>
 #include <memory>
@@ -16,6 +17,15 @@ constexpr uint64_t kCycleLimit = 4'000'000;
 constexpr uint64_t kQuietLimit = 20'000;
 constexpr int kLanes = 2;
 
+// Detector settings of one context
+struct Detector {
+  bool enable = false;
+  uint32_t ratio = 0;
+  uint32_t tc = 0;
+  uint32_t level = 32768;
+  uint32_t est_init = 0;
+};
+
 struct Traffic {
   const char *label;
   int log2n[2];
@@ -25,7 +35,62 @@ struct Traffic {
   double gap;
   double stall;
   double table_reads;
+  Detector detector[2] = {};
+  bool bursts = false;
 };
+
+// Burst patterns of a channel
+enum Burst : int { kBurstFirst, kBurstLast, kBurstPair, kBurstRandom, kBurstLevel, kBurstNone, kBurstPatterns };
+
+// Fill a channel with low noise and interference bursts of one pattern
+std::vector<hr::Cplx> make_burst_samples(hr_unit::Random &random, int count, int pattern, uint32_t level) {
+  std::vector<hr::Cplx> samples(count);
+  for (hr::Cplx &x : samples) {
+    x.re = hr_unit::sign_extend(random.bits(7), 7);
+    x.im = hr_unit::sign_extend(random.bits(7), 7);
+  }
+  auto burst = [&](int start, int length) {
+    for (int n = std::max(start, 0); n < std::min(start + length, count); ++n) {
+      samples[n].re = hr_unit::sign_extend(random.bits(16), 16);
+      samples[n].im = (random.chance(0.5) ? 1 : -1) * static_cast<int64_t>(4000 + random.below(28000));
+    }
+  };
+  switch (pattern) {
+    case kBurstFirst:
+      burst(0, 1 + static_cast<int>(random.below(3)));
+      break;
+    case kBurstLast:
+      burst(count - 1 - static_cast<int>(random.below(3)), 3);
+      break;
+    case kBurstPair: {
+      // Two bursts close enough for their tapers to overlap
+      const int start = 1 + static_cast<int>(random.below(static_cast<uint64_t>(std::max(count - 16, 1))));
+      burst(start, 1 + static_cast<int>(random.below(2)));
+      burst(start + 3 + static_cast<int>(random.below(11)), 1 + static_cast<int>(random.below(2)));
+      break;
+    }
+    case kBurstRandom: {
+      const int bursts = 1 + static_cast<int>(random.below(4));
+      for (int b = 0; b < bursts; ++b) {
+        burst(static_cast<int>(random.below(static_cast<uint64_t>(count))), 1 + static_cast<int>(random.below(6)));
+      }
+      break;
+    }
+    case kBurstLevel: {
+      // Values at and just below the ADC level in either part and either sign
+      const int64_t at = std::min<int64_t>(level, 32767);
+      const int64_t values[] = {at, at - 1, -static_cast<int64_t>(level), -static_cast<int64_t>(level) + 1, 0};
+      for (int hit = 0; hit < 6; ++hit) {
+        hr::Cplx &x = samples[random.below(static_cast<uint64_t>(count))];
+        (random.chance(0.5) ? x.re : x.im) = values[random.below(5)];
+      }
+      break;
+    }
+    default:
+      break;
+  }
+  return samples;
+}
 
 struct Expected {
   ingest::Item item;
@@ -65,6 +130,8 @@ class Bench {
     settle();
     const Traffic rewritten = {"rewritten bank in use, N=256 and N=128", {8, 7}, {1, 0}, {1, 1}, 8, 0.2, 0.2, 0.01};
     run_traffic(rewritten, -1);
+    check_saturation();
+    run_detector_cases();
     measure_rate();
     check_saturation();
     reset_mid_traffic();
@@ -109,6 +176,10 @@ class Bench {
     for (int lane = 0; lane < kLanes; ++lane) {
       if (delivered >> lane & 1) receive(lane);
       sat_seen_[lane] += top_->cal_saturation >> lane & 1;
+      flag_seen_[lane] += top_->flag_event >> lane & 1;
+      adc_seen_[lane] += top_->flag_adc_event >> lane & 1;
+      checker_.check(!(top_->flag_adc_event >> lane & 1) || (top_->flag_event >> lane & 1),
+                     "lane %d: ADC event without a flag event", lane);
     }
     const bool table_moved = top_->table_rsp_valid || (top_->table_req_valid && top_->table_req_ready);
     table_.sample(top_.get(), checker_);
@@ -194,10 +265,17 @@ class Bench {
       desc.log2_samples = static_cast<uint32_t>(item.log2n);
       desc.bank_range_window = window_bank_[item.ctx];
       desc.bank_rx_cal = cal_bank_[item.ctx];
-      desc.intf_enable = false;
+      const Detector &detector = detector_[item.ctx];
+      desc.intf_enable = detector.enable;
+      desc.intf_ratio = detector.ratio;
+      desc.intf_tc = detector.tc;
+      desc.adc_level = detector.level;
+      desc.est_init = detector.est_init;
       hr::ChainCounts counts;
       expected.samples = hr::condition_channel(item.samples, static_cast<uint32_t>(item.rx), desc, tables_, &counts);
       sat_expected_[lane] += counts.cal_saturation;
+      flag_expected_[lane] += counts.intf_flagged;
+      adc_expected_[lane] += counts.adc_saturated;
     }
     expected_[lane].push_back(std::move(expected));
     drivers_[lane].push(item);
@@ -213,6 +291,16 @@ class Bench {
                         static_cast<unsigned long long>(sat_seen_[lane]),
                         static_cast<unsigned long long>(sat_expected_[lane]));
       sat_seen_[lane] = sat_expected_[lane] = 0;
+      checker_.check(flag_seen_[lane] == flag_expected_[lane] && adc_seen_[lane] == adc_expected_[lane],
+                     "lane %d flagged samples %llu (ADC %llu), model %llu (ADC %llu)", lane,
+                     static_cast<unsigned long long>(flag_seen_[lane]), static_cast<unsigned long long>(adc_seen_[lane]),
+                     static_cast<unsigned long long>(flag_expected_[lane]),
+                     static_cast<unsigned long long>(adc_expected_[lane]));
+      checker_.progress("lane %d: %llu flagged samples (%llu at the ADC level), model %llu (%llu)", lane,
+                        static_cast<unsigned long long>(flag_seen_[lane]), static_cast<unsigned long long>(adc_seen_[lane]),
+                        static_cast<unsigned long long>(flag_expected_[lane]),
+                        static_cast<unsigned long long>(adc_expected_[lane]));
+      flag_seen_[lane] = flag_expected_[lane] = adc_seen_[lane] = adc_expected_[lane] = 0;
     }
   }
 
@@ -228,6 +316,21 @@ class Bench {
     }
     top_->ctx_window_bank = window_banks;
     top_->ctx_cal_bank = cal_banks;
+    uint32_t detect_enable = 0, ratio = 0, tc = 0, level = 0, est_init = 0;
+    for (int ctx = 0; ctx < 2; ++ctx) {
+      const Detector &detector = traffic.detector[ctx];
+      detector_[ctx] = detector;
+      detect_enable |= static_cast<uint32_t>(detector.enable) << ctx;
+      ratio |= detector.ratio << (8 * ctx);
+      tc |= detector.tc << (4 * ctx);
+      level |= (detector.level & 0xFFFF) << (16 * ctx);
+      est_init |= detector.est_init << (16 * ctx);
+    }
+    top_->ctx_intf_enable = detect_enable;
+    top_->ctx_intf_ratio = ratio;
+    top_->ctx_intf_tc = tc;
+    top_->ctx_adc_level = level;
+    top_->ctx_est_init = est_init;
     stall_ = traffic.stall;
     for (int lane = 0; lane < kLanes; ++lane) drivers_[lane].set_gap(traffic.gap);
 
@@ -242,6 +345,14 @@ class Bench {
       std::vector<ingest::Item> lanes[kLanes];
       ingest::chirp_items(random_, header, good, lanes);
       for (int lane = 0; lane < kLanes; ++lane) {
+        if (traffic.bursts) {
+          for (ingest::Item &item : lanes[lane]) {
+            if (item.kind != ingest::kSample) continue;
+            item.samples = make_burst_samples(random_, 1 << item.log2n,
+                                              static_cast<int>(random_.below(kBurstPatterns)),
+                                              detector_[item.ctx].level);
+          }
+        }
         for (const ingest::Item &item : lanes[lane]) queue_item(lane, item);
         if (chirp % 5 == 4) {
           ingest::Item marker = header;
@@ -272,9 +383,53 @@ class Bench {
     settle();
   }
 
+  // Run the detector at the edges of its settings, then random bursts on fixed seeds
+  void run_detector_cases() {
+    struct Case {
+      const char *label;
+      int log2n[2];
+      Detector detector[2];
+    };
+    const Case cases[] = {
+        {"detector: ratio 3.0 tc 4 and ratio 2.5 tc 2", {6, 4}, {{true, 48, 4, 32768, 600}, {true, 40, 2, 30000, 400}}},
+        {"detector: ratio 0 and ratio 255", {5, 6}, {{true, 0, 3, 32768, 500}, {true, 255, 6, 32768, 500}}},
+        {"detector: ratio 1 tc 0 and ratio 2.0 tc 15", {4, 7}, {{true, 1, 0, 32768, 700}, {true, 32, 15, 32768, 300}}},
+        {"detector: ADC level 1 and 32768", {5, 4}, {{true, 255, 5, 1, 60000}, {true, 255, 5, 32768, 60000}}},
+        {"detector: disabled in one context only", {6, 5}, {{false, 48, 4, 100, 600}, {true, 48, 4, 100, 600}}},
+        {"detector: estimate starting at 0 and 65535", {4, 5}, {{true, 16, 1, 32768, 0}, {true, 16, 8, 32768, 65535}}},
+    };
+    for (const Case &detector_case : cases) {
+      Traffic traffic = {detector_case.label, {detector_case.log2n[0], detector_case.log2n[1]}, {0, 1}, {1, 0},
+                         16, 0.2, 0.2, 0.0};
+      traffic.detector[0] = detector_case.detector[0];
+      traffic.detector[1] = detector_case.detector[1];
+      traffic.bursts = true;
+      run_traffic(traffic, -1);
+      check_saturation();
+    }
+
+    // Random settings and bursts, each seed fixed by the stimulus seed
+    for (int round = 0; round < 6; ++round) {
+      Traffic traffic = {"detector: random settings and bursts", {4 + static_cast<int>(random_.below(7)), 4 + static_cast<int>(random_.below(7))},
+                         {0, 1}, {1, 0}, 10, 0.15, 0.15, 0.0};
+      for (Detector &detector : traffic.detector) {
+        detector.enable = !random_.chance(0.1);
+        detector.ratio = static_cast<uint32_t>(random_.bits(8));
+        detector.tc = static_cast<uint32_t>(random_.bits(4));
+        detector.level = 1 + static_cast<uint32_t>(random_.below(32768));
+        detector.est_init = static_cast<uint32_t>(random_.bits(16));
+      }
+      run_traffic(traffic, -1);
+      check_saturation();
+    }
+  }
+
   // Stream both lanes without gaps or stalls and check two samples per cycle
   void measure_rate() {
-    const Traffic traffic = {"rate without gaps or stalls, N=512", {9, 9}, {0, 1}, {1, 0}, 8, 0.0, 0.0, 0.0};
+    Traffic traffic = {"rate without gaps or stalls, detector on, N=512", {9, 9}, {0, 1}, {1, 0}, 8, 0.0, 0.0, 0.0};
+    traffic.detector[0] = {true, 48, 4, 30000, 600};
+    traffic.detector[1] = {true, 64, 2, 32768, 800};
+    traffic.bursts = true;
     queue_traffic(traffic);
     uint64_t cycles = 0, taken = 0;
     while (!drivers_[0].idle() && !drivers_[1].idle()) {
@@ -305,8 +460,10 @@ class Bench {
       expected_[lane].clear();
     }
     table_.clear();
-    sat_seen_[0] = sat_seen_[1] = 0;
-    sat_expected_[0] = sat_expected_[1] = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      sat_seen_[lane] = sat_expected_[lane] = 0;
+      flag_seen_[lane] = flag_expected_[lane] = adc_seen_[lane] = adc_expected_[lane] = 0;
+    }
 
     // Table contents are undefined after a reset, so write them again with the values the model has
     for (int bank = 0; bank < 2; ++bank) {
@@ -388,10 +545,17 @@ class Bench {
   double stall_ = 0.0;
   uint64_t sat_seen_[kLanes] = {0, 0};
   uint64_t sat_expected_[kLanes] = {0, 0};
+  uint64_t flag_seen_[kLanes] = {0, 0};
+  uint64_t flag_expected_[kLanes] = {0, 0};
+  uint64_t adc_seen_[kLanes] = {0, 0};
+  uint64_t adc_expected_[kLanes] = {0, 0};
+  Detector detector_[2];
   uint64_t quiet_ = 0;
   ingest::Coverage coverage_{{"table read waiting behind a stalled sample",
                               "table write while the lane is stalled",
-                              "table read in a stalled lane with no sample waiting"}};
+                              "table read in a stalled lane with no sample waiting",
+                              "sample pushed into a full taper queue",
+                              "channel end flushing a partly filled taper queue"}};
 };
 
 }  // namespace

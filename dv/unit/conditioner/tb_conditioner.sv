@@ -6,6 +6,11 @@ module tb_conditioner (
 
     input logic [1:0] ctx_window_bank,
     input logic [1:0] ctx_cal_bank,
+    input logic [1:0] ctx_intf_enable,
+    input logic [1:0][7:0] ctx_intf_ratio,
+    input logic [1:0][3:0] ctx_intf_tc,
+    input logic [1:0][15:0] ctx_adc_level,
+    input logic [1:0][15:0] ctx_est_init,
 
     input  logic [1:0]       in_valid,
     output logic [1:0]       in_ready,
@@ -35,6 +40,8 @@ module tb_conditioner (
     output logic [1:0][31:0] out_sample,
 
     output logic [1:0] cal_saturation,
+    output logic [1:0] flag_event,
+    output logic [1:0] flag_adc_event,
 
     input  logic        table_req_valid,
     output logic        table_req_ready,
@@ -46,7 +53,7 @@ module tb_conditioner (
     output logic        table_rsp_valid,
     output logic [31:0] table_rsp_data,
 
-    output logic [2:0] cover_events
+    output logic [4:0] cover_events
 );
 
   import hr_pkg::*;
@@ -62,6 +69,11 @@ module tb_conditioner (
       ctx_info[ctx]                        = '0;
       ctx_info[ctx].desc.bank_range_window = ctx_window_bank[ctx];
       ctx_info[ctx].desc.bank_rx_cal       = ctx_cal_bank[ctx];
+      ctx_info[ctx].desc.intf_enable       = ctx_intf_enable[ctx];
+      ctx_info[ctx].desc.intf_ratio        = ctx_intf_ratio[ctx];
+      ctx_info[ctx].desc.intf_tc           = ctx_intf_tc[ctx];
+      ctx_info[ctx].desc.adc_level         = ctx_adc_level[ctx];
+      ctx_info[ctx].desc.est_init          = ctx_est_init[ctx];
     end
   end
 
@@ -112,6 +124,8 @@ module tb_conditioner (
       .lane_out_ready (out_ready),
       .lane_out       (lane_out),
       .cal_saturation (cal_saturation),
+      .flag_event     (flag_event),
+      .flag_adc_event (flag_adc_event),
       .table_req_valid(table_req_valid),
       .table_req_ready(table_req_ready),
       .table_req      (table_req),
@@ -125,5 +139,10 @@ module tb_conditioner (
       u_dut.g_lane[1].u_lane.valid_s1;
   assign cover_events[2] = u_dut.access_taken[0] && !u_dut.g_lane[0].u_lane.enable &&
       !u_dut.g_lane[0].u_lane.valid_s1 && !u_dut.access_q.write;
+  assign cover_events[3] = u_dut.g_lane[0].u_lane.u_detect.fill_q == 4'd8 &&
+      u_dut.g_lane[0].u_lane.u_detect.push;
+  assign cover_events[4] = u_dut.g_lane[1].u_lane.u_detect.pop &&
+      u_dut.g_lane[1].u_lane.u_detect.end_in_queue &&
+      u_dut.g_lane[1].u_lane.u_detect.fill_q != 4'd8;
 
 endmodule
