@@ -748,8 +748,8 @@ follow CFAR order and a detection's first peak is kept before its second.
 Records are packed two per beat into full-beat bursts. When the record count
 is odd, the upper half of the last beat is zero. After the last record it
 writes the statistics block and the fragment map. It writes the frame header
-last, once every write of the frame (Doppler output included) has its
-response, and the frame is done when the header's write response returns.
+last, once every write of the frame (Doppler output and raw capture
+included) has its response, and the frame is done when the header's write response returns.
 
 DRAM layouts
 ============
@@ -803,10 +803,24 @@ chirp is also written, before any processing, to the raw region at
 
    sample (rx, n) at RAW_ADDRESS + ((i * 16 + rx) * N + n) * 4
 
-Channels of missing fragments are written as zeros. Raw writes have the lowest
-write priority and a FIFO of their own. When that FIFO is full, the capture of
-the current chirp ends, the rest of that chirp is not written and its bit in
-``RAW_STATUS.INCOMPLETE`` is set. Capture never stalls the lanes.
+The capture is taken from the two readout lanes. Each lane covers eight rows
+of a capture (lane 0 RX 0 to 7, lane 1 RX 8 to 15), which are contiguous in
+the raw region, and is written in bursts of eight beats (64 samples), so a
+burst never holds samples of two MMICs. The rows of a missing or bad fragment
+and every row of an empty chirp are written as zeros. A lane writes the zero
+rows of a chirp once it has moved past that chirp.
+
+Raw writes have the lowest write priority and a FIFO of their own of 64 beats
+and 16 bursts per lane. A lane starts a burst only when its FIFO has room for
+the whole burst, and queues the zero rows of a chirp only when it has room for
+them. When it has no room, the capture of that chirp ends on both lanes: the
+bursts already queued are written, no later sample or zero row of that chirp
+is written, its bit in ``RAW_STATUS.INCOMPLETE`` is set and
+``IRQ_STATUS.RAW_INCOMPLETE`` is set. Capture never stalls the lanes.
+``RAW_STATUS.INCOMPLETE`` is cleared when the first captured chirp of a frame
+reaches the raw writer, and bit 3 of the frame header status is set when any
+capture of the frame ended early. An abort discards every raw write that has
+not been issued.
 
 Detection list
 --------------
@@ -947,11 +961,19 @@ its writer after its last write is issued:
   passes its last row write;
 * the Doppler engine closes the tag of group ``g`` after the last output
   block of that group;
-* the report writer's tag is closed before the header is written.
+* the report writer's tag is closed before the header is written;
+* the raw writer closes the raw tag once the end-of-frame marker of a frame
+  has passed both lanes and the last raw write of that frame has been issued,
+  for every frame with or without capture. It opens the tag again with its
+  next write and issues no write of a later frame until the tag has become
+  readable, so the raw tag counts the writes of one frame at a time and the
+  raw writes of a frame are complete when the tag becomes readable after that
+  frame's close.
 
 After reset every tag is open with a count of zero, so no region is
 readable. The frame sequencer opens a tag again before the region's next
-use, which it does only while the tag's count is zero.
+use, which it does only while the tag's count is zero. The raw tag is opened
+by the raw writer instead, under the same condition.
 
 A region is readable only when its tag is closed and its count is zero. The
 Doppler engine starts reading a buffer only after this holds for the
@@ -1006,8 +1028,8 @@ Where requests meet
      - The spare region belongs to the frame in post and is released with
        its buffer, so the next frame's Doppler pass cannot touch it earlier.
    * - Records and the header
-     - The header is written last, after every other write of the frame has
-       its response.
+     - The header is written last, after every other write of the frame,
+       raw capture included, has its response.
    * - Raw capture writes and any other traffic
      - Separate region, so the order is free.
    * - Two writes of one requester
@@ -1190,8 +1212,8 @@ Control and status
      - ``RAW_STATUS``
      - RO
      - 0
-     - 15:0 ``INCOMPLETE``, one bit per capture of the last frame with
-       capture
+     - 15:0 ``INCOMPLETE``, bit ``i`` set when capture ``i`` of the last
+       frame whose capture has started ended early
 
 The ring holds four descriptors. Its count is
 ``(RING_PRODUCER - RING_CONSUMER) mod 8``. Entry ``i mod 4`` is the one at
