@@ -810,10 +810,11 @@ burst never holds samples of two MMICs. The rows of a missing or bad fragment
 and every row of an empty chirp are written as zeros. A lane writes the zero
 rows of a chirp once it has moved past that chirp.
 
-Raw writes have the lowest write priority and a FIFO of their own of 64 beats
-and 16 bursts per lane. A lane starts a burst only when its FIFO has room for
-the whole burst, and queues the zero rows of a chirp only when it has room for
-them. When it has no room, the capture of that chirp ends on both lanes: the
+Raw writes have the lowest write priority and a FIFO of their own, which
+holds per lane 64 beats of samples, 16 bursts and 16 chirps of zero rows. A
+lane starts a burst only when its FIFO has room for the whole burst, and
+queues the zero rows of a chirp only when it has room for them. Queued
+samples are written ahead of zero rows. When it has no room, the capture of that chirp ends on both lanes: the
 bursts already queued are written, no later sample or zero row of that chirp
 is written, its bit in ``RAW_STATUS.INCOMPLETE`` is set and
 ``IRQ_STATUS.RAW_INCOMPLETE`` is set. Capture never stalls the lanes.
