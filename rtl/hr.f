@@ -31,6 +31,9 @@ rtl/ingest/hr_conditioner_lane.sv
 rtl/ingest/hr_conditioner.sv
 rtl/ingest/hr_range_fft_path.sv
 rtl/ingest/hr_range_fft.sv
+rtl/ingest/hr_cube_writer_raw_pkg.sv
+rtl/ingest/hr_cube_writer_raw_lane.sv
+rtl/ingest/hr_cube_writer_raw.sv
 rtl/ingest/hr_cube_writer_path.sv
 rtl/ingest/hr_cube_writer.sv
 rtl/post/hr_doppler_pkg.sv

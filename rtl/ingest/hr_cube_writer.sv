@@ -5,6 +5,7 @@ module hr_cube_writer #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic discard,
 
     input hr_pkg::ingest_ctx_t [hr_pkg::NumContexts-1:0] ctx_info,
 
@@ -23,7 +24,24 @@ module hr_cube_writer #(
     output logic [    hr_pkg::TagWidth-1:0] tag_close_tag,
     output logic [hr_pkg::ContextWidth-1:0] tag_close_ctx,
 
-    output logic [hr_pkg::NumLanes-1:0] saturation
+    output logic [hr_pkg::NumLanes-1:0] saturation,
+
+    // Raw capture from the readout lanes
+    input  logic             [hr_pkg::NumLanes-1:0] raw_tap_valid,
+    input  hr_pkg::lane_t    [hr_pkg::NumLanes-1:0] raw_tap,
+    output logic                                    raw_wr_cmd_valid,
+    input  logic                                    raw_wr_cmd_ready,
+    output hr_pkg::wr_cmd_t                         raw_wr_cmd,
+    output logic                                    raw_wr_beat_valid,
+    input  logic                                    raw_wr_beat_ready,
+    output hr_pkg::wr_beat_t                        raw_wr_beat,
+    output logic                                    raw_tag_close_valid,
+    output logic                                    raw_tag_open,
+    input  logic                                    raw_tag_readable,
+    output logic             [                15:0] raw_incomplete,
+    output logic                                    raw_incomplete_event,
+    output logic             [                 1:0] raw_buffer_incomplete,
+    output logic             [                 1:0] raw_buffer_done
 );
 
   import hr_pkg::*;
@@ -198,5 +216,28 @@ module hr_cube_writer #(
     path_beat_ready = '0;
     path_beat_ready[order_path] = order_valid && wr_beat_ready;
   end
+
+  // Write the raw capture through its own writer
+  hr_cube_writer_raw u_raw (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .discard          (discard),
+      .ctx_info         (ctx_info),
+      .tap_valid        (raw_tap_valid),
+      .tap              (raw_tap),
+      .wr_cmd_valid     (raw_wr_cmd_valid),
+      .wr_cmd_ready     (raw_wr_cmd_ready),
+      .wr_cmd           (raw_wr_cmd),
+      .wr_beat_valid    (raw_wr_beat_valid),
+      .wr_beat_ready    (raw_wr_beat_ready),
+      .wr_beat          (raw_wr_beat),
+      .tag_close_valid  (raw_tag_close_valid),
+      .tag_open         (raw_tag_open),
+      .tag_readable     (raw_tag_readable),
+      .incomplete       (raw_incomplete),
+      .incomplete_event (raw_incomplete_event),
+      .buffer_incomplete(raw_buffer_incomplete),
+      .buffer_done      (raw_buffer_done)
+  );
 
 endmodule

@@ -149,6 +149,31 @@ bind hr_cube_writer hr_cube_writer_chk u_cube_writer_chk (
     .half_full      ({g_path[1].u_path.half_full_q, g_path[0].u_path.half_full_q})
 );
 
+// Raw capture writer
+bind hr_cube_writer_raw hr_cube_writer_raw_chk u_cube_writer_raw_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_cmd_valid   (wr_cmd_valid),
+    .wr_cmd_ready   (wr_cmd_ready),
+    .wr_cmd         (wr_cmd),
+    .wr_beat_valid  (wr_beat_valid),
+    .wr_beat_ready  (wr_beat_ready),
+    .wr_beat        (wr_beat),
+    .tag_close_valid(tag_close_valid),
+    .tag_open       (tag_open),
+    .tag_readable   (tag_readable),
+    .grant          (grant),
+    .waiting        (state_q == IssueWait),
+    .burst_active   (burst_active_q),
+    .buffer_done    (buffer_done),
+    .beat_push      ({g_lane[1].u_lane.beat_push, g_lane[0].u_lane.beat_push}),
+    .beat_push_ready({g_lane[1].u_lane.beat_push_ready, g_lane[0].u_lane.beat_push_ready}),
+    .data_push      ({g_lane[1].u_lane.u_data_fifo.push_valid, g_lane[0].u_lane.u_data_fifo.push_valid}),
+    .data_push_ready({g_lane[1].u_lane.data_push_ready, g_lane[0].u_lane.data_push_ready}),
+    .zero_push      ({g_lane[1].u_lane.u_zero_fifo.push_valid, g_lane[0].u_lane.u_zero_fifo.push_valid}),
+    .zero_push_ready({g_lane[1].u_lane.zero_push_ready, g_lane[0].u_lane.zero_push_ready})
+);
+
 // Memory port
 bind hr_mem_port hr_mem_port_chk u_mem_port_chk (
     .clk               (clk),

@@ -101,6 +101,7 @@ module hr_top
   localparam int unsigned IrqBits = 10;
   localparam int unsigned RingIndexWidth = 3;
   localparam int unsigned Buffers = 2;
+  localparam int unsigned IrqRawIncomplete = 7;
 
   if (RANGE_LEN_MAX > RangeLenMax || KEPT_BINS_MAX > KeptBinsMax ||
       DOPPLER_LEN_MAX > DopplerLenMax || TX_MAX > TxMax || AZIMUTH_LEN_MAX > AzimuthLenMax ||
@@ -168,6 +169,8 @@ module hr_top
 
   // Interrupt and counter events
   logic [IrqBits-1:0] events_irq_set;
+  logic [IrqBits-1:0] regs_irq_set;
+  logic [3:0] report_frame_status;
   logic [NumCounters-1:0][CounterStepWidth-1:0] events_counter_step;
   logic [3:0] events_frame_status;
   logic [31:0] events_missing_fragments;
@@ -246,6 +249,12 @@ module hr_top
   logic writer_tag_close_valid;
   logic [TagWidth-1:0] writer_tag_close_tag;
   logic [ContextWidth-1:0] writer_tag_close_ctx;
+  logic [NumLanes-1:0] writer_raw_tap_valid;
+  logic writer_raw_tag_open;
+  logic [15:0] writer_raw_incomplete;
+  logic writer_raw_incomplete_event;
+  logic [Buffers-1:0] writer_raw_buffer_incomplete;
+  logic [Buffers-1:0] writer_raw_buffer_done;
 
   // Memory port requesters
   logic [NumWriters-1:0] port_wr_cmd_valid;
@@ -263,6 +272,7 @@ module hr_top
   logic [NumWriters-1:0] port_tag_close_valid;
   logic [NumWriters-1:0][TagWidth-1:0] port_tag_close_tag;
   logic [NumTags-1:0] port_tag_readable;
+  logic [NumTags-1:0] port_tag_open;
   logic port_write_error_valid;
   logic [TagWidth-1:0] port_write_error_tag;
   logic port_read_error_valid;
@@ -456,38 +466,52 @@ module hr_top
       .sat_event_count(fft_sat_event_count)
   );
 
-  // Write range rows into the cube buffer
+  // Write range rows into the cube buffer, and the raw capture tapped at the readout
+  assign writer_raw_tap_valid = aligner_conditioner_valid & conditioner_aligner_ready;
+
   hr_cube_writer #(
       .KEPT_BINS_MAX(KEPT_BINS_MAX)
   ) u_cube_writer (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .ctx_info       (seq_ctx_info),
-      .range_in_valid (fft_writer_valid),
-      .range_in_ready (writer_fft_ready),
-      .range_in       (fft_writer_range),
-      .wr_cmd_valid   (port_wr_cmd_valid[WriterCube]),
-      .wr_cmd_ready   (port_wr_cmd_ready[WriterCube]),
-      .wr_cmd         (port_wr_cmd[WriterCube]),
-      .wr_beat_valid  (port_wr_beat_valid[WriterCube]),
-      .wr_beat_ready  (port_wr_beat_ready[WriterCube]),
-      .wr_beat        (port_wr_beat[WriterCube]),
-      .tag_close_valid(writer_tag_close_valid),
-      .tag_close_tag  (writer_tag_close_tag),
-      .tag_close_ctx  (writer_tag_close_ctx),
-      .saturation     (writer_saturation)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .discard              (seq_abort_active),
+      .ctx_info             (seq_ctx_info),
+      .range_in_valid       (fft_writer_valid),
+      .range_in_ready       (writer_fft_ready),
+      .range_in             (fft_writer_range),
+      .wr_cmd_valid         (port_wr_cmd_valid[WriterCube]),
+      .wr_cmd_ready         (port_wr_cmd_ready[WriterCube]),
+      .wr_cmd               (port_wr_cmd[WriterCube]),
+      .wr_beat_valid        (port_wr_beat_valid[WriterCube]),
+      .wr_beat_ready        (port_wr_beat_ready[WriterCube]),
+      .wr_beat              (port_wr_beat[WriterCube]),
+      .tag_close_valid      (writer_tag_close_valid),
+      .tag_close_tag        (writer_tag_close_tag),
+      .tag_close_ctx        (writer_tag_close_ctx),
+      .saturation           (writer_saturation),
+      .raw_tap_valid        (writer_raw_tap_valid),
+      .raw_tap              (aligner_conditioner_lane),
+      .raw_wr_cmd_valid     (port_wr_cmd_valid[WriterRaw]),
+      .raw_wr_cmd_ready     (port_wr_cmd_ready[WriterRaw]),
+      .raw_wr_cmd           (port_wr_cmd[WriterRaw]),
+      .raw_wr_beat_valid    (port_wr_beat_valid[WriterRaw]),
+      .raw_wr_beat_ready    (port_wr_beat_ready[WriterRaw]),
+      .raw_wr_beat          (port_wr_beat[WriterRaw]),
+      .raw_tag_close_valid  (port_tag_close_valid[WriterRaw]),
+      .raw_tag_open         (writer_raw_tag_open),
+      .raw_tag_readable     (port_tag_readable[TagRaw]),
+      .raw_incomplete       (writer_raw_incomplete),
+      .raw_incomplete_event (writer_raw_incomplete_event),
+      .raw_buffer_incomplete(writer_raw_buffer_incomplete),
+      .raw_buffer_done      (writer_raw_buffer_done)
   );
 
   assign port_tag_close_valid[WriterCube] = writer_tag_close_valid;
-  assign port_tag_close_tag[WriterCube]   = writer_tag_close_tag;
+  assign port_tag_close_tag[WriterCube] = writer_tag_close_tag;
 
-  // Raw capture is not built, so its writer never requests
-  assign port_wr_cmd_valid[WriterRaw]     = 1'b0;
-  assign port_wr_cmd[WriterRaw]           = '0;
-  assign port_wr_beat_valid[WriterRaw]    = 1'b0;
-  assign port_wr_beat[WriterRaw]          = '0;
-  assign port_tag_close_valid[WriterRaw]  = 1'b0;
-  assign port_tag_close_tag[WriterRaw]    = TagRaw;
+  // The raw writer opens its own tag
+  assign port_tag_close_tag[WriterRaw] = TagRaw;
+  assign port_tag_open = seq_tag_open | (NumTags'(writer_raw_tag_open) << TagRaw);
 
   // Serve every requester on the AXI4 manager
   hr_mem_port u_mem_port (
@@ -513,7 +537,7 @@ module hr_top
       .rd_beat                (port_rd_beat),
       .tag_close_valid        (port_tag_close_valid),
       .tag_close_tag          (port_tag_close_tag),
-      .tag_open               (seq_tag_open),
+      .tag_open               (port_tag_open),
       .tag_readable           (port_tag_readable),
       .write_error_valid      (port_write_error_valid),
       .write_error_id         (port_write_error_id),
@@ -687,7 +711,14 @@ module hr_top
     end
   end
 
-  assign report_other_writes_done = doppler_done_q && (&post_groups_readable);
+  assign report_other_writes_done = doppler_done_q && (&post_groups_readable) &&
+      writer_raw_buffer_done[seq_post_buffer];
+
+  // Add the raw capture bit to the header status
+  assign report_frame_status = {
+    events_frame_status[3] || writer_raw_buffer_incomplete[seq_post_buffer],
+    events_frame_status[2:0]
+  };
 
   // Write the detection list and the frame header
   hr_report u_report (
@@ -706,7 +737,7 @@ module hr_top
       .detections_end     (angle_detections_end),
       .cfar_detections    (cfar_detections_total),
       .cfar_not_forwarded (cfar_detections_not_forwarded),
-      .frame_status       (events_frame_status),
+      .frame_status       (report_frame_status),
       .missing_fragments  (events_missing_fragments),
       .ingest_saturation  (events_ingest_saturation),
       .post_saturation    (events_post_saturation),
@@ -827,8 +858,8 @@ module hr_top
       .seq_buffer_owner (seq_buffer_owner),
       .seq_ctx_open     (seq_ctx_open),
       .seq_locked_banks (seq_locked_banks),
-      .raw_incomplete   (16'd0),
-      .irq_set          (events_irq_set),
+      .raw_incomplete   (writer_raw_incomplete),
+      .irq_set          (regs_irq_set),
       .irq_frame_done   (irq_frame_done),
       .irq_error        (irq_error),
       .counter_step     (events_counter_step),
@@ -838,6 +869,12 @@ module hr_top
       .table_rsp_valid  (regs_table_rsp_valid),
       .table_rsp_data   (regs_table_rsp_data)
   );
+
+  // Raise the raw capture interrupt as a capture ends early
+  always_comb begin
+    regs_irq_set = events_irq_set;
+    regs_irq_set[IrqRawIncomplete] = events_irq_set[IrqRawIncomplete] || writer_raw_incomplete_event;
+  end
 
   // Collect counter steps, interrupt sets and the figures of each frame
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_ctx

@@ -118,6 +118,8 @@ module tb_ingest_chain (
   assign table_req.index    = table_req_index;
   assign table_req.data     = table_req_data;
 
+  // The detector stays off here and has its own test
+  /* verilator lint_off PINCONNECTEMPTY */
   hr_conditioner #(
       .RANGE_LEN_MAX(1024)
   ) u_conditioner (
@@ -131,12 +133,15 @@ module tb_ingest_chain (
       .lane_out_ready (conditioned_ready),
       .lane_out       (conditioned),
       .cal_saturation (cal_saturation),
+      .flag_event     (),
+      .flag_adc_event (),
       .table_req_valid(table_req_valid),
       .table_req_ready(table_req_ready),
       .table_req      (table_req),
       .table_rsp_valid(table_rsp_valid),
       .table_rsp_data (table_rsp_data)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   hr_range_fft #(
       .LOG2_MAX(10)
@@ -153,26 +158,45 @@ module tb_ingest_chain (
       .sat_event_count(fft_saturation)
   );
 
+  // Raw capture has its own test, so its tap stays idle here
+  /* verilator lint_off PINCONNECTEMPTY */
   hr_cube_writer #(
       .KEPT_BINS_MAX(512)
   ) u_cube_writer (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctx_info       (ctx_info),
-      .range_in_valid (spectrum_valid),
-      .range_in_ready (spectrum_ready),
-      .range_in       (spectrum),
-      .wr_cmd_valid   (wr_cmd_valid),
-      .wr_cmd_ready   (wr_cmd_ready),
-      .wr_cmd         (wr_cmd),
-      .wr_beat_valid  (wr_beat_valid),
-      .wr_beat_ready  (wr_beat_ready),
-      .wr_beat        (wr_beat),
-      .tag_close_valid(tag_close_valid),
-      .tag_close_tag  (tag_close_tag),
-      .tag_close_ctx  (tag_close_ctx),
-      .saturation     (cube_saturation)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .discard              (1'b0),
+      .ctx_info             (ctx_info),
+      .range_in_valid       (spectrum_valid),
+      .range_in_ready       (spectrum_ready),
+      .range_in             (spectrum),
+      .wr_cmd_valid         (wr_cmd_valid),
+      .wr_cmd_ready         (wr_cmd_ready),
+      .wr_cmd               (wr_cmd),
+      .wr_beat_valid        (wr_beat_valid),
+      .wr_beat_ready        (wr_beat_ready),
+      .wr_beat              (wr_beat),
+      .tag_close_valid      (tag_close_valid),
+      .tag_close_tag        (tag_close_tag),
+      .tag_close_ctx        (tag_close_ctx),
+      .saturation           (cube_saturation),
+      .raw_tap_valid        ('0),
+      .raw_tap              (lane_in),
+      .raw_wr_cmd_valid     (),
+      .raw_wr_cmd_ready     (1'b1),
+      .raw_wr_cmd           (),
+      .raw_wr_beat_valid    (),
+      .raw_wr_beat_ready    (1'b1),
+      .raw_wr_beat          (),
+      .raw_tag_close_valid  (),
+      .raw_tag_open         (),
+      .raw_tag_readable     (1'b1),
+      .raw_incomplete       (),
+      .raw_incomplete_event (),
+      .raw_buffer_incomplete(),
+      .raw_buffer_done      ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign wr_cmd_address = wr_cmd.address;
   assign wr_cmd_beats_minus_one = wr_cmd.beats_minus_one;

@@ -1,0 +1,93 @@
+// Raw capture writer checker
+
+module hr_cube_writer_raw_chk (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    wr_cmd_valid,
+    input logic                                    wr_cmd_ready,
+    input hr_pkg::wr_cmd_t                         wr_cmd,
+    input logic                                    wr_beat_valid,
+    input logic                                    wr_beat_ready,
+    input hr_pkg::wr_beat_t                        wr_beat,
+    input logic                                    tag_close_valid,
+    input logic                                    tag_open,
+    input logic                                    tag_readable,
+    input logic                                    grant,
+    input logic                                    waiting,
+    input logic                                    burst_active,
+    input logic             [                 1:0] buffer_done,
+    input logic             [hr_pkg::NumLanes-1:0] beat_push,
+    input logic             [hr_pkg::NumLanes-1:0] beat_push_ready,
+    input logic             [hr_pkg::NumLanes-1:0] data_push,
+    input logic             [hr_pkg::NumLanes-1:0] data_push_ready,
+    input logic             [hr_pkg::NumLanes-1:0] zero_push,
+    input logic             [hr_pkg::NumLanes-1:0] zero_push_ready
+);
+
+  import hr_pkg::*;
+
+  localparam int unsigned BurstBeats = 8;
+
+  logic [$clog2(BurstBeats)-1:0] beat_index_q;
+
+  // Count the beats of each burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_index_q <= '0;
+    end else if (wr_beat_valid && wr_beat_ready) begin
+      beat_index_q <= beat_index_q + 1'b1;
+    end
+  end
+
+  // Hold an offered command or beat until it is taken
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
+      wr_cmd
+  ));
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(
+      wr_beat
+  ));
+
+  // Write aligned eight-beat bursts on the raw tag, the last flag on the eighth beat
+  a_cmd_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_cmd_valid |-> wr_cmd.beats_minus_one == AxiLenWidth'(BurstBeats - 1) &&
+      wr_cmd.address[7:0] == '0 && wr_cmd.tag == TagRaw);
+  a_beat_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_beat_valid |-> wr_beat.last == (beat_index_q == '1));
+
+  // Open the tag only with a command, close it only between bursts, and start no burst of a later
+  // frame before the tag is readable
+  a_open_with_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_open |-> wr_cmd_valid && wr_cmd_ready);
+  a_close_between_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_close_valid |-> !burst_active && !wr_cmd_valid && !wr_beat_valid);
+  a_no_burst_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !waiting);
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
+    a_done_when_readable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !buffer_done[buffer] ##1 buffer_done[buffer] |-> $past(
+        tag_readable
+    ));
+  end
+
+  // The reservations keep every lane queue from refusing a push, so a lane never stalls
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    a_beat_room :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_push[lane] |-> beat_push_ready[lane]);
+    a_data_room :
+    assert property (@(posedge clk) disable iff (!rst_n) data_push[lane] |-> data_push_ready[lane]);
+    a_zero_room :
+    assert property (@(posedge clk) disable iff (!rst_n) zero_push[lane] |-> zero_push_ready[lane]);
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !wr_cmd_valid && !wr_beat_valid && !tag_close_valid);
+
+endmodule
