@@ -5,6 +5,7 @@ module hr_conditioner #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,
 
     input hr_pkg::ingest_ctx_t [hr_pkg::NumContexts-1:0] ctx_info,
 
@@ -116,6 +117,7 @@ module hr_conditioner #(
     ) u_lane (
         .clk                (clk),
         .rst_n              (rst_n),
+        .flush              (flush),
         .ctx_window_bank    (ctx_window_bank),
         .ctx_cal_bank       (ctx_cal_bank),
         .ctx_intf_enable    (ctx_intf_enable),

@@ -6,6 +6,7 @@ module hr_conditioner_detect #(
     input logic clk,
     input logic rst_n,
     input logic enable,
+    input logic flush,
 
     input logic [hr_pkg::NumContexts-1:0]       ctx_enable,
     input logic [hr_pkg::NumContexts-1:0][ 7:0] ctx_ratio,
@@ -142,6 +143,13 @@ module hr_conditioner_detect #(
       valid_t1 <= 1'b0;
       valid_t2 <= 1'b0;
       valid_t3 <= 1'b0;
+    end else if (flush) begin
+      valid_d1 <= 1'b0;
+      valid_d2 <= 1'b0;
+      valid_d3 <= 1'b0;
+      valid_t1 <= 1'b0;
+      valid_t2 <= 1'b0;
+      valid_t3 <= 1'b0;
     end else if (enable) begin
       valid_d1 <= in_valid;
       valid_d2 <= valid_d1;
@@ -222,7 +230,7 @@ module hr_conditioner_detect #(
   end
 
   // Hold samples until the flags of the next seven of their channel are known
-  assign push = enable && valid_d3;
+  assign push = enable && valid_d3 && !flush;
 
   always_comb begin
     push_entry.sample = item_d3.sample;
@@ -242,7 +250,8 @@ module hr_conditioner_detect #(
   end
 
   assign end_in_queue = end_at != '0;
-  assign pop = enable && (fill_q != '0) && ((fill_q == FillWidth'(QueueDepth)) || end_in_queue);
+  assign pop = enable && !flush && (fill_q != '0) &&
+      ((fill_q == FillWidth'(QueueDepth)) || end_in_queue);
   assign push_index = fill_q - FillWidth'(pop);
 
   // Find the nearest flag ahead of the head within its channel
@@ -277,6 +286,9 @@ module hr_conditioner_detect #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fill_q   <= '0;
+      behind_q <= DistanceWidth'(TaperReach + 1);
+    end else if (flush) begin
       fill_q   <= '0;
       behind_q <= DistanceWidth'(TaperReach + 1);
     end else begin

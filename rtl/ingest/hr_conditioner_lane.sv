@@ -5,6 +5,7 @@ module hr_conditioner_lane #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,
 
     input logic [hr_pkg::NumContexts-1:0] ctx_window_bank,
     input logic [hr_pkg::NumContexts-1:0] ctx_cal_bank,
@@ -69,6 +70,7 @@ module hr_conditioner_lane #(
 
   logic                                  enable;
   logic                                  accept;
+  logic                                  take;
 
   // Table RAM ports
   logic                                  window_ram_enable;
@@ -144,8 +146,11 @@ module hr_conditioner_lane #(
   // Give a pending table access the RAM ports for one cycle
   // A read may not take the port while a stalled sample still waits for its RAM data.
   assign table_access_taken = table_access_valid && (table_access_write || enable || !valid_s1);
-  assign lane_in_ready = enable && !table_access_valid;
-  assign accept = lane_in_valid && lane_in_ready;
+
+  // Take and drop every item offered during a flush
+  assign lane_in_ready = !table_access_valid && (enable || flush);
+  assign take = lane_in_valid && lane_in_ready;
+  assign accept = take && !flush;
 
   // Address the table RAMs
   always_comb begin
@@ -193,6 +198,13 @@ module hr_conditioner_lane #(
   // Track valid samples through the stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1  <= 1'b0;
+      valid_s2  <= 1'b0;
+      valid_mul <= '0;
+      valid_s6  <= 1'b0;
+      valid_s7  <= 1'b0;
+      valid_s8  <= 1'b0;
+    end else if (flush) begin
       valid_s1  <= 1'b0;
       valid_s2  <= 1'b0;
       valid_mul <= '0;
@@ -315,6 +327,7 @@ module hr_conditioner_lane #(
       .clk         (clk),
       .rst_n       (rst_n),
       .enable      (enable),
+      .flush       (flush),
       .ctx_enable  (ctx_intf_enable),
       .ctx_ratio   (ctx_intf_ratio),
       .ctx_tc      (ctx_intf_tc),

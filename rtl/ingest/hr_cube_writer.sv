@@ -5,7 +5,7 @@ module hr_cube_writer #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic discard,
+    input logic flush,
 
     input hr_pkg::ingest_ctx_t [hr_pkg::NumContexts-1:0] ctx_info,
 
@@ -25,6 +25,7 @@ module hr_cube_writer #(
     output logic [hr_pkg::ContextWidth-1:0] tag_close_ctx,
 
     output logic [hr_pkg::NumLanes-1:0] saturation,
+    output logic                        lanes_idle,
 
     // Raw capture from the readout lanes
     input  logic             [hr_pkg::NumLanes-1:0] raw_tap_valid,
@@ -51,9 +52,16 @@ module hr_cube_writer #(
   // Command or tag close, in issue order
   typedef struct packed {
     logic close;
+    logic drop;
     logic [ContextWidth-1:0] ctx;
     wr_cmd_t cmd;
   } issue_t;
+
+  // Beat order entry
+  typedef struct packed {
+    logic drop;
+    logic path;
+  } order_t;
 
   logic     [            NumLanes-1:0]                   path_cmd_valid;
   logic     [            NumLanes-1:0]                   path_cmd_ready;
@@ -82,11 +90,14 @@ module hr_cube_writer #(
 
   logic                                                  order_push_ready;
   logic                                                  order_valid;
+  order_t                                                order_head;
   logic                                                  order_path;
-  // Grants wait for room in the order queue, so its fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                  order_drop;
+  logic                                                  row_drop;
+  logic                                                  beat_take;
   logic     [$clog2(OrderDepth+1)-1:0]                   order_fill;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [            NumLanes-1:0]                   path_idle;
+  logic                                                  raw_idle;
 
   // Run one path per lane
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_path
@@ -95,6 +106,7 @@ module hr_cube_writer #(
     ) u_path (
         .clk              (clk),
         .rst_n            (rst_n),
+        .flush            (flush),
         .ctx_info         (ctx_info),
         .range_in_valid   (range_in_valid[lane]),
         .range_in_ready   (range_in_ready[lane]),
@@ -107,7 +119,8 @@ module hr_cube_writer #(
         .row_beat_valid   (path_beat_valid[lane]),
         .row_beat_ready   (path_beat_ready[lane]),
         .row_beat         (path_beat[lane]),
-        .saturation       (saturation[lane])
+        .saturation       (saturation[lane]),
+        .idle             (path_idle[lane])
     );
   end
 
@@ -120,7 +133,7 @@ module hr_cube_writer #(
   end
 
   assign close_ctx  = close_due[0] ? ContextWidth'(0) : ContextWidth'(1);
-  assign close_push = (close_due != '0) && issue_in_ready;
+  assign close_push = (close_due != '0) && issue_in_ready && !flush;
 
   // Take end-of-frame entries at once and grant rows in turn
   always_comb begin
@@ -143,6 +156,9 @@ module hr_cube_writer #(
     if (!rst_n) begin
       end_frame_seen_q <= '0;
       favour_q         <= 1'b0;
+    end else if (flush) begin
+      // A flush forgets the frame ends it drops, so no tag of an aborted frame is closed
+      end_frame_seen_q <= '0;
     end else begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (end_frame_take[lane]) begin
@@ -159,9 +175,14 @@ module hr_cube_writer #(
   end
 
   // Queue commands and closes for the memory port
+  // Rows of a context that is no longer open, or that arrive during an abort, belong to an aborted
+  // frame, so they are dropped here instead of being written after the abort ends.
+  assign row_drop = flush || !ctx_info[path_cmd_ctx[grant[1]]].open;
+
   always_comb begin
     issue_in_valid = close_push || (grant != '0);
     issue_in.close = close_push;
+    issue_in.drop  = !close_push && row_drop;
     if (close_push) begin
       issue_in.ctx = close_ctx;
       issue_in.cmd.address = '0;
@@ -186,42 +207,45 @@ module hr_cube_writer #(
       .out_data (issue_out)
   );
 
-  assign wr_cmd_valid = issue_out_valid && !issue_out.close;
+  assign wr_cmd_valid = issue_out_valid && !issue_out.close && !issue_out.drop;
   assign wr_cmd = issue_out.cmd;
-  assign issue_out_ready = issue_out.close || wr_cmd_ready;
+  assign issue_out_ready = issue_out.close || issue_out.drop || wr_cmd_ready;
   assign tag_close_valid = issue_out_valid && issue_out.close;
   assign tag_close_tag = issue_out.cmd.tag;
   assign tag_close_ctx = issue_out.ctx;
 
   // Send beats in command order
   hr_fifo #(
-      .WIDTH(1),
+      .WIDTH($bits(order_t)),
       .DEPTH(OrderDepth)
   ) u_order_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(grant != '0),
       .push_ready(order_push_ready),
-      .push_data (grant[1]),
+      .push_data ({row_drop, grant[1]}),
       .pop_valid (order_valid),
-      .pop_ready (wr_beat_valid && wr_beat_ready && wr_beat.last),
-      .pop_data  (order_path),
+      .pop_ready (beat_take && path_beat[order_path].last),
+      .pop_data  (order_head),
       .fill_count(order_fill)
   );
 
-  assign wr_beat_valid = order_valid && path_beat_valid[order_path];
+  assign order_path = order_head.path;
+  assign order_drop = order_head.drop;
+  assign wr_beat_valid = order_valid && !order_drop && path_beat_valid[order_path];
   assign wr_beat = path_beat[order_path];
+  assign beat_take = order_valid && path_beat_valid[order_path] && (order_drop || wr_beat_ready);
 
   always_comb begin
     path_beat_ready = '0;
-    path_beat_ready[order_path] = order_valid && wr_beat_ready;
+    path_beat_ready[order_path] = order_valid && (order_drop || wr_beat_ready);
   end
 
   // Write the raw capture through its own writer
   hr_cube_writer_raw u_raw (
       .clk              (clk),
       .rst_n            (rst_n),
-      .discard          (discard),
+      .flush            (flush),
       .ctx_info         (ctx_info),
       .tap_valid        (raw_tap_valid),
       .tap              (raw_tap),
@@ -237,7 +261,11 @@ module hr_cube_writer #(
       .incomplete       (raw_incomplete),
       .incomplete_event (raw_incomplete_event),
       .buffer_incomplete(raw_buffer_incomplete),
-      .buffer_done      (raw_buffer_done)
+      .buffer_done      (raw_buffer_done),
+      .idle             (raw_idle)
   );
+
+  // Report empty lanes, so that an abort can end once nothing of its frames is left
+  assign lanes_idle = (&path_idle) && !issue_out_valid && (order_fill == '0) && raw_idle;
 
 endmodule

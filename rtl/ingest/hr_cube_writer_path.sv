@@ -5,6 +5,7 @@ module hr_cube_writer_path #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,
 
     input hr_pkg::ingest_ctx_t [hr_pkg::NumContexts-1:0] ctx_info,
 
@@ -21,7 +22,8 @@ module hr_cube_writer_path #(
     input  logic                                        row_beat_ready,
     output hr_pkg::wr_beat_t                            row_beat,
 
-    output logic saturation
+    output logic saturation,
+    output logic idle
 );
 
   import hr_pkg::*;
@@ -121,16 +123,19 @@ module hr_cube_writer_path #(
   logic                                  cmd_push_ready;
   row_cmd_t                              cmd_push;
   row_cmd_t                              cmd_head;
-  // Credits keep the beat queue from overflowing, so its ready is only checked by the bound
-  // checker, and the command queue needs no fill level
+  logic         [$clog2(CmdDepth+1)-1:0] cmd_fill;
+  // Credits keep the beat queue from overflowing, so its ready is only checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                  beat_push_ready;
-  logic         [$clog2(CmdDepth+1)-1:0] cmd_fill;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         [                   1:0] half_free_d;
+  logic         [                   1:0] half_full_d;
+  logic                                  read_half_d;
 
   // Take input while the half being written is open or free, none in reset
-  assign range_in_ready = awake_q && (write_open_q || half_free_q[write_half_q]);
-  assign accept = range_in_valid && range_in_ready;
+  // A flush takes and drops every item, and the full halves still drain.
+  assign range_in_ready = awake_q && (flush || write_open_q || half_free_q[write_half_q]);
+  assign accept = range_in_valid && range_in_ready && !flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,6 +143,11 @@ module hr_cube_writer_path #(
       write_open_q <= 1'b0;
       valid_s1     <= 1'b0;
       awake_q      <= 1'b0;
+    end else if (flush) begin
+      awake_q      <= 1'b1;
+      valid_s1     <= 1'b0;
+      write_open_q <= 1'b0;
+      write_half_q <= half_full_d[read_half_d] ? !read_half_d : read_half_d;
     end else begin
       awake_q  <= 1'b1;
       valid_s1 <= accept;
@@ -186,7 +196,7 @@ module hr_cube_writer_path #(
     if (!rst_n) begin
       valid_s2 <= 1'b0;
     end else begin
-      valid_s2 <= valid_s1;
+      valid_s2 <= valid_s1 && !flush;
     end
   end
 
@@ -210,22 +220,34 @@ module hr_cube_writer_path #(
 
   assign saturation = valid_s2 && sample_s2 && keep_s2 && sat_s2;
 
-  // Track the two halves
+  // Track the two halves, and free every half a flush leaves unfilled
+  always_comb begin
+    half_free_d = half_free_q;
+    half_full_d = half_full_q;
+    if (accept && !write_open_q && (range_in.kind != LaneEmpty)) begin
+      half_free_d[write_half_q] = 1'b0;
+    end
+    if (valid_s2 && close_s2 && !flush) begin
+      half_full_d[half_s2] = 1'b1;
+    end
+    if (half_release) begin
+      half_full_d[read_half_q] = 1'b0;
+      half_free_d[read_half_q] = 1'b1;
+    end
+    if (flush) begin
+      half_free_d = ~half_full_d;
+    end
+  end
+
+  assign read_half_d = half_release ? !read_half_q : read_half_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half_free_q <= '1;
       half_full_q <= '0;
     end else begin
-      if (accept && !write_open_q && (range_in.kind != LaneEmpty)) begin
-        half_free_q[write_half_q] <= 1'b0;
-      end
-      if (valid_s2 && close_s2) begin
-        half_full_q[half_s2] <= 1'b1;
-      end
-      if (half_release) begin
-        half_full_q[read_half_q] <= 1'b0;
-        half_free_q[read_half_q] <= 1'b1;
-      end
+      half_free_q <= half_free_d;
+      half_full_q <= half_full_d;
     end
   end
 
@@ -382,5 +404,9 @@ module hr_cube_writer_path #(
       .pop_data  (row_beat),
       .fill_count(beat_fill)
   );
+
+  // Report an empty path
+  assign idle = !valid_s1 && !valid_s2 && (half_free_q == '1) && (drain_state_q == DrainIdle) &&
+      (cmd_fill == '0) && (beat_fill == '0) && !read_valid_s1 && !read_valid_s2;
 
 endmodule

@@ -8,7 +8,7 @@ module hr_cube_writer_raw
 ) (
     input logic clk,
     input logic rst_n,
-    input logic discard,
+    input logic flush,
 
     input ingest_ctx_t [NumContexts-1:0] ctx_info,
 
@@ -31,7 +31,8 @@ module hr_cube_writer_raw
     output logic [RawCaptures-1:0] incomplete,
     output logic                   incomplete_event,
     output logic [    Buffers-1:0] buffer_incomplete,
-    output logic [    Buffers-1:0] buffer_done
+    output logic [    Buffers-1:0] buffer_done,
+    output logic                   idle
 );
 
   localparam int unsigned EntryFillWidth = $clog2(RawEntryDepth + 1);
@@ -120,8 +121,8 @@ module hr_cube_writer_raw
   logic                                                          cmd_fire;
   logic                                                          beat_fire;
   logic                                                          tag_opened_q;
-  logic                                                          discard_q;
-  logic                                                          discard_start;
+  logic                                                          flush_q;
+  logic                                                          flush_start;
   logic                                                          close_go;
   logic                                                          close_done;
   logic                                                          close_buffer_q;
@@ -134,7 +135,7 @@ module hr_cube_writer_raw
     ) u_lane (
         .clk                    (clk),
         .rst_n                  (rst_n),
-        .discard                (discard),
+        .flush                  (flush),
         .ctx_info               (ctx_info),
         .ctx_truncated          (truncated_q),
         .tap_valid              (tap_valid[lane]),
@@ -203,7 +204,7 @@ module hr_cube_writer_raw
       status_ctx_q        <= '0;
       buffer_incomplete_q <= '0;
       incomplete_event_q  <= 1'b0;
-    end else if (discard) begin
+    end else if (flush) begin
       active_q            <= '0;
       eof_seen_q          <= '0;
       capture_started_q   <= '0;
@@ -273,13 +274,13 @@ module hr_cube_writer_raw
   // close waits for its responses
   assign grant_zero = data_ready == '0;
   assign candidates = grant_zero ? zero_ready : data_ready;
-  assign grant = !discard && (state_q == IssueRun) && !burst_active_q && (candidates != '0);
+  assign grant = !flush && (state_q == IssueRun) && !burst_active_q && (candidates != '0);
   assign grant_lane = candidates[favour_q] ? favour_q : !favour_q;
 
   assign cmd_fire = wr_cmd_valid && wr_cmd_ready;
   assign beat_fire = wr_beat_valid && wr_beat_ready;
   assign burst_done = burst_active_q && !cmd_pending_q && (beats_left_q == '0);
-  assign discard_start = discard && !discard_q;
+  assign flush_start = flush && !flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,10 +307,10 @@ module hr_cube_writer_raw
       if (beat_fire) begin
         beats_left_q <= beats_left_q - 1'b1;
       end
-      if (discard && burst_active_q) begin
+      if (flush && burst_active_q) begin
         burst_orphan_q <= 1'b1;
       end
-      if (close_done || discard_start) begin
+      if (close_done || flush_start) begin
         tag_opened_q <= 1'b0;
       end
     end
@@ -328,7 +329,7 @@ module hr_cube_writer_raw
   // Send the command and the beats of the burst
   // A burst cut by an abort still sends its beats, as zeros, because its command may be taken, and
   // leaves the queues to the drop counts.
-  assign orphan = burst_orphan_q || discard;
+  assign orphan = burst_orphan_q || flush;
 
   assign wr_cmd_valid = burst_active_q && cmd_pending_q;
   assign wr_cmd.address = {burst_address_q, RawBurstAddrLsb'(0)};
@@ -342,8 +343,8 @@ module hr_cube_writer_raw
   assign wr_beat.last = beats_left_q == BeatLeftWidth'(1);
 
   // Close the raw tag once both lanes reach the end of a frame, then wait for its responses
-  assign close_go = !discard && (state_q == IssueRun) && !burst_active_q && (at_eof == '1);
-  assign close_done = !discard && (state_q == IssueWait) && (close_wait_q == '0) && tag_readable;
+  assign close_go = !flush && (state_q == IssueRun) && !burst_active_q && (at_eof == '1);
+  assign close_done = !flush && (state_q == IssueWait) && (close_wait_q == '0) && tag_readable;
   assign tag_close_valid = close_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,10 +352,10 @@ module hr_cube_writer_raw
       state_q       <= IssueRun;
       close_wait_q  <= '0;
       buffer_done_q <= '0;
-      discard_q     <= 1'b0;
+      flush_q       <= 1'b0;
     end else begin
-      discard_q <= discard;
-      if (discard) begin
+      flush_q <= flush;
+      if (flush) begin
         state_q       <= IssueRun;
         buffer_done_q <= '0;
       end else begin
@@ -422,7 +423,7 @@ module hr_cube_writer_raw
       drop_beats_q <= '0;
     end else begin
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (discard_start) begin
+        if (flush_start) begin
           zero_done_q[lane]  <= '0;
           zero_burst_q[lane] <= '0;
           drop_data_q[lane]  <= data_fill[lane];
@@ -451,6 +452,15 @@ module hr_cube_writer_raw
           end
         end
       end
+    end
+  end
+
+  // Report an empty raw writer
+  always_comb begin
+    idle = !burst_active_q;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      idle = idle && (data_fill[lane] == '0) && (zero_fill[lane] == '0) && (beat_fill[lane] == '0) &&
+          !dropping[lane];
     end
   end
 

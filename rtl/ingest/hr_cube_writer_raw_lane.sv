@@ -10,7 +10,7 @@ module hr_cube_writer_raw_lane
 ) (
     input logic clk,
     input logic rst_n,
-    input logic discard,
+    input logic flush,
 
     input ingest_ctx_t [NumContexts-1:0]                  ctx_info,
     input logic        [NumContexts-1:0][RawCaptures-1:0] ctx_truncated,
@@ -106,7 +106,7 @@ module hr_cube_writer_raw_lane
     if (!rst_n) begin
       valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= tap_valid && !discard;
+      valid_s1 <= tap_valid && !flush;
     end
   end
 
@@ -117,7 +117,7 @@ module hr_cube_writer_raw_lane
   end
 
   // Place the item in the lane's rows of its capture
-  assign active = valid_s1 && !discard;
+  assign active = valid_s1 && !flush;
   assign is_sample = item_s1.kind == LaneSample;
   assign is_eof = item_s1.kind == LaneEndFrame;
   assign capture = RawCaptureWidth'(item_s1.chirp - ctx_info[item_s1.ctx].desc.raw_first);
@@ -137,7 +137,7 @@ module hr_cube_writer_raw_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chirp_valid_q <= 1'b0;
-    end else if (discard) begin
+    end else if (flush) begin
       chirp_valid_q <= 1'b0;
     end else if (start) begin
       chirp_valid_q <= 1'b1;
@@ -176,7 +176,7 @@ module hr_cube_writer_raw_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_open_q <= 1'b0;
-    end else if (discard) begin
+    end else if (flush) begin
       burst_open_q <= 1'b0;
     end else if (burst_first) begin
       burst_open_q <= burst_take;

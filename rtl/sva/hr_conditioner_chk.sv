@@ -3,6 +3,7 @@
 module hr_conditioner_chk (
     input logic                                               clk,
     input logic                                               rst_n,
+    input logic                                               flush,
     input hr_pkg::ingest_ctx_t [hr_pkg::NumContexts-1:0]      ctx_info,
     input logic                [   hr_pkg::NumLanes-1:0]      lane_in_valid,
     input logic                [   hr_pkg::NumLanes-1:0]      lane_in_ready,
@@ -32,6 +33,7 @@ module hr_conditioner_chk (
   localparam int unsigned FlightWidth = 8;
 
   logic [FlightWidth-1:0] in_flight_q         [NumLanes];
+  logic [   NumLanes-1:0] flushed_q;
   logic                   table_outstanding_q;
 
   // Count items inside each lane and table accesses awaiting a response
@@ -40,12 +42,23 @@ module hr_conditioner_chk (
       for (int lane = 0; lane < NumLanes; lane++) begin
         in_flight_q[lane] <= '0;
       end
+      flushed_q           <= '0;
       table_outstanding_q <= 1'b0;
     end else begin
+      // A flush drops what the lane holds, except the items already in its output skid
       for (int lane = 0; lane < NumLanes; lane++) begin
-        in_flight_q[lane] <= in_flight_q[lane] +
-            FlightWidth'(lane_in_valid[lane] && lane_in_ready[lane]) -
-            FlightWidth'(lane_out_valid[lane] && lane_out_ready[lane]);
+        if (flush) begin
+          in_flight_q[lane] <= '0;
+          flushed_q[lane]   <= 1'b1;
+        end else if (flushed_q[lane]) begin
+          flushed_q[lane] <= lane_out_valid[lane];
+          in_flight_q[lane] <= in_flight_q[lane] +
+              FlightWidth'(lane_in_valid[lane] && lane_in_ready[lane]);
+        end else begin
+          in_flight_q[lane] <= in_flight_q[lane] +
+              FlightWidth'(lane_in_valid[lane] && lane_in_ready[lane]) -
+              FlightWidth'(lane_out_valid[lane] && lane_out_ready[lane]);
+        end
       end
       if (table_req_valid && table_req_ready) begin
         table_outstanding_q <= 1'b1;
@@ -76,7 +89,7 @@ module hr_conditioner_chk (
         in_flight_q[lane] <= FlightWidth'(LaneCapacity));
     a_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lane_out_valid[lane] |-> in_flight_q[lane] != '0);
+        lane_out_valid[lane] && !flushed_q[lane] && !flush |-> in_flight_q[lane] != '0);
 
     // Keep the input closed while a table access waits for the RAM port
     a_table_blocks_input :

@@ -83,6 +83,7 @@ bind hr_aligner hr_aligner_chk #(
 bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .flush           (flush),
     .ctx_info        (ctx_info),
     .lane_in_valid   (lane_in_valid),
     .lane_in_ready   (lane_in_ready),

@@ -250,6 +250,10 @@ module hr_top
   logic [TagWidth-1:0] writer_tag_close_tag;
   logic [ContextWidth-1:0] writer_tag_close_ctx;
   logic [NumLanes-1:0] writer_raw_tap_valid;
+  // Leave the lane idle open, because the sequencer does not wait for the ingest lanes yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic writer_lanes_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic writer_raw_tag_open;
   logic [15:0] writer_raw_incomplete;
   logic writer_raw_incomplete_event;
@@ -428,6 +432,7 @@ module hr_top
   ) u_conditioner (
       .clk            (clk),
       .rst_n          (rst_sync_n),
+      .flush          (seq_abort_active),
       .ctx_info       (seq_ctx_info),
       .lane_in_valid  (aligner_conditioner_valid),
       .lane_in_ready  (conditioner_aligner_ready),
@@ -474,7 +479,7 @@ module hr_top
   ) u_cube_writer (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
-      .discard              (seq_abort_active),
+      .flush                (seq_abort_active),
       .ctx_info             (seq_ctx_info),
       .range_in_valid       (fft_writer_valid),
       .range_in_ready       (writer_fft_ready),
@@ -489,6 +494,7 @@ module hr_top
       .tag_close_tag        (writer_tag_close_tag),
       .tag_close_ctx        (writer_tag_close_ctx),
       .saturation           (writer_saturation),
+      .lanes_idle           (writer_lanes_idle),
       .raw_tap_valid        (writer_raw_tap_valid),
       .raw_tap              (aligner_conditioner_lane),
       .raw_wr_cmd_valid     (port_wr_cmd_valid[WriterRaw]),

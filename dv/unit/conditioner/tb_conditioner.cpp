@@ -135,6 +135,7 @@ class Bench {
     measure_rate();
     check_saturation();
     reset_mid_traffic();
+    flush_mid_traffic();
     check_quiet();
 
     check_saturation();
@@ -146,6 +147,7 @@ class Bench {
  private:
   // Assert reset with a falling edge so the asynchronous reset acts before the first clock
   void reset() {
+    top_->flush = 0;
     top_->in_valid = 0;
     top_->out_ready = 0;
     top_->table_req_valid = 0;
@@ -315,6 +317,7 @@ class Bench {
       cal_banks |= static_cast<uint32_t>(traffic.cal_bank[ctx]) << ctx;
     }
     top_->ctx_window_bank = window_banks;
+    top_->ctx_log2_samples = static_cast<uint32_t>(traffic.log2n[0] | traffic.log2n[1] << 4);
     top_->ctx_cal_bank = cal_banks;
     uint32_t detect_enable = 0, ratio = 0, tc = 0, level = 0, est_init = 0;
     for (int ctx = 0; ctx < 2; ++ctx) {
@@ -485,6 +488,39 @@ class Bench {
     settle();
   }
 
+  // Flush in mid-channel, as an abort does: items offered during it are dropped, at most the two items
+  // of the output skid still leave, and the traffic after it is bit-exact
+  void flush_mid_traffic() {
+    check_saturation();
+    const Traffic before = {"cut short by a flush", {6, 8}, {0, 1}, {1, 0}, 12, 0.1, 0.2, 0.0};
+    queue_traffic(before);
+    for (int cycle = 0; cycle < 900; ++cycle) tick();
+    for (int lane = 0; lane < kLanes; ++lane) {
+      drivers_[lane].clear();
+      expected_[lane].clear();
+      ingest::Item junk;
+      junk.kind = ingest::kEmpty;
+      drivers_[lane].push(junk);
+    }
+    checker_.progress("flush with the lanes in mid-channel");
+    top_->flush = 1;
+    flushing_ = true;
+    for (int cycle = 0; cycle < 40; ++cycle) tick();
+    checker_.check(drivers_[0].idle() && drivers_[1].idle(), "items offered during the flush were not taken");
+    top_->flush = 0;
+    for (int cycle = 0; cycle < 100; ++cycle) tick();
+    flushing_ = false;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      checker_.check(stale_[lane] <= 2, "lane %d: %d items left the lane after the flush", lane, stale_[lane]);
+      checker_.progress("lane %d: %d items left the skid after the flush", lane, stale_[lane]);
+      sat_seen_[lane] = sat_expected_[lane] = 0;
+      flag_seen_[lane] = flag_expected_[lane] = adc_seen_[lane] = adc_expected_[lane] = 0;
+    }
+    const Traffic after = {"after the flush", {5, 7}, {1, 0}, {0, 1}, 8, 0.1, 0.2, 0.0};
+    run_traffic(after, -1);
+    check_saturation();
+  }
+
   // Nothing may come out once every item has been seen
   void check_quiet() {
     stall_ = 0.0;
@@ -497,6 +533,10 @@ class Bench {
   }
 
   void receive(int lane) {
+    if (flushing_) {
+      ++stale_[lane];
+      return;
+    }
     if (!checker_.check(!expected_[lane].empty(), "lane %d: unexpected output", lane)) return;
     Expected &expected = expected_[lane].front();
     const ingest::Item &item = expected.item;
@@ -543,6 +583,8 @@ class Bench {
   bool window_bank_[2] = {false, false};
   bool cal_bank_[2] = {false, false};
   double stall_ = 0.0;
+  bool flushing_ = false;
+  int stale_[kLanes] = {0, 0};
   uint64_t sat_seen_[kLanes] = {0, 0};
   uint64_t sat_expected_[kLanes] = {0, 0};
   uint64_t flag_seen_[kLanes] = {0, 0};

@@ -3,9 +3,11 @@
 module tb_conditioner (
     input logic clk,
     input logic rst_n,
+    input logic flush,
 
     input logic [1:0] ctx_window_bank,
     input logic [1:0] ctx_cal_bank,
+    input logic [1:0][3:0] ctx_log2_samples,
     input logic [1:0] ctx_intf_enable,
     input logic [1:0][7:0] ctx_intf_ratio,
     input logic [1:0][3:0] ctx_intf_tc,
@@ -69,6 +71,7 @@ module tb_conditioner (
       ctx_info[ctx]                        = '0;
       ctx_info[ctx].desc.bank_range_window = ctx_window_bank[ctx];
       ctx_info[ctx].desc.bank_rx_cal       = ctx_cal_bank[ctx];
+      ctx_info[ctx].desc.log2_samples      = ctx_log2_samples[ctx];
       ctx_info[ctx].desc.intf_enable       = ctx_intf_enable[ctx];
       ctx_info[ctx].desc.intf_ratio        = ctx_intf_ratio[ctx];
       ctx_info[ctx].desc.intf_tc           = ctx_intf_tc[ctx];
@@ -116,6 +119,7 @@ module tb_conditioner (
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .flush          (flush),
       .ctx_info       (ctx_info),
       .lane_in_valid  (in_valid),
       .lane_in_ready  (in_ready),

@@ -113,7 +113,7 @@ class Bench {
  private:
   void reset() {
     top_->in_valid = 0;
-    top_->discard = 0;
+    top_->flush = 0;
     top_->raw_cmd_ready = 0;
     top_->raw_beat_ready = 0;
     top_->raw_tag_readable = 0;
@@ -220,13 +220,15 @@ class Bench {
     const size_t total = lanes_[0].size();
     while (lanes_[0].size() > total / 2) tick();
     checker_.progress("abort with %zu and %zu items left on the lanes", lanes_[0].size(), lanes_[1].size());
-    top_->discard = 1;
+    top_->flush = 1;
     aborting_ = true;
+    const uint64_t abort_cycle = checker_.cycles();
     for (auto &lane : lanes_) lane.clear();
     frames_.clear();
     for (int cycle = 0; cycle < 40; ++cycle) tick();
-    while (!pending_.empty() || !commands_.empty()) tick();
-    top_->discard = 0;
+    while (!pending_.empty() || !commands_.empty() || !top_->lanes_idle) tick();
+    checker_.progress("lanes idle %llu cycles after the abort began", static_cast<unsigned long long>(checker_.cycles() - abort_cycle));
+    top_->flush = 0;
     aborting_ = false;
     tick();
   }

@@ -3,7 +3,7 @@
 module tb_cube_writer (
     input logic clk,
     input logic rst_n,
-    input logic discard,
+    input logic flush,
 
     input logic [1:0][ 3:0] ctx_log2_samples,
     input logic [1:0][27:0] ctx_raw_address,
@@ -40,6 +40,7 @@ module tb_cube_writer (
     output logic        raw_incomplete_event,
     output logic [ 1:0] raw_buffer_incomplete,
     output logic [ 1:0] raw_buffer_done,
+    output logic        lanes_idle,
     output logic [ 2:0] cover_events
 );
 
@@ -69,16 +70,16 @@ module tb_cube_writer (
   // Pack the lane items
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      tap[lane]               = '0;
-      tap[lane].kind          = lane_kind_e'(in_kind[lane]);
-      tap[lane].ctx           = in_ctx[lane];
-      tap[lane].chirp         = in_chirp[lane];
-      tap[lane].rx            = in_rx[lane];
-      tap[lane].index         = in_index[lane];
-      tap[lane].first         = in_first[lane];
-      tap[lane].last          = in_last[lane];
-      tap[lane].capture       = in_capture[lane];
-      tap[lane].sample        = in_sample[lane];
+      tap[lane]         = '0;
+      tap[lane].kind    = lane_kind_e'(in_kind[lane]);
+      tap[lane].ctx     = in_ctx[lane];
+      tap[lane].chirp   = in_chirp[lane];
+      tap[lane].rx      = in_rx[lane];
+      tap[lane].index   = in_index[lane];
+      tap[lane].first   = in_first[lane];
+      tap[lane].last    = in_last[lane];
+      tap[lane].capture = in_capture[lane];
+      tap[lane].sample  = in_sample[lane];
     end
     range_idle = '0;
   end
@@ -89,7 +90,7 @@ module tb_cube_writer (
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .discard              (discard),
+      .flush                (flush),
       .ctx_info             (ctx_info),
       .range_in_valid       ('0),
       .range_in_ready       (),
@@ -104,6 +105,7 @@ module tb_cube_writer (
       .tag_close_tag        (),
       .tag_close_ctx        (),
       .saturation           (),
+      .lanes_idle           (lanes_idle),
       .raw_tap_valid        (in_valid),
       .raw_tap              (tap),
       .raw_wr_cmd_valid     (raw_cmd_valid),
@@ -122,11 +124,11 @@ module tb_cube_writer (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign raw_cmd_address         = raw_cmd.address;
+  assign raw_cmd_address = raw_cmd.address;
   assign raw_cmd_beats_minus_one = raw_cmd.beats_minus_one;
-  assign raw_cmd_tag             = raw_cmd.tag;
-  assign raw_beat_data           = raw_beat.data;
-  assign raw_beat_last           = raw_beat.last;
+  assign raw_cmd_tag = raw_cmd.tag;
+  assign raw_beat_data = raw_beat.data;
+  assign raw_beat_last = raw_beat.last;
 
   // Flag the cases the testbench must reach
   assign cover_events[0] = u_dut.u_raw.g_lane[0].u_lane.zero_push &&

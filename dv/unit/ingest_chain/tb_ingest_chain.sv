@@ -125,6 +125,7 @@ module tb_ingest_chain (
   ) u_conditioner (
       .clk            (clk),
       .rst_n          (rst_n),
+      .flush          (1'b0),
       .ctx_info       (ctx_info),
       .lane_in_valid  (in_valid),
       .lane_in_ready  (in_ready),
@@ -165,7 +166,7 @@ module tb_ingest_chain (
   ) u_cube_writer (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .discard              (1'b0),
+      .flush                (1'b0),
       .ctx_info             (ctx_info),
       .range_in_valid       (spectrum_valid),
       .range_in_ready       (spectrum_ready),
@@ -180,6 +181,7 @@ module tb_ingest_chain (
       .tag_close_tag        (tag_close_tag),
       .tag_close_ctx        (tag_close_ctx),
       .saturation           (cube_saturation),
+      .lanes_idle           (),
       .raw_tap_valid        ('0),
       .raw_tap              (lane_in),
       .raw_wr_cmd_valid     (),
