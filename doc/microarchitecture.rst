@@ -43,7 +43,8 @@ Units and their streams
    * - ``hr_conditioner``
      - two ``lane_t`` streams, range window and RX calibration tables
        (``table_req_t``)
-     - two ``lane_t`` streams carrying conditioned samples, saturation pulses
+     - two ``lane_t`` streams carrying conditioned samples, saturation pulses,
+       flagged-sample and ADC-level pulses
    * - ``hr_range_fft``
      - two ``lane_t`` streams
      - two ``range_out_t`` streams (bit-reversed order, natural bin attached),
@@ -51,7 +52,9 @@ Units and their streams
    * - ``hr_cube_writer``
      - two ``range_out_t`` streams, contexts
      - ``wr_cmd_t`` and ``wr_beat_t`` streams, tag close pulses, saturation
-       pulses
+       pulses, and for the raw capture tapped at the readout lanes a second
+       write stream, raw tag open and close pulses, ``RAW_STATUS`` and the
+       per-buffer incomplete and complete bits
    * - ``hr_mem_port``
      - write and read streams of every requester, tag close pulses
      - AXI4 manager, read data per requester, per-tag readable status, error
@@ -108,6 +111,44 @@ flag. The range FFT keeps markers in order with the transforms around them,
 and the cube writer closes the buffer tag once both lanes have passed the
 end-of-frame marker of that context and every row command before it has
 been accepted. A context must not be reloaded before that tag close.
+
+Interference detector
+---------------------
+
+The detector sits between the calibration and the window multiply of each
+conditioner lane. It forms the envelope in two stages and closes the
+estimate loop in the third, which holds one cycle per sample of the same RX.
+The burst test is a single signed sum of the partial products of
+``est * ratio`` and ``-16 env``, and the update is rewritten as
+``est - (est >> tc) + (env >> tc) - borrow``, with the borrow taken from a
+compare of the bits below ``tc``. The loop therefore holds one 16 x 8
+multiply-compare or one four-input add, in parallel, followed by two
+multiplexers. An eight-entry queue holds each sample until the flags of the
+next seven samples of its channel are known, or until the channel's last
+sample is queued. The head leaves with its distance to the nearest flag, the
+taper multiply and its rounding take one stage each, and the window multiply
+follows. A full queue always releases its head, so the lane keeps one sample
+per cycle.
+
+Raw capture
+-----------
+
+The raw writer of the cube writer taps both readout lanes ahead of the
+conditioner. Each lane gathers eight samples into a beat, reserves a whole
+eight-beat burst in its FIFO at the burst's first sample, and queues the
+zero rows of a chirp once the lane has left that chirp. The issue stage
+sends queued samples ahead of zero rows and alternates the lanes burst by
+burst. At each frame end it closes the raw tag and waits for it to become
+readable, which marks the frame's raw writes complete for the report writer.
+
+Abort flush
+-----------
+
+While the abort runs, the conditioner and the cube writer take and drop
+every lane item. The conditioner empties its pipeline at once. The cube
+writer frees every half it has not filled, drops the rows and raw writes it
+still holds and closes no tag, and its ``lanes_idle`` output rises once
+nothing is left.
 
 Table port
 ----------

@@ -49,7 +49,12 @@ Unit tests
    * - ``conditioner``
      - ``hr_conditioner``
      - Bit-exact against the model with random tables in both banks, two
-       contexts, table reads through the table port
+       contexts, table reads through the table port, the interference
+       detector at its edges (bursts at the first and last sample, tapers
+       of two bursts overlapping, ratio 0, 1 and 255, tc 0 and 15,
+       ``ADC_LEVEL`` 1 and 32,768, detector off in one context) and with
+       random settings, flagged-sample counts, two samples per cycle with
+       the detector on, a flush in mid-channel
    * - ``range_fft``
      - ``hr_range_fft``
      - Both paths at 16 to 1,024 points, schedules, gaps and output stalls
@@ -57,6 +62,13 @@ Unit tests
      - Conditioner, range FFT and cube writer
      - DRAM image bit-exact over eleven frames of two contexts, skipped
        channels writing nothing, tag close after the last row command
+   * - ``cube_writer``
+     - ``hr_cube_writer`` (raw capture)
+     - Raw region bit-exact against an image built from the samples sent, at
+       N of 16 to 1,024, with zero rows for missing MMICs and empty chirps,
+       16 captures at full lane rate without loss, two frames overlapping,
+       truncation under memory stalls matching ``RAW_STATUS`` and the
+       header bit, the raw tag closed per frame, an abort in mid-capture
    * - ``doppler``
      - ``hr_doppler``
      - Doppler output, map and addresses bit-exact at D of 16, 64 and 256
