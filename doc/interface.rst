@@ -815,8 +815,8 @@ holds per lane 64 beats of samples, 16 bursts and 16 chirps of zero rows. A
 lane starts a burst only when its FIFO has room for the whole burst, and
 queues the zero rows of a chirp only when it has room for them. Queued
 samples are written ahead of zero rows. When it has no room, the capture of that chirp ends on both lanes: the
-bursts already queued are written, no later sample or zero row of that chirp
-is written, its bit in ``RAW_STATUS.INCOMPLETE`` is set and
+bursts already started are completed and written, no later burst or zero row
+of that chirp is written, its bit in ``RAW_STATUS.INCOMPLETE`` is set and
 ``IRQ_STATUS.RAW_INCOMPLETE`` is set. Capture never stalls the lanes.
 ``RAW_STATUS.INCOMPLETE`` is cleared when the first captured chirp of a frame
 reaches the raw writer, and bit 3 of the frame header status is set when any
