@@ -68,7 +68,8 @@ Unit tests
        N of 16 to 1,024, with zero rows for missing MMICs and empty chirps,
        16 captures at full lane rate without loss, two frames overlapping,
        truncation under memory stalls matching ``RAW_STATUS`` and the
-       header bit, the raw tag closed per frame, an abort in mid-capture
+       header bit, the raw tag closed per frame, an abort in mid-capture, a
+       flush with cube rows and cut channels held, idle lanes after it
    * - ``doppler``
      - ``hr_doppler``
      - Doppler output, map and addresses bit-exact at D of 16, 64 and 256

@@ -52,6 +52,15 @@ struct Burst {
   bool drop = false;
 };
 
+// Range FFT output item on a lane
+struct RangeItem {
+  int kind = ingest::kSample;
+  int ctx = 0;
+  int rx = 0;
+  int bin = 0;
+  bool last = false;
+};
+
 class Bench {
  public:
   Bench() : top_(std::make_unique<Vtb>()), checker_("cube_writer", kCycleLimit), random_(ingest::stimulus_seed(0x52415743)) {}
@@ -104,6 +113,9 @@ class Bench {
     abort_frame({0, 9, 8, 0, 8, 0.7});
     run_frame({1, 6, 6, 0, 6, 0.6}, true);
 
+    checker_.progress("cube rows around a flush");
+    flush_cube_rows();
+
     checker_.progress("%llu raw words checked, %llu bursts, %llu cycles", static_cast<unsigned long long>(words_checked_),
                       static_cast<unsigned long long>(bursts_), static_cast<unsigned long long>(checker_.cycles()));
     coverage_.report(checker_);
@@ -117,6 +129,10 @@ class Bench {
     top_->raw_cmd_ready = 0;
     top_->raw_beat_ready = 0;
     top_->raw_tag_readable = 0;
+    top_->range_valid = 0;
+    top_->cube_cmd_ready = 1;
+    top_->cube_beat_ready = 1;
+    top_->ctx_cube_base = uint64_t{0x10000} | uint64_t{0x20000} << 28;
     top_->clk = 0;
     top_->rst_n = 1;
     top_->eval();
@@ -235,6 +251,7 @@ class Bench {
 
   void tick() {
     drive_lanes();
+    drive_range();
     const bool stalled = stall_every_ != 0 && (checker_.cycles() % stall_every_) < stall_length_;
     top_->raw_cmd_ready = !stalled && random_.chance(ready_);
     top_->raw_beat_ready = !stalled && random_.chance(ready_);
@@ -252,13 +269,17 @@ class Bench {
       tag_closed_ = true;
     }
     if (top_->raw_incomplete_event) truncated_seen_ = true;
+    if (top_->cube_cmd_valid && top_->cube_cmd_ready) cube_commands_.push_back(top_->cube_cmd_address);
+    cube_closes_ += top_->cube_close_valid;
     respond();
     const bool moved = top_->in_valid || (top_->raw_beat_valid && top_->raw_beat_ready);
+    const uint32_t range_taken = top_->range_valid & top_->range_ready;
 
     top_->clk = 1;
     top_->eval();
     for (int lane = 0; lane < kLanes; ++lane) {
       if (top_->in_valid >> lane & 1) lanes_[lane].pop_front();
+      if (range_taken >> lane & 1) range_[lane].pop_front();
     }
     tag_readable_q_ = tag_closed_ && outstanding_ == 0;
 
@@ -281,6 +302,87 @@ class Bench {
       std::printf("FAIL cube_writer: no progress for %llu cycles\n", static_cast<unsigned long long>(kQuietLimit));
       std::exit(1);
     }
+  }
+
+  void drive_range() {
+    uint32_t valid = 0, kind = 0, ctx = 0, rx = 0, bin = 0, last = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if (range_[lane].empty()) continue;
+      const RangeItem &item = range_[lane].front();
+      valid |= 1u << lane;
+      kind |= static_cast<uint32_t>(item.kind) << (2 * lane);
+      ctx |= static_cast<uint32_t>(item.ctx) << lane;
+      rx |= static_cast<uint32_t>(item.rx) << (4 * lane);
+      bin |= static_cast<uint32_t>(item.bin) << (10 * lane);
+      last |= static_cast<uint32_t>(item.last) << lane;
+    }
+    top_->range_valid = valid;
+    top_->range_kind = kind;
+    top_->range_ctx = ctx;
+    top_->range_rx = rx;
+    top_->range_bin = bin;
+    top_->range_last = last;
+    top_->range_re = 0;
+  }
+
+  void push_channel(int lane, int rx, int bins, bool whole) {
+    for (int bin = 0; bin < bins; ++bin) {
+      RangeItem item;
+      item.rx = rx;
+      item.bin = bin;
+      item.last = whole && bin == bins - 1;
+      range_[lane].push_back(item);
+    }
+  }
+
+  // Hold whole rows and cut channels in the cube writer with the memory stalled, flush, then check that
+  // only the two rows already in the issue queue may leave, that the lanes report idle, and that the
+  // next frame writes its rows
+  void flush_cube_rows() {
+    constexpr uint64_t kCubeBase = uint64_t{0x10000} << 12;
+    top_->cube_cmd_ready = 0;
+    top_->cube_beat_ready = 0;
+    push_channel(0, 0, 16, true);
+    push_channel(0, 1, 16, true);
+    push_channel(0, 2, 8, false);
+    push_channel(1, 8, 16, true);
+    push_channel(1, 9, 5, false);
+    for (int cycle = 0; cycle < 80; ++cycle) tick();
+    checker_.progress("%zu and %zu range items wait before the flush", range_[0].size(), range_[1].size());
+    checker_.check(top_->cube_cmd_valid, "no row command waits before the flush");
+
+    top_->flush = 1;
+    aborting_ = true;
+    top_->cube_cmd_ready = 1;
+    top_->cube_beat_ready = 1;
+    uint64_t cycles = 0;
+    do {
+      tick();
+      ++cycles;
+    } while (!top_->lanes_idle && cycles < 1000);
+    checker_.check(top_->lanes_idle, "lanes not idle %llu cycles into the flush", static_cast<unsigned long long>(cycles));
+    checker_.check(range_[0].empty() && range_[1].empty(), "range items offered during the flush were not taken");
+    checker_.check(cube_commands_.size() <= 2 && cube_closes_ == 0, "%zu row commands and %d tag closes during the flush",
+                   cube_commands_.size(), cube_closes_);
+    checker_.progress("lanes idle %llu cycles into the flush, %zu row commands left before it", static_cast<unsigned long long>(cycles),
+                      cube_commands_.size());
+    top_->flush = 0;
+    aborting_ = false;
+    for (int cycle = 0; cycle < 20; ++cycle) tick();
+    cube_commands_.clear();
+
+    push_channel(0, 2, 16, true);
+    push_channel(1, 10, 16, true);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      RangeItem marker;
+      marker.kind = ingest::kEndFrame;
+      range_[lane].push_back(marker);
+    }
+    for (int cycle = 0; cycle < 300; ++cycle) tick();
+    std::sort(cube_commands_.begin(), cube_commands_.end());
+    checker_.check(cube_commands_.size() == 2 && cube_commands_[0] == kCubeBase + 2 * 1024 &&
+                       cube_commands_[1] == kCubeBase + 10 * 1024 && cube_closes_ == 1,
+                   "after the flush: %zu row commands, %d tag closes", cube_commands_.size(), cube_closes_);
   }
 
   void drive_lanes() {
@@ -428,6 +530,9 @@ class Bench {
   int done_frame_ = -1;
   int frames_started_ = 0;
   uint64_t step_ = 0;
+  std::deque<RangeItem> range_[kLanes];
+  std::vector<uint64_t> cube_commands_;
+  int cube_closes_ = 0;
   double ready_ = 1.0;
   double gap_ = 0.0;
   uint64_t latency_ = 20;

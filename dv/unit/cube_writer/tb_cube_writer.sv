@@ -9,6 +9,23 @@ module tb_cube_writer (
     input logic [1:0][27:0] ctx_raw_address,
     input logic [1:0][ 9:0] ctx_raw_first,
     input logic [1:0][ 5:0] ctx_cube_tag,
+    input logic [1:0][27:0] ctx_cube_base,
+
+    input  logic [1:0]       range_valid,
+    output logic [1:0]       range_ready,
+    input  logic [1:0][ 1:0] range_kind,
+    input  logic [1:0]       range_ctx,
+    input  logic [1:0][ 3:0] range_rx,
+    input  logic [1:0][ 9:0] range_bin,
+    input  logic [1:0]       range_last,
+    input  logic [1:0][23:0] range_re,
+
+    output logic        cube_cmd_valid,
+    input  logic        cube_cmd_ready,
+    output logic [39:0] cube_cmd_address,
+    output logic        cube_beat_valid,
+    input  logic        cube_beat_ready,
+    output logic        cube_close_valid,
 
     input logic [1:0]       in_valid,
     input logic [1:0][ 1:0] in_kind,
@@ -48,7 +65,8 @@ module tb_cube_writer (
 
   ingest_ctx_t [NumContexts-1:0] ctx_info;
   lane_t       [   NumLanes-1:0] tap;
-  range_out_t  [   NumLanes-1:0] range_idle;
+  range_out_t  [   NumLanes-1:0] range_in;
+  wr_cmd_t                       cube_cmd;
   wr_cmd_t                       raw_cmd;
   wr_beat_t                      raw_beat;
 
@@ -64,6 +82,7 @@ module tb_cube_writer (
       ctx_info[ctx].desc.log2_doppler = Log2LenWidth'(4);
       ctx_info[ctx].desc.raw_address  = ctx_raw_address[ctx];
       ctx_info[ctx].desc.raw_first    = ctx_raw_first[ctx];
+      ctx_info[ctx].cube_base         = ctx_cube_base[ctx];
     end
   end
 
@@ -81,7 +100,15 @@ module tb_cube_writer (
       tap[lane].capture = in_capture[lane];
       tap[lane].sample  = in_sample[lane];
     end
-    range_idle = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      range_in[lane]          = '0;
+      range_in[lane].kind     = lane_kind_e'(range_kind[lane]);
+      range_in[lane].ctx      = range_ctx[lane];
+      range_in[lane].rx       = range_rx[lane];
+      range_in[lane].bin      = range_bin[lane];
+      range_in[lane].last     = range_last[lane];
+      range_in[lane].value.re = range_re[lane];
+    end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -92,16 +119,16 @@ module tb_cube_writer (
       .rst_n                (rst_n),
       .flush                (flush),
       .ctx_info             (ctx_info),
-      .range_in_valid       ('0),
-      .range_in_ready       (),
-      .range_in             (range_idle),
-      .wr_cmd_valid         (),
-      .wr_cmd_ready         (1'b1),
-      .wr_cmd               (),
-      .wr_beat_valid        (),
-      .wr_beat_ready        (1'b1),
+      .range_in_valid       (range_valid),
+      .range_in_ready       (range_ready),
+      .range_in             (range_in),
+      .wr_cmd_valid         (cube_cmd_valid),
+      .wr_cmd_ready         (cube_cmd_ready),
+      .wr_cmd               (cube_cmd),
+      .wr_beat_valid        (cube_beat_valid),
+      .wr_beat_ready        (cube_beat_ready),
       .wr_beat              (),
-      .tag_close_valid      (),
+      .tag_close_valid      (cube_close_valid),
       .tag_close_tag        (),
       .tag_close_ctx        (),
       .saturation           (),
@@ -124,6 +151,7 @@ module tb_cube_writer (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign cube_cmd_address = cube_cmd.address;
   assign raw_cmd_address = raw_cmd.address;
   assign raw_cmd_beats_minus_one = raw_cmd.beats_minus_one;
   assign raw_cmd_tag = raw_cmd.tag;
