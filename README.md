@@ -96,8 +96,9 @@ these need and runs the same command. Other targets:
 
 | Item | Reason |
 | --- | --- |
-| ADC-saturation and interference detection not built | Deferred to a later build; the specification defines it |
-| Raw-capture tap not built | Deferred; `RAW_STATUS` reads 0 and the raw writer port of the memory port is idle |
+| ADC-saturation and interference detection and raw capture checked only in unit tests | No top-level case runs them yet; the detector's flag pulses reach `hr_top` but not the statistics block |
+| Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early |
+| Ingest lanes not waited for at the end of an abort | The cube writer's `lanes_idle` is not connected to the sequencer, and the range FFT has no flush in this build, so an abort during a chirp's readout can leave part of the chirp in the range FFT |
 | Skew histograms, CRC-error and arrival-time logs not built | Deferred; their register windows answer with `pslverr` |
 | Statistics block contents not built | Only words 28 and 29 are filled, the rest is written as zero |
 | Abort not built in the post units | Doppler, CFAR, angle and report writer have no abort input, so an abort during post is not expected to finish cleanly; untested at the top |
