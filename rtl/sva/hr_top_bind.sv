@@ -91,6 +91,8 @@ bind hr_aligner hr_aligner_chk #(
 bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .flush           (flush),
+    .ctx_info        (ctx_info),
     .lane_in_valid   (lane_in_valid),
     .lane_in_ready   (lane_in_ready),
     .lane_in         (lane_in),
@@ -101,7 +103,15 @@ bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
     .table_req_valid (table_req_valid),
     .table_req_ready (table_req_ready),
     .table_req       (table_req),
-    .table_rsp_valid (table_rsp_valid)
+    .table_rsp_valid (table_rsp_valid),
+    .flag_event      (flag_event),
+    .flag_adc_event  (flag_adc_event),
+    .skid_push       ({g_lane[1].u_lane.u_out_skid.in_valid && g_lane[1].u_lane.enable,
+                       g_lane[0].u_lane.u_out_skid.in_valid && g_lane[0].u_lane.enable}),
+    .skid_item       ({g_lane[1].u_lane.skid_in, g_lane[0].u_lane.skid_in}),
+    .detect_push     ({g_lane[1].u_lane.u_detect.push, g_lane[0].u_lane.u_detect.push}),
+    .detect_pop      ({g_lane[1].u_lane.u_detect.pop, g_lane[0].u_lane.u_detect.pop}),
+    .detect_fill     ({g_lane[1].u_lane.u_detect.fill_q, g_lane[0].u_lane.u_detect.fill_q})
 );
 
 // Range FFT paths
@@ -146,6 +156,31 @@ bind hr_cube_writer hr_cube_writer_chk u_cube_writer_chk (
     .beat_push_ready({g_path[1].u_path.beat_push_ready, g_path[0].u_path.beat_push_ready}),
     .half_free      ({g_path[1].u_path.half_free_q, g_path[0].u_path.half_free_q}),
     .half_full      ({g_path[1].u_path.half_full_q, g_path[0].u_path.half_full_q})
+);
+
+// Raw capture writer
+bind hr_cube_writer_raw hr_cube_writer_raw_chk u_cube_writer_raw_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_cmd_valid   (wr_cmd_valid),
+    .wr_cmd_ready   (wr_cmd_ready),
+    .wr_cmd         (wr_cmd),
+    .wr_beat_valid  (wr_beat_valid),
+    .wr_beat_ready  (wr_beat_ready),
+    .wr_beat        (wr_beat),
+    .tag_close_valid(tag_close_valid),
+    .tag_open       (tag_open),
+    .tag_readable   (tag_readable),
+    .grant          (grant),
+    .waiting        (state_q == IssueWait),
+    .burst_active   (burst_active_q),
+    .buffer_done    (buffer_done),
+    .beat_push      ({g_lane[1].u_lane.beat_push, g_lane[0].u_lane.beat_push}),
+    .beat_push_ready({g_lane[1].u_lane.beat_push_ready, g_lane[0].u_lane.beat_push_ready}),
+    .data_push      ({g_lane[1].u_lane.u_data_fifo.push_valid, g_lane[0].u_lane.u_data_fifo.push_valid}),
+    .data_push_ready({g_lane[1].u_lane.data_push_ready, g_lane[0].u_lane.data_push_ready}),
+    .zero_push      ({g_lane[1].u_lane.u_zero_fifo.push_valid, g_lane[0].u_lane.u_zero_fifo.push_valid}),
+    .zero_push_ready({g_lane[1].u_lane.zero_push_ready, g_lane[0].u_lane.zero_push_ready})
 );
 
 // Memory port

@@ -538,7 +538,7 @@ module hr_top_events
   assign saturated = ingest_saturation != '0 || post_saturation_q != '0;
   assign overflow = records_dropped != '0 || detections_not_forwarded != '0;
 
-  // Raw capture is not built, so its header bit stays clear
+  // The raw capture bit is added beside the cube writer in hr_top
   assign frame_status = {1'b0, saturated, missing_fragments != '0, buffer_error_q[post_buffer]};
 
   // Step the counters
@@ -575,7 +575,7 @@ module hr_top_events
     irq_set[IrqListOverflow] = frame_done && overflow;
     irq_set[IrqFragmentMissing] = frame_done && missing_fragments != '0;
     irq_set[IrqSaturation] = frame_done && saturated;
-    irq_set[IrqRawIncomplete] = 1'b0;
+    irq_set[IrqRawIncomplete] = 1'b0;  // raised by the cube writer in hr_top
     irq_set[IrqAbortDone] = abort_done;
     irq_set[IrqIngressError]    = |{bad_header, crc_error, length_error, late_duplicate, late_fragment};
   end
