@@ -115,10 +115,10 @@ Top-level cases
 
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, ingress-faults, mem-error, adc-interference, raw-capture, raw-full,
-skew, range-saturation and latency) compare the range cube, the Doppler
-output, the detection list and the statistics block with the model, read
-back the logs and histograms, and check ownership of every memory access,
-the raw capture region included.
+raw-stress, skew, range-saturation and latency) compare the range cube, the
+Doppler output, the detection list and the statistics block with the model,
+read back the logs and histograms, and check ownership of every memory
+access, the raw capture region included.
 
 .. list-table::
    :header-rows: 1
@@ -138,6 +138,11 @@ the raw capture region included.
      - The capture ends and is flagged in ``RAW_STATUS``, ``IRQ_STATUS`` and
        the header, a correct prefix and nothing past it, ``tready`` never
        low, both frames bit-exact
+   * - ``raw-stress``: sixteen short captures at a 25 % grant with the
+       previous frame writing, an empty chirp and missing fragments among
+       them
+     - Every cut capture flagged with a correct prefix, zero rows only after
+       a lane's samples, every other capture exact
    * - ``skew`` and ``ingress-faults``: link skews, jitter, stalls, CRC
        faults that wrap the log, a frame starting before the previous one's
        last trailer

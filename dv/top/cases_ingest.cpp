@@ -163,6 +163,33 @@ CaseSpec skew() {
   return spec;
 }
 
+// Sixteen short captures at a 25 % grant while the previous frame writes its Doppler output, with an empty chirp,
+// dropped fragments and a CRC error among them, so that complete and cut captures meet zero rows
+CaseSpec raw_stress() {
+  CaseSpec spec;
+  spec.name = "raw-stress";
+  spec.seed = 126;
+  spec.cycle_limit = 1'000'000;
+  FrameSpec first = resized(6, 64, {0, 1}, 6, 0);
+  FrameSpec second = resized(6, 32, {0, 1}, 4, 1);
+  second.bank = 1;
+  second.start_after_previous = 15000;
+  second.desc.raw_address = kRawBase;
+  second.desc.raw_first = 16;
+  second.desc.raw_count = 16;
+  second.desc.chirp_timeout = 400;
+  second.faults = {{18, 0, Fault::kDrop}, {18, 1, Fault::kDrop}, {18, 2, Fault::kDrop}, {18, 3, Fault::kDrop},
+                   {20, 1, Fault::kDrop}, {23, 2, Fault::kCrc},  {27, 0, Fault::kDrop}, {27, 3, Fault::kDrop}};
+  spec.frames = {first, second};
+  spec.memory = quarter_grant();
+  spec.skew = {0, 15, 30, 45};
+  spec.check_observe = true;
+  spec.need_raw_incomplete = true;
+  spec.need_raw_during_post = true;
+  spec.tready_always_high = true;
+  return spec;
+}
+
 // A full-scale tone that saturates the range FFT and the cube conversion in every chirp of two frames, the second
 // starting before the first frame's last trailer, so that each frame's events must stay with it
 CaseSpec range_saturation() {
@@ -190,6 +217,7 @@ bool find_ingest_case(const std::string &name, CaseSpec *spec) {
   else if (name == "raw-full") *spec = raw_full();
   else if (name == "skew") *spec = skew();
   else if (name == "range-saturation") *spec = range_saturation();
+  else if (name == "raw-stress") *spec = raw_stress();
   else return false;
   return true;
 }

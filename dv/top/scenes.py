@@ -122,6 +122,11 @@ CASES = {
         Frame(log2_samples=9, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(27.5, 4.6, 0.23, 0.0, 2000.0)], seed=99),
     ],
+    "raw-stress": [
+        Frame(log2_samples=6, tx_sequence=(0, 1), log2_doppler=6,
+              targets=[Target(17.3, -11.2, 0.09, 0.12, 2000.0)], seed=103),
+        Frame(**SMALL, targets=[Target(8.6, 5.5, -0.31, -0.04, 2000.0)], seed=104),
+    ],
     "range-saturation": [
         Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(9.0, 2.6, 0.12, 0.0, 22000.0), Target(20.4, -5.1, -0.2, 0.0, 900.0)], seed=101),
