@@ -115,10 +115,10 @@ Top-level cases
 
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, ingress-faults, mem-error, adc-interference, raw-capture, raw-full,
-raw-stress, skew, range-saturation and latency) compare the range cube, the
-Doppler output, the detection list and the statistics block with the model,
-read back the logs and histograms, and check ownership of every memory
-access, the raw capture region included.
+raw-stress, skew, skid-full, range-saturation and latency) compare the range
+cube, the Doppler output, the detection list and the statistics block with
+the model, read back the logs and histograms, and check ownership of every
+memory access, the raw capture region included.
 
 .. list-table::
    :header-rows: 1
@@ -149,6 +149,9 @@ access, the raw capture region included.
      - CRC-error and arrival-time logs, pointers, skew histograms, skid
        high-water marks and statistics blocks as the model of the port
        events, each event charged to the frame in its header
+   * - ``skid-full``: triggers faster than the readout, so ``tready``
+       drops
+     - No sample lost, a high-water mark of 64 on every port held back
    * - ``range-saturation``: a tone that saturates the range FFT and the
        cube conversion in every chirp of two frames that meet
      - Saturation counts of each frame in its header and statistics block

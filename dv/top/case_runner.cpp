@@ -327,7 +327,8 @@ void CaseRunner::handle_frame_done() {
     if (plans_[k]->desc.raw_count > 0) {
       checker_.check((seen_irq_[k] & kIrqRawIncomplete) == (expected & kIrqRawIncomplete),
                      "frame %u: RAW_INCOMPLETE %s, but the memory saw %s capture end early", k,
-                     seen_irq_[k] & kIrqRawIncomplete ? "raised" : "not raised", plans_[k]->raw_incomplete ? "a" : "no");
+                     seen_irq_[k] & kIrqRawIncomplete ? "raised" : "not raised",
+                     plans_[k]->raw_incomplete ? "a" : "no");
     }
     irq_checked_[k] = 1;
     ++frames_handled_;

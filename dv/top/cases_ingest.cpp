@@ -190,6 +190,23 @@ CaseSpec raw_stress() {
   return spec;
 }
 
+// Triggers every 300 cycles against a readout of 512 cycles per chirp, so the ring backs up into the skid FIFOs
+// and tready drops. A dropped fragment keeps its chirp open until chirp c + 3 needs the slot.
+CaseSpec skid_full() {
+  CaseSpec spec;
+  spec.name = "skid-full";
+  spec.seed = 127;
+  spec.cycle_limit = 300'000;
+  FrameSpec frame = resized(6, 32, {0, 1}, 4, 0);
+  frame.trigger_period = 300;
+  frame.faults = {{17, 0, Fault::kDrop}};
+  spec.frames = {frame};
+  spec.skew = {0, 12, 24, 36};
+  spec.check_observe = true;
+  spec.need_tready_low = true;
+  return spec;
+}
+
 // A full-scale tone that saturates the range FFT and the cube conversion in every chirp of two frames, the second
 // starting before the first frame's last trailer, so that each frame's events must stay with it
 CaseSpec range_saturation() {
@@ -218,6 +235,7 @@ bool find_ingest_case(const std::string &name, CaseSpec *spec) {
   else if (name == "skew") *spec = skew();
   else if (name == "range-saturation") *spec = range_saturation();
   else if (name == "raw-stress") *spec = raw_stress();
+  else if (name == "skid-full") *spec = skid_full();
   else return false;
   return true;
 }

@@ -657,8 +657,8 @@ void FrameTracker::compare_raw(uint32_t index) {
       checker_.check(beyond == 0, "frame %u: capture %u lane %u has %u beats written past its first gap after %u beats",
                      index, i, lane, beyond, prefix);
       checker_.check(zero_written == 0 || !gap,
-                     "frame %u: capture %u lane %u wrote %u zero-row beats before finishing its %zu read rows", index, i,
-                     lane, zero_written, read_rows.size());
+                     "frame %u: capture %u lane %u wrote %u zero-row beats before finishing its %zu read rows",
+                     index, i, lane, zero_written, read_rows.size());
       written += prefix + zero_written;
     }
 

@@ -66,12 +66,18 @@ void check_observe(Bench &bench, const std::vector<std::unique_ptr<FramePlan>> &
     checker.check(beats > 0, "no raw write was issued while the previous frame was in post");
   }
 
-  // No backpressure beyond the skid FIFO
+  // No backpressure beyond the skid FIFO, or the backpressure that the case needs
   if (spec.tready_always_high) {
     for (uint32_t port = 0; port < 4; ++port) {
       const uint64_t low = bench.tready_low_cycles(port);
       checker.check(low == 0, "port %u: tready low for %llu cycles, beyond the skid", port, static_cast<ull>(low));
     }
+  }
+  if (spec.need_tready_low) {
+    uint64_t low = 0;
+    for (uint32_t port = 0; port < 4; ++port) low += bench.tready_low_cycles(port);
+    checker.progress("tready low for %llu port cycles in all", static_cast<ull>(low));
+    checker.check(low > 0, "no port held tready low, so no skid FIFO filled");
   }
 
   std::vector<hr::FrameCounts> counts(plans.size());

@@ -127,6 +127,7 @@ CASES = {
               targets=[Target(17.3, -11.2, 0.09, 0.12, 2000.0)], seed=103),
         Frame(**SMALL, targets=[Target(8.6, 5.5, -0.31, -0.04, 2000.0)], seed=104),
     ],
+    "skid-full": [Frame(**SMALL, targets=[Target(13.8, -1.7, 0.05, -0.15, 2000.0)], seed=105)],
     "range-saturation": [
         Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(9.0, 2.6, 0.12, 0.0, 22000.0), Target(20.4, -5.1, -0.2, 0.0, 900.0)], seed=101),

@@ -56,6 +56,7 @@ struct CaseSpec {
   bool need_raw_during_post = false;
   bool tready_always_high = false;
   bool need_range_saturation = false;
+  bool need_tready_low = false;
   uint64_t latency_target = 0;
 };
 
