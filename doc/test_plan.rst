@@ -115,10 +115,10 @@ Top-level cases
 
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, ingress-faults, mem-error, adc-interference, raw-capture, raw-full,
-raw-stress, skew, skid-full, range-saturation and latency) compare the range
-cube, the Doppler output, the detection list and the statistics block with
-the model, read back the logs and histograms, and check ownership of every
-memory access, the raw capture region included.
+raw-stress, raw-frames, skew, skid-full, range-saturation and latency)
+compare the range cube, the Doppler output, the detection list and the
+statistics block with the model, read back the logs and histograms, and
+check ownership of every memory access, the raw capture region included.
 
 .. list-table::
    :header-rows: 1
@@ -149,6 +149,10 @@ memory access, the raw capture region included.
      - CRC-error and arrival-time logs, pointers, skew histograms, skid
        high-water marks and statistics blocks as the model of the port
        events, each event charged to the frame in its header
+   * - ``raw-frames``: captures at the end of one frame and the start of
+       the next, the frames overlapping, long write latency
+     - Each frame's captures in its own region and flagged in its own
+       header
    * - ``skid-full``: triggers faster than the readout, so ``tready``
        drops
      - No sample lost, a high-water mark of 64 on every port held back

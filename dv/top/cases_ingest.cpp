@@ -190,6 +190,35 @@ CaseSpec raw_stress() {
   return spec;
 }
 
+// Captures of the last chirps of one frame and the first chirps of the next, which starts before the first frame's
+// last trailer, under a long write latency, each frame into its own region
+CaseSpec raw_frames() {
+  CaseSpec spec;
+  spec.name = "raw-frames";
+  spec.seed = 128;
+  spec.cycle_limit = 400'000;
+  FrameSpec first = resized(6, 32, {0, 1}, 4, 0);
+  FrameSpec second = resized(6, 32, {0, 1}, 4, 1);
+  first.desc.raw_address = kRawBase;
+  first.desc.raw_first = 28;
+  first.desc.raw_count = 4;
+  second.desc.raw_address = kRawBase + 0x10'0000;
+  second.desc.raw_first = 0;
+  second.desc.raw_count = 4;
+  for (FrameSpec *frame : {&first, &second}) frame->desc.chirp_timeout = 400;
+  first.faults = {{30, 1, Fault::kDrop}};
+  second.faults = {{1, 3, Fault::kCrc}};
+  second.start_after_previous = 30;
+  spec.frames = {first, second};
+  spec.memory.write_latency = 400;
+  spec.memory.read_latency = 144;
+  spec.memory.w_grant = 0.5;
+  spec.memory.reorder = true;
+  spec.skew = {0, 20, 40, 60};
+  spec.check_observe = true;
+  return spec;
+}
+
 // Triggers every 300 cycles against a readout of 512 cycles per chirp, so the ring backs up into the skid FIFOs
 // and tready drops. A dropped fragment keeps its chirp open until chirp c + 3 needs the slot.
 CaseSpec skid_full() {
@@ -236,6 +265,7 @@ bool find_ingest_case(const std::string &name, CaseSpec *spec) {
   else if (name == "range-saturation") *spec = range_saturation();
   else if (name == "raw-stress") *spec = raw_stress();
   else if (name == "skid-full") *spec = skid_full();
+  else if (name == "raw-frames") *spec = raw_frames();
   else return false;
   return true;
 }

@@ -127,6 +127,10 @@ CASES = {
               targets=[Target(17.3, -11.2, 0.09, 0.12, 2000.0)], seed=103),
         Frame(**SMALL, targets=[Target(8.6, 5.5, -0.31, -0.04, 2000.0)], seed=104),
     ],
+    "raw-frames": [
+        Frame(**SMALL, targets=[Target(10.1, 3.9, 0.26, 0.0, 2000.0)], seed=106),
+        Frame(**SMALL, targets=[Target(23.9, -6.6, -0.11, 0.08, 2000.0)], seed=107),
+    ],
     "skid-full": [Frame(**SMALL, targets=[Target(13.8, -1.7, 0.05, -0.15, 2000.0)], seed=105)],
     "range-saturation": [
         Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,

@@ -10,7 +10,7 @@ TOP_SCENES := $(TOP_BUILD_DIR)/scenes
 TOP_BIN := $(TOP_BUILD_DIR)/obj/Vtb
 
 TOP_CASES := smoke backpressure review-1 review-2 review-3 review-4 ingress-faults mem-error
-TOP_CASES += adc-interference raw-capture raw-full skew range-saturation raw-stress skid-full
+TOP_CASES += adc-interference raw-capture raw-full skew range-saturation raw-stress skid-full raw-frames
 TOP_SLOW_CASES := latency
 
 TOP_CPP := $(wildcard $(TOP_TB_DIR)/*.cpp) dv/model/hr_model.cpp dv/model/hr_model_arith.cpp

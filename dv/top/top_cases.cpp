@@ -273,6 +273,7 @@ CaseSpec latency() {
 std::vector<std::string> case_names() {
   return {"smoke", "backpressure", "review-1", "review-2", "review-3", "review-4", "ingress-faults", "mem-error",
           "adc-interference", "raw-capture", "raw-full", "skew", "range-saturation", "raw-stress", "skid-full",
+          "raw-frames",
           "latency"};
 }
 
