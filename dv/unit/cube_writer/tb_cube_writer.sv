@@ -132,6 +132,7 @@ module tb_cube_writer (
       .tag_close_tag        (),
       .tag_close_ctx        (),
       .saturation           (),
+      .saturation_ctx       (),
       .lanes_idle           (lanes_idle),
       .raw_tap_valid        (in_valid),
       .raw_tap              (tap),
