@@ -161,10 +161,12 @@ Second review
      - Raw capture has its own FIFO and the lowest write priority. When the
        FIFO is full the capture of that chirp ends and is flagged
        incomplete. Capture never stalls the lanes.
-     - ``raw-full`` of ``dv/top`` (two consecutive chirps captured at a
-       25 % grant with the previous frame in post: the capture ends
-       flagged, ``tready`` never low, both frames bit-exact, raw writes
-       inside the capture region).
+     - ``raw-full`` of ``dv/top`` (two consecutive chirps of 512 samples
+       captured at a 25 % grant while the previous frame writes its Doppler
+       output: both captures end flagged with a correct prefix, ``tready``
+       never low, every frame bit-exact, raw writes inside the capture
+       region) and ``raw-stress`` (sixteen captures, cut and complete,
+       among missing fragments).
    * - 13
      - The triggers of a 256-chirp frame stopped after 200 and no further
        ``frame_start`` came, so the frame-end timeout never started, the
