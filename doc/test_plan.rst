@@ -128,7 +128,8 @@ check ownership of every memory access, the raw capture region included.
    * - ``adc-interference``: bursts on several RX of several chirps, at
        sample 0 and the last sample, some beyond ``ADC_LEVEL``
      - Flagged samples zeroed and tapered exactly as the model, cube,
-       Doppler output, list and statistics block bit-exact
+       Doppler output, list and statistics block bit-exact, captured bursts
+       in the raw region as sent
    * - ``raw-capture``: an empty chirp, chirps with dropped fragments and
        CRC errors, and the largest capture up to a frame's last chirp
      - Raw buffer equal to the samples sent, zeros for missing channels,

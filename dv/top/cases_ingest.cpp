@@ -63,7 +63,16 @@ CaseSpec adc_interference() {
   second.desc.intf_tc = 2;
   second.desc.est_init = 2500;
   second.start_after_previous = 30;
+
+  // Capture chirps with bursts, which must reach the raw region as sent, before the detector
+  first.desc.raw_address = kRawBase;
+  first.desc.raw_first = 0;
+  first.desc.raw_count = 4;
+  second.desc.raw_address = kRawBase + 0x10'0000;
+  second.desc.raw_first = 28;
+  second.desc.raw_count = 4;
   spec.frames = {first, second};
+  spec.need_raw_complete = true;
   spec.skew = {0, 20, 40, 60};
   spec.memory.reorder = true;
   spec.check_observe = true;
