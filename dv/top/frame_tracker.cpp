@@ -309,6 +309,7 @@ void FrameTracker::write_completed(const Burst &burst, uint64_t cycle) {
   Run &run = runs_[index];
   const FramePlan &plan = *run.plan;
   if (burst.response != 0) run.memory_error = true;
+  if (burst.response != 0 && burst.id < run.errors_by_id.size()) ++run.errors_by_id[burst.id];
 
   switch (burst.id) {
     case kIdCubeWriter: {
@@ -458,6 +459,7 @@ void FrameTracker::read_completed(const Burst &burst, uint64_t cycle) {
   Run &run = runs_[found->second];
   burst_frame_.erase(found);
   if (burst.response != 0) run.memory_error = true;
+  if (burst.response != 0 && burst.id < run.errors_by_id.size()) ++run.errors_by_id[burst.id];
   if (burst.id != kIdDoppler) return;
 
   // Release the slots that the burst touched

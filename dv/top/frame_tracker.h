@@ -1,6 +1,7 @@
 // Frame ownership and DRAM checks
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <unordered_map>
 #include <unordered_set>
@@ -37,6 +38,7 @@ class FrameTracker : public MemoryObserver {
   bool done(uint32_t index) const { return runs_[index].stage == Stage::kDone; }
   bool started(uint32_t index) const { return runs_[index].stage != Stage::kWaiting; }
   bool memory_error(uint32_t index) const { return runs_[index].memory_error; }
+  uint64_t memory_errors(uint32_t index, uint32_t id) const { return runs_[index].errors_by_id[id]; }
   uint64_t header_cycle(uint32_t index) const { return runs_[index].header_cycle; }
   uint64_t last_record_cycle(uint32_t index) const { return runs_[index].last_record_cycle; }
   uint64_t raw_beats_during_post(uint32_t index) const { return runs_[index].raw_beats_during_post; }
@@ -69,6 +71,7 @@ class FrameTracker : public MemoryObserver {
     std::vector<uint8_t> raw_data;
     uint32_t raw_pending = 0;
     uint64_t raw_beats_during_post = 0;
+    std::array<uint64_t, 8> errors_by_id{};
   };
 
   struct Row {

@@ -148,17 +148,27 @@ void check_observe(Bench &bench, const std::vector<std::unique_ptr<FramePlan>> &
     counts[k].tag = plan.desc.tag;
   }
 
-  // Statistics block of every frame
-  const bool memory_errors = bench.memory().error_responses() > 0;
-  if (memory_errors) checker.progress("memory errors given, so statistics words 30 to 33 are not checked");
+  // Statistics block of every frame. Word 30 is exact, and words 31 to 33 may miss errors that return after the
+  // block was assembled, so they are bounded by the errors of their frame.
+  const uint32_t requesters[4] = {kIdCubeWriter, kIdDoppler, kIdAngle, kIdReport};
   for (size_t k = 0; k < plans.size(); ++k) {
     const FramePlan &plan = *plans[k];
+    for (uint32_t r = 0; r < 4; ++r) {
+      counts[k].memory_errors[r] = bench.tracker().memory_errors(static_cast<uint32_t>(k), requesters[r]);
+    }
     const std::array<uint32_t, hr::kStatisticsWords> want = hr::statistics_block(counts[k]);
     std::vector<uint8_t> bytes(4 * hr::kStatisticsWords);
     bench.memory().read(plan.desc.list_address + plan.stats_offset(), bytes.data(), bytes.size());
     uint32_t wrong = 0;
     for (uint32_t word = 0; word < hr::kStatisticsWords; ++word) {
-      if (memory_errors && word >= 30 && word <= 33) continue;
+      if (word >= 31 && word <= 33) {
+        const uint32_t got = word_at(&bytes[4 * word]);
+        if (!checker.check(got <= want[word], "frame %zu: statistics word %u is %u, above the %u errors of the frame",
+                           k, word, got, want[word])) {
+          ++wrong;
+        }
+        continue;
+      }
       const uint32_t got = word_at(&bytes[4 * word]);
       if (!checker.check(got == want[word], "frame %zu: statistics word %u is %u (0x%08x), model %u (0x%08x)", k, word,
                          got, got, want[word], want[word])) {
