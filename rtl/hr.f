@@ -32,6 +32,7 @@ rtl/ingest/hr_range_fft_path.sv
 rtl/ingest/hr_range_fft.sv
 rtl/ingest/hr_cube_writer_path.sv
 rtl/ingest/hr_cube_writer.sv
+rtl/post/hr_write_fence.sv
 rtl/post/hr_doppler_pkg.sv
 rtl/post/hr_doppler_reader.sv
 rtl/post/hr_doppler_window.sv

@@ -10,6 +10,7 @@ module hr_angle
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           start,
+    input  logic                           abort_active,
     // The descriptor travels whole between the post units, and this one reads its angle fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  desc_t                          cfg,
@@ -52,6 +53,8 @@ module hr_angle
   end
 
   // Frame configuration
+  logic                               abort_hold_q;
+  logic                               frame_rst_n;
   logic                               busy_q;
   logic                               done_seen_q;
   logic                               end_q;
@@ -71,6 +74,10 @@ module hr_angle
   logic       [    AxiAddrWidth-1:12] cfg_spare_base_q;
 
   // Gather to correction
+  logic                               gather_det_ready;
+  logic                               gather_rd_cmd_valid;
+  logic                               gather_rd_beat_ready;
+  logic                               record_out_valid;
   logic                               gather_correct_info_valid;
   logic                               gather_correct_info_ready;
   detection_t                         gather_correct_info_detection;
@@ -183,10 +190,32 @@ module hr_angle
     end
   end
 
-  // Count detections until their last record leaves
-  // The end of detections follows CFAR's done once nothing is left inside.
+  // Hold the frame pipeline in reset while an abort runs
+  // The abort part of the reset comes from a flop and acts a cycle after the abort rises. The
+  // sequencer keeps the abort for at least three cycles and starts no frame within tens of cycles
+  // of its end, so the release, which follows the abort input, may be timed as a multicycle path.
+  // The abort input is low in block reset, so the frame reset follows rst_n alone in and out of
+  // reset, even in a simulator that starts the flop at 1.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      abort_hold_q <= 1'b0;
+    end else begin
+      abort_hold_q <= abort_active;
+    end
+  end
+
+  assign frame_rst_n = rst_n && !(abort_hold_q && abort_active);
+
+  // Request nothing, take every beat and detection, and pass nothing on while an abort runs
+  assign rd_cmd_valid = gather_rd_cmd_valid && !abort_active;
+  assign rd_beat_ready = gather_rd_beat_ready || abort_active;
+  assign det_ready = gather_det_ready || abort_active;
+  assign record_valid = record_out_valid && !abort_active;
+
+  // Count detections until their last record leaves
+  // The end of detections follows CFAR's done once nothing is left inside.
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       busy_q      <= 1'b0;
       done_seen_q <= 1'b0;
       end_q       <= 1'b0;
@@ -210,12 +239,12 @@ module hr_angle
     end
   end
 
-  assign detections_end = end_q;
+  assign detections_end = end_q && !abort_active;
   assign busy = busy_q;
 
   hr_angle_gather u_gather (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (frame_rst_n),
       .cfg_tx_count    (cfg_tx_count_q),
       .cfg_log2_doppler(cfg_log2_doppler_q),
       .cfg_reciprocal  (cfg_reciprocal_q),
@@ -223,13 +252,13 @@ module hr_angle
       .cfg_spare_base  (cfg_spare_base_q),
       .tag_readable    (tag_readable),
       .det_valid       (det_valid),
-      .det_ready       (det_ready),
+      .det_ready       (gather_det_ready),
       .det             (det),
-      .rd_cmd_valid    (rd_cmd_valid),
+      .rd_cmd_valid    (gather_rd_cmd_valid),
       .rd_cmd_ready    (rd_cmd_ready),
       .rd_cmd          (rd_cmd),
       .rd_beat_valid   (rd_beat_valid),
-      .rd_beat_ready   (rd_beat_ready),
+      .rd_beat_ready   (gather_rd_beat_ready),
       .rd_beat         (rd_beat),
       .info_valid      (gather_correct_info_valid),
       .info_ready      (gather_correct_info_ready),
@@ -266,7 +295,7 @@ module hr_angle
       .TX_MAX         (TX_MAX)
   ) u_correct (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (frame_rst_n),
       .cfg_tx_count         (cfg_tx_count_q),
       .cfg_log2_azimuth     (cfg_log2_azimuth_q),
       .info_valid           (gather_correct_info_valid),
@@ -300,7 +329,7 @@ module hr_angle
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_grid (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (frame_rst_n),
       .claim_valid      (correct_grid_claim_valid),
       .claim_buffer     (correct_grid_claim_buffer),
       .claim_detection  (correct_grid_claim_detection),
@@ -331,7 +360,7 @@ module hr_angle
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_azimuth (
       .clk                    (clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (frame_rst_n),
       .cfg_log2_azimuth       (cfg_log2_azimuth_q),
       .cfg_az_scale           (cfg_az_scale_q),
       .cfg_az_shift           (cfg_az_shift_q),
@@ -375,7 +404,7 @@ module hr_angle
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_profile (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (frame_rst_n),
       .z_valid       (azimuth_profile_z_valid),
       .z_first       (azimuth_profile_z_first),
       .z_last        (azimuth_profile_z_last),
@@ -395,7 +424,7 @@ module hr_angle
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_search (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (frame_rst_n),
       .cfg_log2_azimuth    (cfg_log2_azimuth_q),
       .cfg_second_threshold(cfg_second_threshold_q),
       .profile_valid       (profile_search_valid),
@@ -414,7 +443,7 @@ module hr_angle
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_elevation (
       .clk                    (clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (frame_rst_n),
       .cfg_el_scale           (cfg_el_scale_q),
       .cfg_el_shift           (cfg_el_shift_q),
       .job_valid              (search_elevation_job_valid),
@@ -433,12 +462,12 @@ module hr_angle
 
   hr_angle_record u_record (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (frame_rst_n),
       .cfg_log2_azimuth(cfg_log2_azimuth_q),
       .item_valid      (elevation_record_item_valid),
       .item_ready      (elevation_record_item_ready),
       .item            (elevation_record_item),
-      .record_valid    (record_valid),
+      .record_valid    (record_out_valid),
       .record_ready    (record_ready),
       .record          (record),
       .detection_done  (record_detection_done)

@@ -11,6 +11,7 @@ module hr_doppler
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           start,
+    input  logic                           abort_active,
     // The descriptor carries every frame field, and only the Doppler ones are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  desc_t                          desc,
@@ -101,7 +102,14 @@ module hr_doppler
   localparam octet_table_t OctetTable = build_octet_table();
 
   // Frame control
+  logic                                 abort_hold_q;
+  logic                                 frame_rst_n;
   frame_state_e                         frame_state_q;
+  logic                                 reader_rd_cmd_valid;
+  logic                                 reader_rd_beat_ready;
+  logic                                 accumulate_map_wr_valid;
+  logic                                 accumulate_group_done_valid;
+  logic                                 fence_busy;
   logic                                 run_start;
   logic                                 map_done_q;
   logic                                 frame_done_q;
@@ -165,12 +173,39 @@ module hr_doppler
   logic                                 writer_release_valid;
   logic                                 writer_release_half;
   logic                                 writer_done;
+  logic                                 writer_fence_cmd_valid;
+  logic                                 fence_writer_cmd_ready;
+  wr_cmd_t                              writer_fence_cmd;
+  logic                                 writer_fence_beat_valid;
+  logic                                 fence_writer_beat_ready;
+  wr_beat_t                             writer_fence_beat;
+  logic                                 writer_tag_close_valid;
+
+  // Hold the frame datapath in reset while an abort runs
+  // The abort part of the reset comes from a flop and acts a cycle after the abort rises. The
+  // sequencer keeps the abort for at least three cycles and starts no frame within tens of cycles
+  // of its end, so the release, which follows the abort input, may be timed as a multicycle path.
+  // The abort input is low in block reset, so the frame reset follows rst_n alone in and out of
+  // reset, even in a simulator that starts the flop at 1.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_hold_q <= 1'b0;
+    end else begin
+      abort_hold_q <= abort_active;
+    end
+  end
+
+  assign frame_rst_n = rst_n && !(abort_hold_q && abort_active);
 
   // Latch the frame and wait for a readable buffer
   assign octets = OctetTable[cfg_tx_count_q][cfg_log2_doppler_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      frame_state_q <= FrameIdle;
+      map_done_q    <= 1'b0;
+      frame_done_q  <= 1'b0;
+    end else if (abort_active) begin
       frame_state_q <= FrameIdle;
       map_done_q    <= 1'b0;
       frame_done_q  <= 1'b0;
@@ -205,8 +240,14 @@ module hr_doppler
   end
 
   assign run_start = frame_state_q == FrameWait && tag_readable[cfg_cube_tag_q];
-  assign busy = frame_state_q != FrameIdle;
+  assign busy = frame_state_q != FrameIdle || fence_busy;
   assign frame_done = frame_done_q;
+
+  // Request nothing, take every beat and tell CFAR nothing while an abort runs
+  assign rd_cmd_valid = reader_rd_cmd_valid && !abort_active;
+  assign rd_beat_ready = reader_rd_beat_ready || abort_active;
+  assign map_wr_valid = accumulate_map_wr_valid && !abort_active;
+  assign group_done_valid = accumulate_group_done_valid && !abort_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,7 +297,7 @@ module hr_doppler
       .DOPPLER_LEN_MAX(DOPPLER_LEN_MAX)
   ) u_reader (
       .clk                       (clk),
-      .rst_n                     (rst_n),
+      .rst_n                     (frame_rst_n),
       .run_start                 (run_start),
       .cfg_log2_doppler          (cfg_log2_doppler_q),
       .cfg_tx_count              (cfg_tx_count_q),
@@ -265,11 +306,11 @@ module hr_doppler
       .cfg_slot_mask             (cfg_slot_mask_q),
       .cfg_cube_base             (cfg_cube_base_q),
       .feeder_reader_freed_count (feeder_reader_freed_count),
-      .rd_cmd_valid              (rd_cmd_valid),
+      .rd_cmd_valid              (reader_rd_cmd_valid),
       .rd_cmd_ready              (rd_cmd_ready),
       .rd_cmd                    (rd_cmd),
       .rd_beat_valid             (rd_beat_valid),
-      .rd_beat_ready             (rd_beat_ready),
+      .rd_beat_ready             (reader_rd_beat_ready),
       .rd_beat                   (rd_beat),
       .frag_read_enable          (frag_read_enable),
       .frag_read_chirp           (frag_read_chirp),
@@ -315,7 +356,7 @@ module hr_doppler
       .DOPPLER_LEN_MAX(DOPPLER_LEN_MAX)
   ) u_feeder (
       .clk                       (clk),
-      .rst_n                     (rst_n),
+      .rst_n                     (frame_rst_n),
       .run_start                 (run_start),
       .cfg_log2_doppler          (cfg_log2_doppler_q),
       .cfg_last_channel          (cfg_last_channel_q),
@@ -344,7 +385,7 @@ module hr_doppler
       .LOG2_MAX(Log2DopplerMax)
   ) u_transform (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (frame_rst_n),
       .enable          (pipe_enable),
       .cfg_log2_doppler(cfg_log2_doppler_q),
       .cfg_scale       (cfg_scale_q),
@@ -365,7 +406,7 @@ module hr_doppler
       .DOPPLER_LEN_MAX(DOPPLER_LEN_MAX)
   ) u_accumulate (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (frame_rst_n),
       .enable          (pipe_enable),
       .cfg_log2_doppler(cfg_log2_doppler_q),
       .cfg_shift       (cfg_shift_q),
@@ -379,9 +420,9 @@ module hr_doppler
       .fft_sat_count   (fft_sat_count),
       .convert_valid   (convert_valid),
       .convert_data    (convert_data),
-      .map_wr_valid    (map_wr_valid),
+      .map_wr_valid    (accumulate_map_wr_valid),
       .map_wr          (map_wr),
-      .group_done_valid(group_done_valid),
+      .group_done_valid(accumulate_group_done_valid),
       .group_done_group(group_done_group),
       .sat_event_count (sat_event_count)
   );
@@ -392,7 +433,7 @@ module hr_doppler
       .CORNER_HALF_BYTES(CORNER_HALF_BYTES)
   ) u_corner_out (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (frame_rst_n),
       .run_start           (run_start),
       .cfg_log2_doppler    (cfg_log2_doppler_q),
       .enable              (pipe_enable),
@@ -415,7 +456,7 @@ module hr_doppler
       .CORNER_HALF_BYTES(CORNER_HALF_BYTES)
   ) u_writer (
       .clk                      (clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (frame_rst_n),
       .run_start                (run_start),
       .cfg_log2_doppler         (cfg_log2_doppler_q),
       .cfg_tx_count             (cfg_tx_count_q),
@@ -434,15 +475,37 @@ module hr_doppler
       .writer_read_data         (writer_read_data),
       .writer_release_valid     (writer_release_valid),
       .writer_release_half      (writer_release_half),
-      .wr_cmd_valid             (wr_cmd_valid),
-      .wr_cmd_ready             (wr_cmd_ready),
-      .wr_cmd                   (wr_cmd),
-      .wr_beat_valid            (wr_beat_valid),
-      .wr_beat_ready            (wr_beat_ready),
-      .wr_beat                  (wr_beat),
-      .tag_close_valid          (tag_close_valid),
+      .wr_cmd_valid             (writer_fence_cmd_valid),
+      .wr_cmd_ready             (fence_writer_cmd_ready),
+      .wr_cmd                   (writer_fence_cmd),
+      .wr_beat_valid            (writer_fence_beat_valid),
+      .wr_beat_ready            (fence_writer_beat_ready),
+      .wr_beat                  (writer_fence_beat),
+      .tag_close_valid          (writer_tag_close_valid),
       .tag_close_tag            (tag_close_tag),
       .writer_done              (writer_done)
   );
+
+  // Finish a caught burst with zero beats while an abort runs
+  hr_write_fence u_fence (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort_active (abort_active),
+      .in_cmd_valid (writer_fence_cmd_valid),
+      .in_cmd_ready (fence_writer_cmd_ready),
+      .in_cmd       (writer_fence_cmd),
+      .in_beat_valid(writer_fence_beat_valid),
+      .in_beat_ready(fence_writer_beat_ready),
+      .in_beat      (writer_fence_beat),
+      .wr_cmd_valid (wr_cmd_valid),
+      .wr_cmd_ready (wr_cmd_ready),
+      .wr_cmd       (wr_cmd),
+      .wr_beat_valid(wr_beat_valid),
+      .wr_beat_ready(wr_beat_ready),
+      .wr_beat      (wr_beat),
+      .busy         (fence_busy)
+  );
+
+  assign tag_close_valid = writer_tag_close_valid && !abort_active;
 
 endmodule

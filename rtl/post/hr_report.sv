@@ -8,6 +8,7 @@ module hr_report
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            start,
+    input  logic                            abort_active,
     input  logic     [    AxiAddrWidth-1:5] cfg_list_address,
     input  logic     [  ListCountWidth-1:0] cfg_capacity,
     input  logic     [         TxWidth-1:0] cfg_tx_count,
@@ -65,58 +66,83 @@ module hr_report
   } phase_e;
 
   // Frame configuration
-  logic    [            BeatAddrWidth-1:0] list_beat_q;
-  logic    [           ListCountWidth-1:0] capacity_q;
-  logic    [                  TxWidth-1:0] tx_count_q;
-  logic    [             Log2LenWidth-1:0] log2_doppler_q;
-  logic    [         FrameNumberWidth-1:0] frame_number_q;
-  logic    [                         31:0] desc_tag_q;
-  logic    [             ListCountWidth:0] record_pairs;
-  logic    [            BeatAddrWidth-1:0] stats_beat;
-  logic    [          ChirpCountWidth-1:0] chirps;
-  logic    [           BeatCountWidth-1:0] tail_beats;
+  logic                                     abort_hold_q;
+  logic                                     frame_rst_n;
+  logic     [            BeatAddrWidth-1:0] list_beat_q;
+  logic     [           ListCountWidth-1:0] capacity_q;
+  logic     [                  TxWidth-1:0] tx_count_q;
+  logic     [             Log2LenWidth-1:0] log2_doppler_q;
+  logic     [         FrameNumberWidth-1:0] frame_number_q;
+  logic     [                         31:0] desc_tag_q;
+  logic     [             ListCountWidth:0] record_pairs;
+  logic     [            BeatAddrWidth-1:0] stats_beat;
+  logic     [          ChirpCountWidth-1:0] chirps;
+  logic     [           BeatCountWidth-1:0] tail_beats;
 
   // Beat sources and the beat FIFO
-  logic                                    push_valid;
-  logic                                    push_ready;
-  logic    [             AxiDataWidth-1:0] push_data;
-  logic    [           BeatCountWidth-1:0] pushed_total;
-  logic    [           BeatCountWidth-1:0] record_beats;
-  logic                                    records_final;
-  logic                                    header_request;
-  logic                                    beat_pop_valid;
-  logic                                    beat_pop_ready;
-  logic    [             AxiDataWidth-1:0] beat_pop_data;
+  logic                                     push_valid;
+  logic                                     push_ready;
+  logic     [             AxiDataWidth-1:0] push_data;
+  logic     [           BeatCountWidth-1:0] pushed_total;
+  logic     [           BeatCountWidth-1:0] record_beats;
+  logic                                     records_final;
+  logic                                     header_request;
+  logic                                     beat_pop_valid;
+  logic                                     beat_pop_ready;
+  logic     [             AxiDataWidth-1:0] beat_pop_data;
   // Only the bound checker reads the fill level
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [  $clog2(BeatFifoDepth+1)-1:0] beat_fill;
+  logic     [  $clog2(BeatFifoDepth+1)-1:0] beat_fill;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Burst issue
-  phase_e                                  phase_q;
-  logic    [            BeatAddrWidth-1:0] cursor_q;
-  logic    [           BeatCountWidth-1:0] segment_issued_q;
-  logic    [           BeatCountWidth-1:0] issued_total_q;
-  logic    [           BeatCountWidth-1:0] available;
-  logic    [           BeatCountWidth-1:0] remaining;
-  logic                                    remaining_known;
-  logic    [                 BurstWidth:0] page_room;
-  logic    [               BurstWidth-1:0] burst;
-  logic                                    issue;
-  logic                                    cmd_valid_q;
-  wr_cmd_t                                 cmd_q;
-  logic                                    close_q;
-  logic                                    done_q;
-  logic                                    drained;
+  phase_e                                   phase_q;
+  logic     [            BeatAddrWidth-1:0] cursor_q;
+  logic     [           BeatCountWidth-1:0] segment_issued_q;
+  logic     [           BeatCountWidth-1:0] issued_total_q;
+  logic     [           BeatCountWidth-1:0] available;
+  logic     [           BeatCountWidth-1:0] remaining;
+  logic                                     remaining_known;
+  logic     [                 BurstWidth:0] page_room;
+  logic     [               BurstWidth-1:0] burst;
+  logic                                     issue;
+  logic                                     cmd_valid_q;
+  wr_cmd_t                                  cmd_q;
+  logic                                     close_q;
+  logic                                     done_q;
+  logic                                     drained;
 
   // Burst lengths for the beat sender
-  logic                                    length_push_ready;
-  logic                                    length_valid;
-  logic    [               BurstWidth-2:0] length_head;
-  logic                                    length_pop;
-  logic    [$clog2(LengthFifoDepth+1)-1:0] length_fill;
-  logic    [               BurstWidth-2:0] beat_index_q;
-  logic                                    beat_fire;
+  logic                                     length_push_ready;
+  logic                                     length_valid;
+  logic     [               BurstWidth-2:0] length_head;
+  logic                                     length_pop;
+  logic     [$clog2(LengthFifoDepth+1)-1:0] length_fill;
+  logic     [               BurstWidth-2:0] beat_index_q;
+  logic                                     beat_fire;
+
+  // Write fence
+  logic                                     report_fence_cmd_ready;
+  logic                                     report_fence_beat_valid;
+  logic                                     fence_report_beat_ready;
+  wr_beat_t                                 report_fence_beat;
+  logic                                     fence_busy;
+
+  // Hold the frame logic in reset while an abort runs
+  // The abort part of the reset comes from a flop and acts a cycle after the abort rises. The
+  // sequencer keeps the abort for at least three cycles and starts no frame within tens of cycles
+  // of its end, so the release, which follows the abort input, may be timed as a multicycle path.
+  // The abort input is low in block reset, so the frame reset follows rst_n alone in and out of
+  // reset, even in a simulator that starts the flop at 1.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_hold_q <= 1'b0;
+    end else begin
+      abort_hold_q <= abort_active;
+    end
+  end
+
+  assign frame_rst_n = rst_n && !(abort_hold_q && abort_active);
 
   // Latch the frame configuration
   always_ff @(posedge clk) begin
@@ -141,7 +167,7 @@ module hr_report
       .BEAT_COUNT_WIDTH(BeatCountWidth)
   ) u_source (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (frame_rst_n),
       .start             (start),
       .cfg_capacity      (capacity_q),
       .cfg_tx_count      (tx_count_q),
@@ -177,7 +203,7 @@ module hr_report
       .DEPTH(BeatFifoDepth)
   ) u_beats (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (frame_rst_n),
       .push_valid(push_valid),
       .push_ready(push_ready),
       .push_data (push_data),
@@ -219,8 +245,8 @@ module hr_report
   assign drained = !cmd_valid_q && !beat_pop_valid && length_fill == '0;
 
   // Step through records, tail, tag close, wait and header
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       phase_q          <= PhaseIdle;
       cursor_q         <= '0;
       segment_issued_q <= '0;
@@ -238,7 +264,7 @@ module hr_report
     end else begin
       close_q <= 1'b0;
       done_q  <= 1'b0;
-      if (cmd_valid_q && wr_cmd_ready) begin
+      if (cmd_valid_q && report_fence_cmd_ready) begin
         cmd_valid_q <= 1'b0;
       end
       if (issue) begin
@@ -309,8 +335,6 @@ module hr_report
     end
   end
 
-  assign wr_cmd_valid = cmd_valid_q;
-  assign wr_cmd       = cmd_q;
 
   // Send the beats of each burst with the last one marked
   hr_fifo #(
@@ -318,7 +342,7 @@ module hr_report
       .DEPTH(LengthFifoDepth)
   ) u_lengths (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (frame_rst_n),
       .push_valid(issue),
       .push_ready(length_push_ready),
       .push_data ((BurstWidth - 1)'(burst - 1'b1)),
@@ -328,15 +352,15 @@ module hr_report
       .fill_count(length_fill)
   );
 
-  assign wr_beat_valid  = beat_pop_valid && length_valid;
-  assign wr_beat.data   = beat_pop_data;
-  assign wr_beat.last   = beat_index_q == length_head;
-  assign beat_fire      = wr_beat_valid && wr_beat_ready;
-  assign beat_pop_ready = wr_beat_ready && length_valid;
-  assign length_pop     = beat_fire && wr_beat.last;
+  assign report_fence_beat_valid = beat_pop_valid && length_valid;
+  assign report_fence_beat.data = beat_pop_data;
+  assign report_fence_beat.last = beat_index_q == length_head;
+  assign beat_fire = report_fence_beat_valid && fence_report_beat_ready;
+  assign beat_pop_ready = fence_report_beat_ready && length_valid;
+  assign length_pop = beat_fire && report_fence_beat.last;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       beat_index_q <= '0;
     end else if (length_pop) begin
       beat_index_q <= '0;
@@ -345,9 +369,29 @@ module hr_report
     end
   end
 
-  assign tag_close_valid = close_q;
+  // Finish a caught burst with zero beats while an abort runs
+  hr_write_fence u_fence (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort_active (abort_active),
+      .in_cmd_valid (cmd_valid_q),
+      .in_cmd_ready (report_fence_cmd_ready),
+      .in_cmd       (cmd_q),
+      .in_beat_valid(report_fence_beat_valid),
+      .in_beat_ready(fence_report_beat_ready),
+      .in_beat      (report_fence_beat),
+      .wr_cmd_valid (wr_cmd_valid),
+      .wr_cmd_ready (wr_cmd_ready),
+      .wr_cmd       (wr_cmd),
+      .wr_beat_valid(wr_beat_valid),
+      .wr_beat_ready(wr_beat_ready),
+      .wr_beat      (wr_beat),
+      .busy         (fence_busy)
+  );
+
+  assign tag_close_valid = close_q && !abort_active;
   assign tag_close_tag   = TagReport;
-  assign frame_done      = done_q;
-  assign busy            = phase_q != PhaseIdle;
+  assign frame_done      = done_q && !abort_active;
+  assign busy            = phase_q != PhaseIdle || fence_busy;
 
 endmodule

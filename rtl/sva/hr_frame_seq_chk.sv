@@ -16,6 +16,9 @@ module hr_frame_seq_chk
     input logic                          frame_done,
     input logic                          abort_active,
     input logic                          abort_finish,
+    input logic                          abort_done,
+    input logic                          mem_idle,
+    input logic                          post_idle,
     input logic                          load,
     input logic                          skip,
     input logic                          refuse,
@@ -24,9 +27,44 @@ module hr_frame_seq_chk
     input logic        [    NumTags-1:0] tag_open
 );
 
+  // Cycles from the port and the post units going idle to the end of the abort
+  localparam int unsigned AbortFinishCycles = 3;
+
   logic [2:0] ring_count;
+  logic [2:0] abort_wait_q;
 
   assign ring_count = ring_producer - ring_consumer;
+
+  // Finish every abort within its bound once the memory port and the post units are idle
+  // The counter turns the bound into a one-expression property that the open prover reads as it
+  // is, so this property alone is kept when HR_FORMAL is defined.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_wait_q <= '0;
+    end else if (abort_active && !abort_finish && mem_idle && post_idle) begin
+      abort_wait_q <= abort_wait_q + 1'b1;
+    end else begin
+      abort_wait_q <= '0;
+    end
+  end
+
+  a_abort_bound :
+  assert property (@(posedge clk) !rst_n || abort_wait_q <= 3'(AbortFinishCycles));
+
+`ifdef HR_FORMAL
+  // Start the proof in reset, which a simulation gets from its testbench
+  logic formal_started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    formal_started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!formal_started_q) begin
+      assume (!rst_n);
+    end
+  end
+`else
 
   // Keep the ring within its four entries
   a_ring_count :
@@ -96,6 +134,14 @@ module hr_frame_seq_chk
       abort_active
   ) |-> ctx_open_pulse == '0 && !post_start && !frame_done);
 
+  // Finish the abort within the same bound, as a sequence property for simulation
+  a_abort_within :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (abort_active && mem_idle && post_idle) [* AbortFinishCycles + 1] |-> abort_finish);
+
+  a_abort_done :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_finish |=> abort_done && !abort_active);
+
   a_abort_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
                    abort_finish |=> owner[0] == OwnerFree && owner[1] == OwnerFree &&
@@ -112,5 +158,7 @@ module hr_frame_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> $past(
       post_valid
   ) && !post_valid);
+
+`endif
 
 endmodule

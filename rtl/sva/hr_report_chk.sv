@@ -8,6 +8,7 @@ module hr_report_chk
     input logic                        clk,
     input logic                        rst_n,
     input logic                        start,
+    input logic                        abort_active,
     input logic                        busy,
     input logic     [AxiAddrWidth-1:5] list_beat,
     input logic     [AxiAddrWidth-6:0] stats_beat,
@@ -93,7 +94,7 @@ module hr_report_chk
       closed_q      <= 1'b0;
       header_q      <= 1'b0;
       header_sent_q <= 1'b0;
-    end else if (start) begin
+    end else if (start || abort_active) begin
       closed_q      <= 1'b0;
       header_q      <= 1'b0;
       header_sent_q <= 1'b0;
@@ -110,22 +111,42 @@ module hr_report_chk
     end
   end
 
-  // Hold commands and beats until they are taken
+  // Hold commands and beats until they are taken, except that an abort withdraws a command and
+  // turns the owed beats to zeros
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || abort_active)
     wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
       wr_cmd
   ));
 
   a_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || abort_active)
     wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(
       wr_beat
   ));
 
+  // Expect every abort to last at least three cycles, which the frame reset needs
+  a_abort_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      abort_active
+  ) |-> $past(
+      abort_active, 2
+  ) && $past(
+      abort_active, 3
+  ));
+
+  // Issue no command during an abort, and finish a caught burst
+  a_abort_no_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_active |-> !wr_cmd_valid);
+
+  a_abort_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_active && $past(
+      abort_active
+  ) && lengths_q == sents_q && beat_count_q == '0 |-> !busy);
+
   // Expect the same of the record stream
   a_record_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || abort_active)
     record_valid && !record_ready |=> record_valid && $stable(
       record
   ));

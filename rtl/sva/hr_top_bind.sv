@@ -213,13 +213,13 @@ bind hr_mem_port hr_mem_port_chk u_mem_port_chk (
     .m_axi_rready      (m_axi_rready)
 );
 
-// Doppler engine
+// Doppler engine, checked outside aborts
 bind hr_doppler hr_doppler_chk #(
     .SLOT_WIDTH    (SlotWidth),
     .ACC_ADDR_WIDTH(Log2DopplerMax + 3)
 ) u_doppler_chk (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (frame_rst_n && !abort_active),
     .start             (start),
     .busy              (busy),
     .frame_done        (frame_done),
@@ -310,13 +310,14 @@ bind hr_cfar hr_cfar_chk u_chk (
     .engine_active    (engine_active)
 );
 
-// Angle engine
+// Angle engine, checked outside aborts
 bind hr_angle hr_angle_chk #(
     .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
 ) u_angle_chk (
     .clk                    (clk),
-    .rst_n                  (rst_n),
+    .rst_n                  (frame_rst_n && !abort_active),
     .start                  (start),
+    .abort_active           (abort_active),
     .busy                   (busy),
     .cfg_bank_va_cal        (cfg_bank_va_cal_q),
     .cfg_bank_antenna       (cfg_bank_antenna_q),
@@ -398,6 +399,7 @@ bind hr_report hr_report_chk u_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .start              (start),
+    .abort_active       (abort_active),
     .busy               (busy),
     .list_beat          (list_beat_q),
     .stats_beat         (stats_beat),
@@ -434,6 +436,9 @@ bind hr_frame_seq hr_frame_seq_chk u_chk (
     .frame_done    (frame_done_pulse),
     .abort_active  (abort_q),
     .abort_finish  (abort_finish),
+    .abort_done    (abort_done_q),
+    .mem_idle      (mem_idle),
+    .post_idle     (post_idle),
     .load          (load),
     .skip          (skip),
     .refuse        (refuse),

@@ -53,6 +53,7 @@ module hr_frame_seq
     // Memory port
     input  logic [NumTags-1:0] tag_readable,
     input  logic               mem_idle,
+    input  logic               post_idle,
     output logic [NumTags-1:0] tag_open,
 
     // Post stage
@@ -106,9 +107,11 @@ module hr_frame_seq
   logic   [FrameNumberWidth-1:0]                       frame_number_q;
   logic                                                restart_q;
   logic                                                abort_q;
-  logic                                                abort_settle_q;
+  logic   [                 1:0]                       abort_age_q;
   logic                                                abort_done_q;
   logic                                                mem_idle_q;
+  logic                                                post_idle_q;
+  logic                                                post_idle_s2_q;
 
   // Input stage and output pulses
   logic                                                frame_start_q;
@@ -176,15 +179,19 @@ module hr_frame_seq
   // cycle of its frame start counts for the new context here and in the aligner alike.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_start_q <= 1'b0;
-      trigger_q     <= 1'b0;
-      trigger_out_q <= 1'b0;
-      mem_idle_q    <= 1'b0;
+      frame_start_q  <= 1'b0;
+      trigger_q      <= 1'b0;
+      trigger_out_q  <= 1'b0;
+      mem_idle_q     <= 1'b0;
+      post_idle_q    <= 1'b0;
+      post_idle_s2_q <= 1'b0;
     end else begin
-      frame_start_q <= frame_start;
-      trigger_q     <= chirp_trigger;
-      trigger_out_q <= trigger_q && !abort_q;
-      mem_idle_q    <= mem_idle;
+      frame_start_q  <= frame_start;
+      trigger_q      <= chirp_trigger;
+      trigger_out_q  <= trigger_q && !abort_q;
+      mem_idle_q     <= mem_idle;
+      post_idle_q    <= post_idle;
+      post_idle_s2_q <= post_idle_q;
     end
   end
 
@@ -229,7 +236,10 @@ module hr_frame_seq
   // Release the post buffer once every group, read and the header are done
   assign groups_ready = &(tag_readable[TagGroupBase+:GroupsMax] | ~group_mask_q);
   assign release_post = !abort_q && post_valid_q && doppler_done_q && report_done_q && groups_ready;
-  assign abort_finish = abort_q && abort_settle_q && mem_idle_q;
+  // Finish the abort once the port and every post unit have been idle in one cycle
+  // Both idle flags arrive two cycles late, and the age keeps that cycle after the units took
+  // the abort, so a request made just before the abort is seen in the port.
+  assign abort_finish = abort_q && abort_age_q == 2'd3 && mem_idle_q && post_idle_s2_q;
 
   // Count triggers for the newest open context, saturating at its chirp count
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_chirps
@@ -329,7 +339,7 @@ module hr_frame_seq
       frame_number_q <= '0;
       restart_q      <= 1'b1;
       abort_q        <= 1'b0;
-      abort_settle_q <= 1'b0;
+      abort_age_q    <= '0;
       abort_done_q   <= 1'b1;
     end else begin
       if (accept) begin
@@ -345,17 +355,19 @@ module hr_frame_seq
         last_buffer_q <= take_buffer;
       end
 
-      abort_settle_q <= abort_q;
+      if (abort_q && abort_age_q != 2'd3) begin
+        abort_age_q <= abort_age_q + 1'b1;
+      end
       if (abort_request && !abort_q) begin
         abort_q <= 1'b1;
       end
       if (abort_finish) begin
-        abort_q        <= 1'b0;
-        abort_settle_q <= 1'b0;
-        abort_done_q   <= 1'b1;
-        consumer_q     <= ring_producer;
-        last_valid_q   <= 1'b0;
-        restart_q      <= 1'b1;
+        abort_q      <= 1'b0;
+        abort_age_q  <= '0;
+        abort_done_q <= 1'b1;
+        consumer_q   <= ring_producer;
+        last_valid_q <= 1'b0;
+        restart_q    <= 1'b1;
       end
     end
   end

@@ -298,13 +298,13 @@ module hr_top
   logic [31:0] report_records_dropped;
   logic report_frame_done;
   logic [GroupsMax-1:0] post_groups_readable;
-  // Leave busy flags and the record count open, because frame ownership comes from the sequencer
-  // and the statistics block is not built
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic post_units_idle;
   logic doppler_busy;
   logic cfar_busy;
   logic angle_busy;
   logic report_busy;
+  // Leave the record count open, because the statistics block is not built
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] report_records_written;
   logic seq_post_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -561,6 +561,7 @@ module hr_top
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .start           (seq_post_start),
+      .abort_active    (seq_abort_active),
       .desc            (seq_post_desc),
       .cube_base       (seq_post_cube_base),
       .cube_tag        (seq_post_cube_tag),
@@ -630,6 +631,7 @@ module hr_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .start          (seq_post_start),
+      .abort_active   (seq_abort_active),
       .cfg            (seq_post_desc),
       .cube_base      (seq_post_cube_base),
       .spare_base     (seq_post_spare_base),
@@ -687,6 +689,7 @@ module hr_top
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .start              (seq_post_start),
+      .abort_active       (seq_abort_active),
       .cfg_list_address   (seq_post_desc.list_address),
       .cfg_capacity       (seq_post_desc.list_capacity),
       .cfg_tx_count       (seq_post_desc.tx_count),
@@ -721,6 +724,9 @@ module hr_top
       .frame_done         (report_frame_done),
       .busy               (report_busy)
   );
+
+  // Let an abort end only once every post unit has gone idle
+  assign post_units_idle = !doppler_busy && !cfar_busy && !angle_busy && !report_busy;
 
   // Sequence frames, buffers and the post stage
   hr_frame_seq #(
@@ -761,6 +767,7 @@ module hr_top
       .eof_ctx            (writer_tag_close_ctx),
       .tag_readable       (port_tag_readable),
       .mem_idle           (port_idle),
+      .post_idle          (post_units_idle),
       .tag_open           (seq_tag_open),
       .post_start         (seq_post_start),
       .post_busy          (seq_post_busy),

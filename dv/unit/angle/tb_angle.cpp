@@ -32,6 +32,9 @@ constexpr uint32_t kPageBytes = 4096;
 constexpr uint32_t kEntries = 16 * TX_MAX;
 constexpr uint32_t kKeptBins = 512;
 constexpr uint64_t kCycleLimit = 3000000;
+constexpr uint64_t kNever = ~uint64_t{0};
+// Cycles from the abort until busy falls
+constexpr uint64_t kAbortIdleCycles = 2;
 constexpr uint32_t kTargetCycles = 256;
 constexpr double kPi = 3.14159265358979323846;
 
@@ -57,6 +60,8 @@ struct FrameCase {
   bool table_traffic;        // table reads and writes to the other banks while detections run
   bool measure;              // report cycles per detection
   uint64_t reset_after;      // reset this many cycles after start instead of finishing (0: run)
+  uint64_t abort_after;      // abort this many cycles after start instead of finishing (0: run)
+  double read_error;         // chance that a read beat carries an error response
 };
 
 struct ReadBurst {
@@ -91,16 +96,22 @@ class Bench {
     for (const FrameCase &frame : cases) {
       if (frame.reset_after != 0) {
         run_reset_case(frame);
+      } else if (frame.abort_after != 0) {
+        run_abort_case(frame);
       } else {
         run_frame(frame, false);
       }
     }
     run_empty_frame();
     top_->final();
-    checker_.progress("%llu cycles simulated, %llu detections taken, %llu table responses",
+    checker_.progress("%llu cycles simulated, %llu detections taken, %llu table responses, %llu read beats "
+                      "with an error response, %llu aborts with reads outstanding",
                       static_cast<unsigned long long>(cycle_),
                       static_cast<unsigned long long>(detections_taken_),
-                      static_cast<unsigned long long>(table_responses_));
+                      static_cast<unsigned long long>(table_responses_),
+                      static_cast<unsigned long long>(read_errors_),
+                      static_cast<unsigned long long>(aborts_with_reads_));
+    checker_.check(aborts_with_reads_ >= 2, "too few aborts caught reads in flight");
     return checker_.finish();
   }
 
@@ -122,6 +133,7 @@ class Bench {
 
   void idle_inputs() {
     top_->start = 0;
+    top_->abort_active = 0;
     top_->det_valid = 0;
     top_->cfar_done = 0;
     top_->rd_cmd_ready = 0;
@@ -175,6 +187,13 @@ class Bench {
     top_->record_ready = random_.chance(frame_.record_ready);
     top_->tag_readable = readable_mask();
     settle();
+
+    // Request nothing and pass nothing on while an abort runs
+    if (top_->abort_active) {
+      checker_.check(!top_->rd_cmd_valid && !top_->record_valid && !top_->detections_end,
+                     "read, record or end of detections during the abort");
+      checker_.check(top_->det_ready && top_->rd_beat_ready, "detection or read beat refused during the abort");
+    }
 
     // Sample the transfers of this edge
     bool det_taken = top_->det_valid && top_->det_ready;
@@ -253,6 +272,8 @@ class Bench {
     }
     for (int i = 0; i < 8; i++) top_->rd_beat_data[i] = words[i];
     top_->rd_beat_last = burst.sent + 1 == burst.beats;
+    top_->rd_beat_error = random_.chance(frame_.read_error) ? 1 : 0;
+    read_errors_ += top_->rd_beat_error;
     top_->rd_beat_valid = 1;
     beat_offered_ = true;
   }
@@ -826,6 +847,54 @@ class Bench {
     write_all_banks();
   }
 
+  // Abort in mid-traffic, answer every read still due, then check the engine stays quiet and idle
+  // The tables keep their contents and stay open to APB through the abort.
+  void run_abort_case(const FrameCase &frame) {
+    setup_frame(frame);
+    std::vector<hr::Detection> detections = pick_detections(frame);
+    build_frame(frame, detections);
+    for (uint32_t g = 0; g < kKeptBins / 16; g++) readable_cycle_[g] = cycle_;
+    start_frame(frame, va_bank_, antenna_bank_);
+    frame_running_ = true;
+    uint64_t stop = cycle_ + frame.abort_after;
+    while (cycle_ < stop) step();
+    checker_.progress("%s: abort after %llu cycles with %zu read bursts and %zu records still due", frame.name,
+                      static_cast<unsigned long long>(frame.abort_after), reads_.size(), expected_.size());
+    aborts_with_reads_ += reads_.empty() ? 0 : 1;
+    top_->abort_active = 1;
+    const uint64_t abort_cycle = cycle_;
+    uint64_t idle = kNever;
+    while (cycle_ - abort_cycle < 100000 && (idle == kNever || !reads_.empty())) {
+      step();
+      if (idle == kNever && !top_->busy) idle = cycle_;
+    }
+    checker_.check(reads_.empty(), "%s: read beats still due after the abort", frame.name);
+    checker_.check(idle != kNever && idle <= abort_cycle + kAbortIdleCycles,
+                   "%s: busy fell %llu cycles after the abort", frame.name,
+                   static_cast<unsigned long long>(idle == kNever ? 0 : idle - abort_cycle));
+    checker_.progress("%s: idle %llu cycles after the abort, reads done %llu cycles after it", frame.name,
+                      static_cast<unsigned long long>(idle - abort_cycle),
+                      static_cast<unsigned long long>(cycle_ - abort_cycle));
+    frame_running_ = false;
+    drain_tables();
+    // Hold the abort for at least three cycles, as the sequencer does
+    for (uint64_t i = 2 + random_.below(6); i > 0; i--) {
+      step();
+      checker_.check(!top_->busy, "%s: busy again during the abort", frame.name);
+    }
+    expected_.clear();
+    expected_commands_.clear();
+    pending_detections_.clear();
+    det_offered_ = false;
+    top_->det_valid = 0;
+    top_->abort_active = 0;
+    for (int i = 0; i < 4; i++) {
+      step();
+      checker_.check(!top_->busy && !top_->rd_cmd_valid && !top_->record_valid && !top_->detections_end,
+                     "%s: engine active after the abort", frame.name);
+    }
+  }
+
   // Present a detection and a table request at once, so both wait through the first edge
   void offer_first_accesses() {
     const hr::Detection &det = pending_detections_.front();
@@ -897,6 +966,8 @@ class Bench {
   uint64_t last_feed_cycle_ = 0;
   size_t records_ = 0;
   size_t second_records_ = 0;
+  uint64_t read_errors_ = 0;
+  uint64_t aborts_with_reads_ = 0;
 };
 
 std::vector<FrameCase> cases() {
@@ -943,6 +1014,19 @@ std::vector<FrameCase> cases() {
        0.7, 0.2, 0, false, false, 3000},
       {"random after reset", kTx, 6, kLog2AzimuthMax, TableKind::Random, SceneKind::Noise, 32, 64,
        20, 200, 0.8, 0.7, 0.2, 200, true, false, 0},
+      // abort after, read error chance
+      {"abort early", kTx, 6, kLog2AzimuthMax, TableKind::Random, SceneKind::Noise, 24, 64, 20, 200,
+       0.8, 0.7, 0.2, 0, true, false, 0, 150, 0.0},
+      {"random after abort", kTx, 6, kLog2AzimuthMax, TableKind::Random, SceneKind::Noise, 32, 64,
+       20, 200, 0.8, 0.7, 0.2, 100, true, false, 0, 0, 0.0},
+      {"abort mid", 3, 5, 6, TableKind::Random, SceneKind::Noise, 48, 128, 100, 400, 0.8, 0.3, 0.3,
+       0, true, false, 0, 1500, 0.0},
+      {"abort record stall", kTx, 6, kLog2AzimuthMax, TableKind::Random, SceneKind::Noise, 24, 64, 20,
+       200, 0.8, 0.004, 0.0, 0, false, false, 0, 2500, 0.0},
+      {"two peaks after abort", 4, 5, 4, TableKind::Line, SceneKind::TwoTargets, 40, 24, 20, 100, 0.9,
+       0.9, 0.2, 0, false, false, 0, 0, 0.0},
+      {"read errors", kTx, 6, kLog2AzimuthMax, TableKind::Random, SceneKind::Noise, 32, 64, 20, 200,
+       0.8, 0.7, 0.2, 0, true, false, 0, 0, 0.1},
   };
   return list;
 }

@@ -27,6 +27,9 @@ constexpr uint32_t kTagGroupBase = 4;
 constexpr uint32_t kBeatBytes = 32;
 constexpr uint32_t kNumTags = 36;
 constexpr uint64_t kCycleLimit = 6000000;
+constexpr uint64_t kNever = ~uint64_t{0};
+// Cycles from the abort, or from the last write beat it still owed, until busy falls
+constexpr uint64_t kAbortIdleCycles = 2;
 
 // One frame case
 struct FrameCase {
@@ -48,6 +51,8 @@ struct FrameCase {
   uint64_t reset_after;     // reset this many cycles after start instead of finishing (0: run)
   bool phasor;              // rows hold full-scale square-wave phasors instead of noise
   bool flat_window;         // the frame's window bank holds 32767 everywhere
+  uint64_t abort_after;     // abort this many cycles after start instead of finishing (0: run)
+  double read_error;        // chance that a read beat carries an error response
 };
 
 // Memory model of one region
@@ -86,6 +91,11 @@ class Bench {
     write_tables();
     for (const FrameCase &frame : cases) run_frame(frame);
     top_->final();
+    checker_.progress("%llu read beats with an error response, %llu aborts with reads and %llu with writes "
+                      "outstanding",
+                      static_cast<unsigned long long>(read_errors_),
+                      static_cast<unsigned long long>(aborts_with_reads_),
+                      static_cast<unsigned long long>(aborts_with_writes_));
     return checker_.finish();
   }
 
@@ -107,6 +117,7 @@ class Bench {
 
   void idle_inputs() {
     top_->start = 0;
+    top_->abort_active = 0;
     top_->table_req_valid = 0;
     top_->rd_cmd_ready = 0;
     top_->rd_beat_valid = 0;
@@ -275,6 +286,10 @@ class Bench {
 
     while (!frame_done_) {
       drive_and_step();
+      if (frame.abort_after != 0 && cycle_ - start_cycle_ >= frame.abort_after) {
+        abort_frame();
+        return;
+      }
       if (frame.reset_after != 0 && cycle_ - start_cycle_ >= frame.reset_after) {
         checker_.progress("%s: reset in mid-frame at cycle %llu", frame.name,
                           static_cast<unsigned long long>(cycle_ - start_cycle_));
@@ -424,7 +439,8 @@ class Bench {
       uint64_t address = burst.address + uint64_t(burst.sent) * kBeatBytes;
       for (int word = 0; word < 8; word++) top_->rd_beat_data[word] = cube_.at(address + 4 * word);
       top_->rd_beat_last = burst.sent + 1 == burst.beats;
-      top_->rd_beat_error = 0;
+      top_->rd_beat_error = random_.chance(frame_.read_error) ? 1 : 0;
+      read_errors_ += top_->rd_beat_error;
       beat_offered_ = true;
     }
     top_->rd_beat_valid = beat_offered_;
@@ -435,6 +451,15 @@ class Bench {
     top_->frag_read_bits = frag_bits_;
 
     settle();
+
+    // Request nothing and report nothing while an abort runs, and take every read beat
+    if (top_->abort_active) {
+      checker_.check(!top_->rd_cmd_valid && !top_->wr_cmd_valid, "request during the abort");
+      checker_.check(top_->rd_beat_ready, "read beat refused during the abort");
+      checker_.check(!top_->map_wr_valid && !top_->group_done_valid && !top_->tag_close_valid &&
+                         !top_->frame_done,
+                     "map, group, tag or frame event during the abort");
+    }
 
     // Observe every transfer of this cycle
     if (table_pending_ && top_->table_req_ready) {
@@ -467,6 +492,58 @@ class Bench {
   }
 
   uint32_t read_outstanding() const { return uint32_t(read_queue_.size()); }
+
+  // Write beats of accepted commands that have not arrived yet
+  uint64_t write_beats_owed() const {
+    uint64_t owed = 0;
+    for (const WriteBurst &burst : write_queue_) owed += burst.beats;
+    return owed - std::min<uint64_t>(owed, write_beats_.size());
+  }
+
+  // Abort in mid-frame, answer what is outstanding, and check the engine goes quiet and idle
+  void abort_frame() {
+    checker_.progress("%s: abort at cycle %llu with %zu read bursts, %llu write beats owed and %zu write "
+                      "responses outstanding",
+                      frame_.name, static_cast<unsigned long long>(cycle_ - start_cycle_), read_queue_.size(),
+                      static_cast<unsigned long long>(write_beats_owed()), responses_.size());
+    aborts_with_reads_ += read_queue_.empty() ? 0 : 1;
+    aborts_with_writes_ += write_beats_owed() + responses_.size() == 0 ? 0 : 1;
+    top_->abort_active = 1;
+    const uint64_t abort_cycle = cycle_;
+    uint64_t settled = kNever;
+    uint64_t idle = kNever;
+    while (cycle_ - abort_cycle < 200000) {
+      if (settled == kNever && write_beats_owed() == 0) settled = cycle_;
+      if (idle == kNever && !top_->busy) idle = cycle_;
+      if (read_queue_.empty() && responses_.empty() && idle != kNever) break;
+      drive_and_step();
+    }
+    checker_.check(read_queue_.empty() && responses_.empty(), "responses still due after the abort");
+    checker_.check(write_queue_.empty() && write_beats_.empty(),
+                   "abort left %zu write commands and %zu beats unmatched", write_queue_.size(),
+                   write_beats_.size());
+    const uint64_t from = std::max(abort_cycle, settled);
+    checker_.check(idle != kNever && idle <= from + kAbortIdleCycles,
+                   "busy fell %llu cycles after the abort and its owed beats",
+                   static_cast<unsigned long long>(idle == kNever ? 0 : idle - from));
+    checker_.progress("%s: idle %llu cycles after the abort, %llu after its last owed write beat, "
+                      "responses done %llu cycles after the abort",
+                      frame_.name, static_cast<unsigned long long>(idle - abort_cycle),
+                      static_cast<unsigned long long>(idle - std::min(idle, settled)),
+                      static_cast<unsigned long long>(cycle_ - abort_cycle));
+
+    // Hold the abort for at least three cycles, as the sequencer does, then release it and check
+    // the engine stays idle
+    for (uint64_t i = 2 + random_.below(6); i > 0; i--) {
+      drive_and_step();
+      checker_.check(!top_->busy, "busy again during the abort");
+    }
+    top_->abort_active = 0;
+    settle();
+    checker_.check(!top_->busy && !top_->rd_cmd_valid && !top_->wr_cmd_valid && !top_->wr_beat_valid,
+                   "engine active after the abort");
+    rise();
+  }
 
   uint32_t slot_of(uint64_t address) const { return uint32_t((address - cube_.base) / slot_bytes_); }
 
@@ -758,6 +835,9 @@ class Bench {
   uint64_t sat_events_ = 0;
   uint64_t read_commands_ = 0;
   uint64_t write_commands_ = 0;
+  uint64_t read_errors_ = 0;
+  uint64_t aborts_with_reads_ = 0;
+  uint64_t aborts_with_writes_ = 0;
 };
 
 }  // namespace
@@ -765,9 +845,15 @@ class Bench {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   // name, T, log2 D, K, scale, shift, preshift, bank, missing, readable delay,
-  // read grant, write grant, latency, write slots, measure, reset after, phasor, flat window
+  // read grant, write grant, latency, write slots, measure, reset after, phasor, flat window,
+  // abort after, read error chance
 #if DOPPLER_LEN_MAX >= 256 && TX_MAX >= 12
   std::vector<FrameCase> cases = {
+      {"d64_v48_abort_reads", 3, 6, 48, 0x2A, 4, 4, 1, 0.10, 50, 0.5, 0.5, 144, 18, false, 0, false, false, 700, 0.0},
+      {"d128_v48_abort_writes", 3, 7, 32, 0x55, 6, 8, 0, 0.10, 20, 0.6, 0.3, 80, 18, false, 0, false, false, 60000, 0.0},
+      {"d32_v192_abort_writes", 12, 5, 32, 0x1F, 2, 1, 1, 0.10, 20, 0.6, 0.3, 60, 18, false, 0, false, false, 40001, 0.0},
+      {"d32_v192_read_errors", 12, 5, 32, 0x1F, 2, 1, 1, 0.10, 20, 0.6, 0.6, 60, 18, false, 0, false, false, 0, 0.05},
+      {"d16_v48_abort_wait", 3, 4, 64, 0x00, 0, 0, 1, 0.10, 3000, 0.6, 0.6, 50, 18, false, 0, false, false, 1000, 0.0},
       {"d16_v16", 1, 4, 48, 0x0F, 3, 2, 0, 0.10, 400, 0.7, 0.7, 40, 18, true, 0, false, false},
       {"d64_v48", 3, 6, 48, 0x2A, 4, 4, 1, 0.10, 50, 0.5, 0.5, 144, 18, false, 0, false, false},
       {"d64_v64_rate", 4, 6, 48, 0x15, 5, 6, 0, 0.05, 10, 0.5, 0.5, 144, 18, true, 0, false, false},
@@ -782,6 +868,9 @@ int main(int argc, char **argv) {
   };
 #else
   std::vector<FrameCase> cases = {
+      {"small_d32_v48_abort_reads", 3, 5, 48, 0x0A, 4, 4, 0, 0.10, 30, 0.6, 0.6, 60, 18, false, 0, false, false, 400, 0.0},
+      {"small_d64_v64_abort_writes", 4, 6, 48, 0x15, 5, 6, 1, 0.10, 30, 0.5, 0.3, 144, 18, false, 0, false, false, 30000, 0.0},
+      {"small_d16_v16_read_errors", 1, 4, 32, 0x0F, 3, 2, 0, 0.10, 100, 0.6, 0.6, 40, 18, false, 0, false, false, 0, 0.05},
       {"small_d16_v16", 1, 4, 32, 0x0F, 3, 2, 0, 0.10, 100, 0.6, 0.6, 40, 18, false, 0, false, false},
       {"small_d64_v64", 4, 6, 48, 0x15, 5, 6, 1, 0.10, 30, 0.5, 0.5, 144, 18, true, 0, false, false},
       {"small_d32_v48", 3, 5, 48, 0x0A, 4, 4, 0, 0.10, 30, 0.6, 0.6, 60, 18, false, 0, false, false},

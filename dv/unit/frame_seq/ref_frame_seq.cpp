@@ -38,9 +38,11 @@ void SequencerModel::reset() {
   frame_number_ = 0;
   restart_ = true;
   abort_ = false;
-  abort_settle_ = false;
+  abort_age_ = 0;
   abort_done_ = true;
   mem_idle_q_ = false;
+  post_idle_q_ = false;
+  post_idle_s2_q_ = false;
   frame_start_q_ = false;
   trigger_q_ = false;
   out_ = Outputs{};
@@ -100,7 +102,9 @@ Decision SequencerModel::step(const Inputs &in) {
     groups_ready = groups_ready && in.readable[kTagGroupBase + g];
   }
   const bool release = !abort_ && post_valid_ && doppler_done_ && report_done_ && groups_ready;
-  const bool abort_finish = abort_ && abort_settle_ && mem_idle_q_;
+  // The abort ends once the port and the post units were idle in one cycle, at least three
+  // cycles after it started
+  const bool abort_finish = abort_ && abort_age_ == 3 && mem_idle_q_ && post_idle_s2_q_;
 
   // Triggers go to the newest open context up to its chirp count
   const bool trigger_counted = trigger_q_ && !abort_ && !load && newest_valid_ &&
@@ -181,11 +185,11 @@ Decision SequencerModel::step(const Inputs &in) {
     last_buffer_ = take_buffer;
   }
   const bool abort_before = abort_;
-  abort_settle_ = abort_before;
+  if (abort_before && abort_age_ != 3) abort_age_++;
   if (in.abort_request && !abort_before) abort_ = true;
   if (abort_finish) {
     abort_ = false;
-    abort_settle_ = false;
+    abort_age_ = 0;
     abort_done_ = true;
     consumer_ = in.producer & 7;
     last_valid_ = false;
@@ -194,6 +198,8 @@ Decision SequencerModel::step(const Inputs &in) {
   frame_start_q_ = in.frame_start;
   trigger_q_ = in.chirp_trigger;
   mem_idle_q_ = in.mem_idle;
+  post_idle_s2_q_ = post_idle_q_;
+  post_idle_q_ = in.post_idle;
 
   // Present the new state
   for (int c = 0; c < 2; ++c) {

@@ -34,6 +34,7 @@ struct Inputs {
   int eof_ctx = 0;
   std::bitset<kTags> readable;
   bool mem_idle = false;
+  bool post_idle = false;
   bool doppler_done = false;
   bool report_done = false;
 };
@@ -118,9 +119,11 @@ class SequencerModel {
   uint32_t frame_number_ = 0;
   bool restart_ = true;
   bool abort_ = false;
-  bool abort_settle_ = false;
+  uint32_t abort_age_ = 0;
   bool abort_done_ = true;
   bool mem_idle_q_ = false;
+  bool post_idle_q_ = false;
+  bool post_idle_s2_q_ = false;
   bool frame_start_q_ = false;
   bool trigger_q_ = false;
 };

@@ -18,6 +18,8 @@ namespace {
 constexpr uint64_t kCycleLimit = 6'000'000;
 constexpr uint64_t kAccessCycleLimit = 100;
 constexpr uint64_t kNever = ~uint64_t{0};
+// Cycles from the port and the post units going idle to the ABORT_DONE pulse
+constexpr uint64_t kAbortBoundCycles = 4;
 
 // Register addresses
 constexpr uint32_t kCtrl = 0x0008, kStatus = 0x000C, kIrqStatus = 0x0010;
@@ -306,6 +308,7 @@ class Bench {
     in.eof_ctx = top_.eof_ctx;
     in.readable = std::bitset<ref_seq::kTags>(top_.tag_readable);
     in.mem_idle = top_.mem_idle;
+    in.post_idle = top_.post_idle;
     in.doppler_done = top_.doppler_done;
     in.report_done = top_.report_done;
 
@@ -334,9 +337,19 @@ class Bench {
       done_step_q_ = done_step;
       skip_step_q_ = skip_step;
     }
+    if (model_.outputs().abort_done_pulse) abort_done_pulses++;
     react();
     apb_after_edge();
   }
+
+  // Require ABORT_DONE within the sequencer's bound of the port and the post units going idle
+  void check_abort_bound() {
+    const uint64_t wait = both_idle_at_ == kNever ? kNever : cycle_ - both_idle_at_;
+    checker_.check(wait <= kAbortBoundCycles, "abort finished %llu cycles after the port and post went idle",
+                   static_cast<unsigned long long>(wait));
+  }
+
+  uint64_t abort_done_pulses = 0;
 
   // Drop reset between edges, with the environment and the reference
   void reset_pulse(int cycles, bool hold_access = false) {
@@ -370,6 +383,8 @@ class Bench {
     tally_.resets++;
   }
 
+  void set_abort_idle_delay(uint64_t cycles) { abort_idle_delay_ = cycles; }
+
   // Abort through CTRL, returning once the abort has finished
   void abort(uint64_t idle_after) {
     const bool in_post = model_.outputs().post_busy;
@@ -382,6 +397,7 @@ class Bench {
       if (model_.outputs().abort_done_pulse) break;
     }
     checker_.check(model_.outputs().abort_done_pulse, "abort did not finish");
+    check_abort_bound();
     tally_.aborts++;
     if (in_post) tally_.aborts_post++;
     if (in_ingest) tally_.aborts_ingest++;
@@ -401,6 +417,7 @@ class Bench {
     top_.eof_ctx = 0;
     top_.tag_readable = ~uint64_t{0} & ((uint64_t{1} << ref_seq::kTags) - 1);
     top_.mem_idle = 1;
+    top_.post_idle = 1;
     top_.doppler_done = 0;
     top_.report_done = 0;
     top_.desc_select = 0;
@@ -450,13 +467,20 @@ class Bench {
     if (top_.doppler_done) doppler_at_ = kNever;
     if (top_.report_done) report_at_ = kNever;
 
-    // Outstanding transactions drain some time after an abort starts
+    // Outstanding transactions and the post units drain some time after an abort starts
     if (model_.outputs().abort_active) {
-      if (abort_seen_at_ == kNever) abort_seen_at_ = cycle_;
+      if (abort_seen_at_ == kNever) {
+        abort_seen_at_ = cycle_;
+        post_idle_delay_ = random_.below(2 * abort_idle_delay_ + 2);
+        both_idle_at_ = kNever;
+      }
       top_.mem_idle = cycle_ >= abort_seen_at_ + abort_idle_delay_ ? 1 : 0;
+      top_.post_idle = cycle_ >= abort_seen_at_ + post_idle_delay_ ? 1 : 0;
+      if (top_.mem_idle && top_.post_idle && both_idle_at_ == kNever) both_idle_at_ = cycle_;
     } else {
       abort_seen_at_ = kNever;
       top_.mem_idle = random_.chance(0.5) ? 1 : 0;
+      top_.post_idle = random_.chance(0.5) ? 1 : 0;
     }
     if (!out_of_reset) top_.frame_start = top_.chirp_trigger = 0;
 
@@ -711,6 +735,8 @@ class Bench {
   uint64_t report_at_ = kNever;
   uint64_t abort_seen_at_ = kNever;
   uint64_t abort_idle_delay_ = 10;
+  uint64_t post_idle_delay_ = 0;
+  uint64_t both_idle_at_ = kNever;
   bool force_frame_start_ = false;
   bool force_trigger_ = false;
   bool saturated_seen_ = false;
@@ -1082,6 +1108,52 @@ int main(int argc, char **argv) {
     bench.post_max = 100;
     finish_frames(bench);
     bench.clear_irq(0x3FF);
+  }
+
+  // A second abort write and timing pulses while an abort runs change nothing
+  checker.progress("abort written twice, pulses during the abort");
+  for (int round = 0; round < 6; ++round) {
+    hr::Descriptor d = bench.random_descriptor();
+    uint32_t words[16];
+    hr::encode_descriptor(d, words);
+    bench.post_descriptor(words);
+    bench.post_descriptor(words);
+    bench.drain_apb();
+    bench.eof_min = 100;
+    bench.eof_max = 200;
+    bench.post_min = 2000;
+    bench.post_max = 3000;
+    bench.frame_start_and_wait();
+    bench.run(300);
+    bench.frame_start_and_wait();
+    bench.run(10);
+    const uint32_t number_before = bench.expected().frame_number;
+    const uint64_t pulses_before = bench.abort_done_pulses;
+    bench.set_abort_idle_delay(150 + random.below(100));
+    bench.write(kCtrl, 0x3);
+    bench.drain_apb();
+    bench.run(3);
+    checker.check(bench.expected().abort_active, "abort not running after the write");
+    for (int i = 0; i < 8; ++i) {
+      if (i == 2) bench.write(kCtrl, 0x3);
+      if (i == 5) bench.write(kCtrl, 0x3);
+      bench.pulse_frame_start();
+      bench.run(1 + random.below(4));
+      bench.pulse_trigger();
+      bench.run(1 + random.below(4));
+    }
+    bench.drain_apb();
+    bench.run(600);
+    checker.check(!bench.expected().abort_active, "abort still running");
+    checker.check(bench.abort_done_pulses == pulses_before + 1, "abort finished %llu times",
+                  static_cast<unsigned long long>(bench.abort_done_pulses - pulses_before));
+    checker.check(bench.expected().frame_number == number_before, "frame number moved during the abort");
+    checker.check(!bench.expected().ctx_open[0] && !bench.expected().ctx_open[1] && !bench.expected().post_busy,
+                  "a frame is open after the abort");
+    bench.read_state(kIrqStatus);
+    bench.read_state(kFramesSkipped);
+    bench.clear_irq(0x3FF);
+    bench.drain_apb();
   }
 
   // Frame numbers wrap modulo 2**16

@@ -19,6 +19,9 @@ constexpr uint64_t kFrameCycleLimit = 400'000;
 constexpr uint32_t kMagic = 0x48524448;
 constexpr uint8_t kFill = 0xA5;
 constexpr int kFragWords = 128;
+constexpr uint64_t kNever = ~uint64_t{0};
+// Cycles from the abort, or from the last write beat it still owed, until busy falls
+constexpr uint64_t kAbortIdleCycles = 2;
 
 // One frame of the report writer
 struct Case {
@@ -39,6 +42,7 @@ struct Case {
   int others_delay = 0;           // cycles after the end pulse before the other writes are done
   int response_latency = 20;
   uint64_t reset_after = 0;       // drop reset at this cycle of the frame, 0 for none
+  uint64_t abort_after = 0;       // raise the abort at this cycle of the frame, 0 for none
 };
 
 struct Burst {
@@ -138,6 +142,10 @@ class Bench {
     int header_responses = 0;
     int header_bursts = 0;
     int done_pulses = 0;
+    bool aborting = false;
+    uint64_t abort_cycle = 0;
+    uint64_t settled = kNever;
+    uint64_t idle = kNever;
     while (!done) {
       const uint64_t now = cycle_ - start_cycle;
       if (now > kFrameCycleLimit) {
@@ -151,10 +159,34 @@ class Bench {
         reset_pulse();
         return;
       }
+      if (test.abort_after != 0 && now == test.abort_after) {
+        checker_.progress("%s: abort after %llu cycles, %zu records sent, %zu commands and %zu beats "
+                          "accepted but unmatched, %zu responses due",
+                          test.label.c_str(), static_cast<unsigned long long>(now), sent, bursts_.size(),
+                          pending_beats_.size(), aw_queue_.size() + responses_.size());
+        aborts_with_writes_ += bursts_.size() + aw_queue_.size() + responses_.size() == 0 ? 0 : 1;
+        top_.abort_active = 1;
+        aborting = true;
+        abort_cycle = cycle_;
+      }
+      if (aborting) {
+        if (settled == kNever && owed_beats() == 0) settled = cycle_;
+        if (idle == kNever && !top_.busy) idle = cycle_;
+        if (idle != kNever && settled != kNever && bursts_.empty() && all_responded()) {
+          finish_abort(test, abort_cycle, settled, idle);
+          return;
+        }
+        if (cycle_ - abort_cycle > 100000) {
+          checker_.check(false, "%s: abort never settled", test.label.c_str());
+          return;
+        }
+      }
 
       // Offer records, then the end pulse
       top_.detections_end = 0;
-      if (sent < records.size()) {
+      if (aborting) {
+        top_.record_valid = 0;
+      } else if (sent < records.size()) {
         if (!top_.record_valid && random_.chance(test.record_rate)) {
           top_.record_valid = 1;
           pack_bits(records[sent]);
@@ -176,6 +208,10 @@ class Bench {
       top_.report_tag_readable = readable_ ? 1 : 0;
       top_.clk = 0;
       top_.eval();
+      if (aborting) {
+        checker_.check(!top_.wr_cmd_valid && !top_.tag_close_valid && !top_.frame_done,
+                       "%s: command, tag close or frame done during the abort", test.label.c_str());
+      }
 
       // Answer a fragment-map read one cycle later
       const bool frag_read = top_.frag_read_enable;
@@ -363,6 +399,7 @@ class Bench {
  private:
   void clear_inputs() {
     top_.start = 0;
+    top_.abort_active = 0;
     top_.record_valid = 0;
     top_.detections_end = 0;
     top_.other_writes_done = 0;
@@ -406,6 +443,43 @@ class Bench {
     }
   }
 
+  // Beats owed to accepted commands
+  size_t owed_beats() const {
+    size_t owed = 0;
+    for (const Burst &burst : bursts_) owed += burst.beats;
+    return owed - std::min(owed, pending_beats_.size());
+  }
+
+  // Check the writer went idle in time, release the abort and check it stays idle
+  void finish_abort(const Case &test, uint64_t abort_cycle, uint64_t settled, uint64_t idle) {
+    const uint64_t from = std::max(abort_cycle, settled);
+    checker_.check(idle <= from + kAbortIdleCycles, "%s: busy fell %llu cycles after the abort and its owed beats",
+                   test.label.c_str(), static_cast<unsigned long long>(idle - from));
+    checker_.check(pending_beats_.empty(), "%s: %zu beats beyond the accepted commands", test.label.c_str(),
+                   pending_beats_.size());
+    checker_.progress("%s: idle %llu cycles after the abort, %llu after its last owed beat, responses done "
+                      "%llu cycles after the abort",
+                      test.label.c_str(), static_cast<unsigned long long>(idle - abort_cycle),
+                      static_cast<unsigned long long>(idle - std::min(idle, settled)),
+                      static_cast<unsigned long long>(cycle_ - abort_cycle));
+    // Hold the abort for at least three cycles, as the sequencer does
+    for (uint64_t i = 2 + random_.below(6); i > 0; i--) {
+      tick();
+      checker_.check(!top_.busy && !top_.wr_cmd_valid && !top_.wr_beat_valid, "%s: active during the abort",
+                     test.label.c_str());
+    }
+    top_.abort_active = 0;
+    for (int i = 0; i < 4; ++i) {
+      tick();
+      checker_.check(!top_.busy && !top_.wr_cmd_valid && !top_.wr_beat_valid && !top_.frame_done,
+                     "%s: active after the abort", test.label.c_str());
+    }
+  }
+
+ public:
+  uint64_t aborts_with_writes_ = 0;
+
+ private:
   bool all_responded() const { return tag_count_ == 0 && aw_queue_.empty() && responses_.empty(); }
 
   // Every burst before the header has its response
@@ -574,6 +648,26 @@ int main(int argc, char **argv) {
     c.reset_after = 0;
     cases.push_back(c);
   }
+  // Abort in the record stream, in the tail, and while the header waits, then run a clean frame
+  for (uint64_t abort_after : {120ull, 330ull, 400ull, 470ull, 3400ull}) {
+    Case c;
+    c.label = "abort-" + std::to_string(abort_after);
+    c.list_address = 0x7F'0000'0FC0ull;
+    c.capacity = 500;
+    c.detections = 300;
+    c.second_peak_rate = 0.3;
+    c.tx_count = 3;
+    c.log2_doppler = 7;
+    c.record_rate = 0.8;
+    c.beat_ready_rate = 0.3;
+    c.others_delay = 3000;
+    c.response_latency = 60;
+    c.abort_after = abort_after;
+    cases.push_back(c);
+    c.label = "after-abort-" + std::to_string(abort_after);
+    c.abort_after = 0;
+    cases.push_back(c);
+  }
   for (int i = 0; i < 12; ++i) {
     Case c;
     c.label = "random-" + std::to_string(i);
@@ -598,5 +692,7 @@ int main(int argc, char **argv) {
   }
 
   for (const Case &c : cases) bench.run(c);
+  checker.progress("%llu aborts with writes outstanding", static_cast<unsigned long long>(bench.aborts_with_writes_));
+  checker.check(bench.aborts_with_writes_ >= 2, "too few aborts caught writes in flight");
   return checker.finish();
 }
