@@ -167,6 +167,7 @@ module hr_mem_port_resp
   logic     [ NumReaders-1:0]                    fifo_valid;
   logic     [ NumReaders-1:0][BeatFillWidth-1:0] fifo_fill;
   rd_beat_t                                      fifo_in;
+  logic     [ NumReaders-1:0]                    burst_error_q;
   logic                                          read_error_valid_q;
   logic     [ AxiIdWidth-1:0]                    read_error_id_q;
 
@@ -237,12 +238,18 @@ module hr_mem_port_resp
     assign rd_beat[reader] = fifo_out;
   end
 
-  // Report read errors
+  // Report a read error once per burst, with its last beat
+  // Bursts of one ID never interleave, so one flag per reader holds the error of its open burst.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      burst_error_q      <= '0;
       read_error_valid_q <= 1'b0;
     end else begin
-      read_error_valid_q <= r_fire && r_expected && r_beat.resp[1];
+      read_error_valid_q <= r_fire && r_expected && r_beat.last &&
+          (burst_error_q[r_reader] || r_beat.resp[1]);
+      if (r_fire && r_expected) begin
+        burst_error_q[r_reader] <= !r_beat.last && (burst_error_q[r_reader] || r_beat.resp[1]);
+      end
     end
   end
 

@@ -1052,10 +1052,13 @@ class Bench {
   void memory_r_done() {
     uint32_t id = r_id_;
     RRecord &record = r_queue_[id].front();
-    if (record.burst.resp[record.sent] != kOkay) read_errors_[id]++;
     record.sent++;
     r_on_ = false;
     if (record.sent == record.burst.beats) {
+      // One error report per burst that carried an error on any beat
+      if (std::any_of(record.burst.resp.begin(), record.burst.resp.end(), [](uint32_t resp) { return resp != kOkay; })) {
+        read_errors_[id]++;
+      }
       r_queue_[id].pop_front();
       axi_reads_--;
     }
