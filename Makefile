@@ -233,6 +233,17 @@ mutants:
 	@python3 scripts/mutants.py run -j $(JOBS)
 
 # ---------------------------------------------------------------------------
+# Proofs
+
+SBY ?= sby
+
+.PHONY: formal
+
+# Prove that the frame sequencer ends every abort within its bound
+formal:
+	cd dv/formal && $(SBY) -f -d ../../build/formal/abort_bound abort_bound.sby
+
+# ---------------------------------------------------------------------------
 # Formatting and cleanup
 
 format-check:
