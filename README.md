@@ -61,6 +61,7 @@ these need and runs the same command. Other targets:
 | `make latency` | The frame-latency case of the top-level testbench (about three minutes) |
 | `make mutants` | Every row of the mutant table, each on a copy of the tree |
 | `make format-check` | Verible formatting of `rtl/` |
+| `make formal` | SymbiYosys proof that the frame sequencer ends every abort within its bound |
 
 ## Features
 
@@ -100,7 +101,8 @@ these need and runs the same command. Other targets:
 | Raw-capture tap not built | Deferred; `RAW_STATUS` reads 0 and the raw writer port of the memory port is idle |
 | Skew histograms, CRC-error and arrival-time logs not built | Deferred; their register windows answer with `pslverr` |
 | Statistics block contents not built | Only words 28 and 29 are filled, the rest is written as zero |
-| Abort not built in the post units | Doppler, CFAR, angle and report writer have no abort input, so an abort during post is not expected to finish cleanly; untested at the top |
+| Abort during post waits for CFAR | The sequencer ends an abort only when CFAR's `busy` is low. The CFAR abort input is built on another branch, so on this one an abort while CFAR runs a frame does not finish |
+| Abort in mid-chirp leaves the ingest lanes dirty | A top-level run showed the range FFT keeping part of a chirp that the abort cut, which trips `a_in_first` in the next frame; the ingest lanes have no abort handling |
 | Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
 | Sustained-ingest, accuracy and detection targets not measured | Their runs are not built (`doc/test_plan.rst`) |
 | Frame latency with a 16-row antenna table not run | Design-review finding 10; the angle unit test measures 256 cycles per detection with such a table |
@@ -110,6 +112,6 @@ these need and runs the same command. Other targets:
 | Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
 | Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
 | Mutants M06 and M25 survive | Both change a reset value that is reloaded before use; their equivalence proofs did not finish. Of the other 28 rows, 24 are killed, M07 and M28 are proved equivalent and M20 and M30 are waived with reasons (`dv/mutants/mutants.csv`). `make mutants` therefore fails and is not run by `.ci/run` yet, so the units' share of the mutants has not joined CI |
-| `make coverage` and `make formal` not provided | No coverage run and no SymbiYosys proof yet |
+| `make coverage` not provided, `make formal` covers one property | No coverage run. The only proof is the sequencer's abort bound, which is not part of `make ci` |
 | `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
 | Design-review findings 5, 7, 8, 9, 10 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
