@@ -91,8 +91,8 @@ of the tag's last write has been accepted. The port's readable vector has one
 bit per tag, high when the tag is closed and its count is zero. Opening a
 tag for a new frame is a pulse from the frame sequencer.
 
-Abort in the post units
------------------------
+Abort
+-----
 
 While the sequencer's abort runs, the Doppler engine, the angle engine and
 the report writer request nothing and take every read beat and detection
@@ -104,10 +104,13 @@ memory port. It passes a command only once the beats of the command before
 have gone, so the port never holds beats ahead of their command, and during
 an abort it finishes a burst the port has already taken with zero beats. A
 unit's ``busy`` falls once its fence owes no beat. Read data still due is
-dropped by the memory port. The sequencer ends the abort once the port and
-every post unit, CFAR included, have been idle in the same cycle, at the
-earliest three cycles after the abort began, and the frame resets follow the
-abort input out of reset.
+dropped by the memory port. The range FFT paths take the abort as a flush.
+They take and drop every lane beat while it is high and hold their core,
+marker queue and output register in reset in the same way. The sequencer
+ends the abort once the port, every post unit (CFAR included) and the range
+FFT paths have been idle in the same cycle, at the earliest three cycles
+after the abort began, and the frame resets follow the abort input out of
+reset.
 
 Memories
 --------

@@ -5,6 +5,7 @@ module hr_range_fft #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,
 
     input hr_pkg::ingest_ctx_t [hr_pkg::NumContexts-1:0] ctx_info,
 
@@ -16,13 +17,15 @@ module hr_range_fft #(
     input  logic               [hr_pkg::NumLanes-1:0] range_out_ready,
     output hr_pkg::range_out_t [hr_pkg::NumLanes-1:0] range_out,
 
-    output logic [hr_pkg::NumLanes-1:0][3:0] sat_event_count
+    output logic [hr_pkg::NumLanes-1:0][3:0] sat_event_count,
+    output logic                             idle
 );
 
   import hr_pkg::*;
 
   logic [NumContexts-1:0][Log2LenWidth-1:0] ctx_log2_samples;
   logic [NumContexts-1:0][    LOG2_MAX-1:0] ctx_range_scale;
+  logic [   NumLanes-1:0]                   path_idle;
 
   // Pick the length and schedule of each context
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_config
@@ -37,6 +40,7 @@ module hr_range_fft #(
     ) u_path (
         .clk             (clk),
         .rst_n           (rst_n),
+        .flush           (flush),
         .ctx_log2_samples(ctx_log2_samples),
         .ctx_range_scale (ctx_range_scale),
         .lane_in_valid   (lane_in_valid[lane]),
@@ -45,8 +49,11 @@ module hr_range_fft #(
         .range_out_valid (range_out_valid[lane]),
         .range_out_ready (range_out_ready[lane]),
         .range_out       (range_out[lane]),
-        .sat_event_count (sat_event_count[lane])
+        .sat_event_count (sat_event_count[lane]),
+        .idle            (path_idle[lane])
     );
   end
+
+  assign idle = &path_idle;
 
 endmodule

@@ -5,6 +5,7 @@ module hr_range_fft_path #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,
 
     input logic [hr_pkg::NumContexts-1:0][hr_pkg::Log2LenWidth-1:0] ctx_log2_samples,
     input logic [hr_pkg::NumContexts-1:0][            LOG2_MAX-1:0] ctx_range_scale,
@@ -20,7 +21,8 @@ module hr_range_fft_path #(
     input  logic               range_out_ready,
     output hr_pkg::range_out_t range_out,
 
-    output logic [3:0] sat_event_count
+    output logic [3:0] sat_event_count,
+    output logic       idle
 );
 
   import hr_pkg::*;
@@ -46,6 +48,10 @@ module hr_range_fft_path #(
 
   localparam int unsigned ChannelTagWidth = $bits(channel_t);
 
+  logic                                   flush_hold_q;
+  logic                                   path_rst_n;
+  logic                                   path_in_ready;
+  logic                                   path_out_valid;
   logic                                   enable;
   logic                                   in_is_sample;
   logic                                   core_in_ready;
@@ -79,6 +85,25 @@ module hr_range_fft_path #(
   logic                                   skid_in_ready;
   range_out_t                             skid_in;
 
+  // Hold the path in reset while a flush runs, and take and drop every beat offered meanwhile
+  // A beat taken in the cycle the flush rises still enters the core, which the reset then clears.
+  // The flush part of the reset comes from a flop and acts a cycle after the flush rises. The
+  // flush input is low in block reset, so the path reset follows rst_n alone in and out of reset.
+  // The sequencer holds a flush for at least three cycles and opens no context within tens of
+  // cycles of its end, so the release, which follows the flush input, may be timed as a
+  // multicycle path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_hold_q <= 1'b0;
+    end else begin
+      flush_hold_q <= flush;
+    end
+  end
+
+  assign path_rst_n = rst_n && !(flush_hold_q && flush);
+  assign lane_in_ready = path_in_ready || flush;
+  assign range_out_valid = path_out_valid && !flush;
+
   assign in_is_sample = (lane_in.kind == LaneSample);
   assign in_channel.ctx = lane_in.ctx;
   assign in_channel.chirp = lane_in.chirp;
@@ -93,7 +118,7 @@ module hr_range_fft_path #(
   assign enable = skid_in_ready && !marker_due;
 
   // Route samples into the core and markers into the marker queue
-  assign lane_in_ready = in_is_sample ? (core_in_ready && enable) : marker_push_ready;
+  assign path_in_ready = in_is_sample ? (core_in_ready && enable) : marker_push_ready;
   assign sample_accept = lane_in_valid && in_is_sample && core_in_ready && enable;
 
   hr_fft_sdf #(
@@ -101,7 +126,7 @@ module hr_range_fft_path #(
       .TAG_WIDTH(ChannelTagWidth)
   ) u_core (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (path_rst_n),
       .enable         (enable),
       .cfg_log2_len   (ctx_log2_samples[lane_in.ctx]),
       .cfg_scale      (ctx_range_scale[lane_in.ctx]),
@@ -123,8 +148,8 @@ module hr_range_fft_path #(
   assign sat_event_count = enable ? core_sat_count : 4'd0;
 
   // Count transforms in and out to place markers between them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge path_rst_n) begin
+    if (!path_rst_n) begin
       started_q  <= '0;
       finished_q <= '0;
     end else begin
@@ -146,7 +171,7 @@ module hr_range_fft_path #(
       .DEPTH(MarkerDepth)
   ) u_marker_fifo (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (path_rst_n),
       .push_valid(lane_in_valid && !in_is_sample),
       .push_ready(marker_push_ready),
       .push_data (marker_push),
@@ -190,13 +215,16 @@ module hr_range_fft_path #(
       .WIDTH($bits(range_out_t))
   ) u_out_skid (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (path_rst_n),
       .in_valid (skid_in_valid),
       .in_ready (skid_in_ready),
       .in_data  (skid_in),
-      .out_valid(range_out_valid),
+      .out_valid(path_out_valid),
       .out_ready(range_out_ready),
       .out_data (range_out)
   );
+
+  // Report an empty path, with no transform in the core, no marker and no output waiting
+  assign idle = started_q == finished_q && !marker_head_valid && !path_out_valid;
 
 endmodule

@@ -18,7 +18,7 @@ module hr_frame_seq_chk
     input logic                          abort_finish,
     input logic                          abort_done,
     input logic                          mem_idle,
-    input logic                          post_idle,
+    input logic                          units_idle,
     input logic                          load,
     input logic                          skip,
     input logic                          refuse,
@@ -27,7 +27,7 @@ module hr_frame_seq_chk
     input logic        [    NumTags-1:0] tag_open
 );
 
-  // Cycles from the port and the post units going idle to the end of the abort
+  // Cycles from the port and the units going idle to the end of the abort
   localparam int unsigned AbortFinishCycles = 3;
 
   logic [2:0] ring_count;
@@ -35,13 +35,13 @@ module hr_frame_seq_chk
 
   assign ring_count = ring_producer - ring_consumer;
 
-  // Finish every abort within its bound once the memory port and the post units are idle
+  // Finish every abort within its bound once the memory port and the units are idle
   // The counter turns the bound into a one-expression property that the open prover reads as it
   // is, so this property alone is kept when HR_FORMAL is defined.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_wait_q <= '0;
-    end else if (abort_active && !abort_finish && mem_idle && post_idle) begin
+    end else if (abort_active && !abort_finish && mem_idle && units_idle) begin
       abort_wait_q <= abort_wait_q + 1'b1;
     end else begin
       abort_wait_q <= '0;
@@ -137,7 +137,7 @@ module hr_frame_seq_chk
   // Finish the abort within the same bound, as a sequence property for simulation
   a_abort_within :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (abort_active && mem_idle && post_idle) [* AbortFinishCycles + 1] |-> abort_finish);
+                   (abort_active && mem_idle && units_idle) [* AbortFinishCycles + 1] |-> abort_finish);
 
   a_abort_done :
   assert property (@(posedge clk) disable iff (!rst_n) abort_finish |=> abort_done && !abort_active);

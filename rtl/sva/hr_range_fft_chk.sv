@@ -5,6 +5,7 @@ module hr_range_fft_chk #(
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
+    input logic                                 flush,
     input logic                                 lane_in_valid,
     input logic                                 lane_in_ready,
     input hr_pkg::lane_t                        lane_in,
@@ -78,8 +79,12 @@ module hr_range_fft_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       COUNT_WIDTH'(started_q - finished_q) <= COUNT_WIDTH'(InFlightLimit));
 
-  // Stay closed in reset
+  // Stay closed in reset, while a flush takes and drops every input
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !lane_in_ready && !range_out_valid);
+  assert property (@(posedge clk) !rst_n && !flush |-> !lane_in_ready && !range_out_valid);
+
+  // Pass nothing on during a flush
+  a_flush_quiet :
+  assert property (@(posedge clk) flush |-> lane_in_ready && !range_out_valid);
 
 endmodule

@@ -101,7 +101,8 @@ bind hr_range_fft_path hr_range_fft_chk #(
     .COUNT_WIDTH($bits(started_q))
 ) u_range_fft_chk (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (path_rst_n && !flush),
+    .flush          (flush),
     .lane_in_valid  (lane_in_valid),
     .lane_in_ready  (lane_in_ready),
     .lane_in        (lane_in),
@@ -438,7 +439,7 @@ bind hr_frame_seq hr_frame_seq_chk u_chk (
     .abort_finish  (abort_finish),
     .abort_done    (abort_done_q),
     .mem_idle      (mem_idle),
-    .post_idle     (post_idle),
+    .units_idle    (units_idle),
     .load          (load),
     .skip          (skip),
     .refuse        (refuse),

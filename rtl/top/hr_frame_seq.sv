@@ -53,7 +53,7 @@ module hr_frame_seq
     // Memory port
     input  logic [NumTags-1:0] tag_readable,
     input  logic               mem_idle,
-    input  logic               post_idle,
+    input  logic               units_idle,
     output logic [NumTags-1:0] tag_open,
 
     // Post stage
@@ -110,8 +110,8 @@ module hr_frame_seq
   logic   [                 1:0]                       abort_age_q;
   logic                                                abort_done_q;
   logic                                                mem_idle_q;
-  logic                                                post_idle_q;
-  logic                                                post_idle_s2_q;
+  logic                                                units_idle_q;
+  logic                                                units_idle_s2_q;
 
   // Input stage and output pulses
   logic                                                frame_start_q;
@@ -179,19 +179,19 @@ module hr_frame_seq
   // cycle of its frame start counts for the new context here and in the aligner alike.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_start_q  <= 1'b0;
-      trigger_q      <= 1'b0;
-      trigger_out_q  <= 1'b0;
-      mem_idle_q     <= 1'b0;
-      post_idle_q    <= 1'b0;
-      post_idle_s2_q <= 1'b0;
+      frame_start_q   <= 1'b0;
+      trigger_q       <= 1'b0;
+      trigger_out_q   <= 1'b0;
+      mem_idle_q      <= 1'b0;
+      units_idle_q    <= 1'b0;
+      units_idle_s2_q <= 1'b0;
     end else begin
-      frame_start_q  <= frame_start;
-      trigger_q      <= chirp_trigger;
-      trigger_out_q  <= trigger_q && !abort_q;
-      mem_idle_q     <= mem_idle;
-      post_idle_q    <= post_idle;
-      post_idle_s2_q <= post_idle_q;
+      frame_start_q   <= frame_start;
+      trigger_q       <= chirp_trigger;
+      trigger_out_q   <= trigger_q && !abort_q;
+      mem_idle_q      <= mem_idle;
+      units_idle_q    <= units_idle;
+      units_idle_s2_q <= units_idle_q;
     end
   end
 
@@ -236,10 +236,11 @@ module hr_frame_seq
   // Release the post buffer once every group, read and the header are done
   assign groups_ready = &(tag_readable[TagGroupBase+:GroupsMax] | ~group_mask_q);
   assign release_post = !abort_q && post_valid_q && doppler_done_q && report_done_q && groups_ready;
-  // Finish the abort once the port and every post unit have been idle in one cycle
+
+  // Finish the abort once the port, the post units and the ingest lanes have been idle in one cycle
   // Both idle flags arrive two cycles late, and the age keeps that cycle after the units took
   // the abort, so a request made just before the abort is seen in the port.
-  assign abort_finish = abort_q && abort_age_q == 2'd3 && mem_idle_q && post_idle_s2_q;
+  assign abort_finish = abort_q && abort_age_q == 2'd3 && mem_idle_q && units_idle_s2_q;
 
   // Count triggers for the newest open context, saturating at its chirp count
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_chirps

@@ -299,6 +299,8 @@ module hr_top
   logic report_frame_done;
   logic [GroupsMax-1:0] post_groups_readable;
   logic post_units_idle;
+  logic fft_idle;
+  logic units_idle;
   logic doppler_busy;
   logic cfar_busy;
   logic angle_busy;
@@ -439,6 +441,7 @@ module hr_top
   ) u_range_fft (
       .clk            (clk),
       .rst_n          (rst_sync_n),
+      .flush          (seq_abort_active),
       .ctx_info       (seq_ctx_info),
       .lane_in_valid  (conditioner_fft_valid),
       .lane_in_ready  (fft_conditioner_ready),
@@ -446,7 +449,8 @@ module hr_top
       .range_out_valid(fft_writer_valid),
       .range_out_ready(writer_fft_ready),
       .range_out      (fft_writer_range),
-      .sat_event_count(fft_sat_event_count)
+      .sat_event_count(fft_sat_event_count),
+      .idle           (fft_idle)
   );
 
   // Write range rows into the cube buffer
@@ -725,8 +729,9 @@ module hr_top
       .busy               (report_busy)
   );
 
-  // Let an abort end only once every post unit has gone idle
+  // Let an abort end only once every post unit and the range FFT lanes have gone idle
   assign post_units_idle = !doppler_busy && !cfar_busy && !angle_busy && !report_busy;
+  assign units_idle = post_units_idle && fft_idle;
 
   // Sequence frames, buffers and the post stage
   hr_frame_seq #(
@@ -767,7 +772,7 @@ module hr_top
       .eof_ctx            (writer_tag_close_ctx),
       .tag_readable       (port_tag_readable),
       .mem_idle           (port_idle),
-      .post_idle          (post_units_idle),
+      .units_idle         (units_idle),
       .tag_open           (seq_tag_open),
       .post_start         (seq_post_start),
       .post_busy          (seq_post_busy),

@@ -41,8 +41,8 @@ void SequencerModel::reset() {
   abort_age_ = 0;
   abort_done_ = true;
   mem_idle_q_ = false;
-  post_idle_q_ = false;
-  post_idle_s2_q_ = false;
+  units_idle_q_ = false;
+  units_idle_s2_q_ = false;
   frame_start_q_ = false;
   trigger_q_ = false;
   out_ = Outputs{};
@@ -104,7 +104,7 @@ Decision SequencerModel::step(const Inputs &in) {
   const bool release = !abort_ && post_valid_ && doppler_done_ && report_done_ && groups_ready;
   // The abort ends once the port and the post units were idle in one cycle, at least three
   // cycles after it started
-  const bool abort_finish = abort_ && abort_age_ == 3 && mem_idle_q_ && post_idle_s2_q_;
+  const bool abort_finish = abort_ && abort_age_ == 3 && mem_idle_q_ && units_idle_s2_q_;
 
   // Triggers go to the newest open context up to its chirp count
   const bool trigger_counted = trigger_q_ && !abort_ && !load && newest_valid_ &&
@@ -198,8 +198,8 @@ Decision SequencerModel::step(const Inputs &in) {
   frame_start_q_ = in.frame_start;
   trigger_q_ = in.chirp_trigger;
   mem_idle_q_ = in.mem_idle;
-  post_idle_s2_q_ = post_idle_q_;
-  post_idle_q_ = in.post_idle;
+  units_idle_s2_q_ = units_idle_q_;
+  units_idle_q_ = in.units_idle;
 
   // Present the new state
   for (int c = 0; c < 2; ++c) {

@@ -34,7 +34,7 @@ struct Inputs {
   int eof_ctx = 0;
   std::bitset<kTags> readable;
   bool mem_idle = false;
-  bool post_idle = false;
+  bool units_idle = false;
   bool doppler_done = false;
   bool report_done = false;
 };
@@ -122,8 +122,8 @@ class SequencerModel {
   uint32_t abort_age_ = 0;
   bool abort_done_ = true;
   bool mem_idle_q_ = false;
-  bool post_idle_q_ = false;
-  bool post_idle_s2_q_ = false;
+  bool units_idle_q_ = false;
+  bool units_idle_s2_q_ = false;
   bool frame_start_q_ = false;
   bool trigger_q_ = false;
 };

@@ -308,7 +308,7 @@ class Bench {
     in.eof_ctx = top_.eof_ctx;
     in.readable = std::bitset<ref_seq::kTags>(top_.tag_readable);
     in.mem_idle = top_.mem_idle;
-    in.post_idle = top_.post_idle;
+    in.units_idle = top_.units_idle;
     in.doppler_done = top_.doppler_done;
     in.report_done = top_.report_done;
 
@@ -417,7 +417,7 @@ class Bench {
     top_.eof_ctx = 0;
     top_.tag_readable = ~uint64_t{0} & ((uint64_t{1} << ref_seq::kTags) - 1);
     top_.mem_idle = 1;
-    top_.post_idle = 1;
+    top_.units_idle = 1;
     top_.doppler_done = 0;
     top_.report_done = 0;
     top_.desc_select = 0;
@@ -471,16 +471,16 @@ class Bench {
     if (model_.outputs().abort_active) {
       if (abort_seen_at_ == kNever) {
         abort_seen_at_ = cycle_;
-        post_idle_delay_ = random_.below(2 * abort_idle_delay_ + 2);
+        units_idle_delay_ = random_.below(2 * abort_idle_delay_ + 2);
         both_idle_at_ = kNever;
       }
       top_.mem_idle = cycle_ >= abort_seen_at_ + abort_idle_delay_ ? 1 : 0;
-      top_.post_idle = cycle_ >= abort_seen_at_ + post_idle_delay_ ? 1 : 0;
-      if (top_.mem_idle && top_.post_idle && both_idle_at_ == kNever) both_idle_at_ = cycle_;
+      top_.units_idle = cycle_ >= abort_seen_at_ + units_idle_delay_ ? 1 : 0;
+      if (top_.mem_idle && top_.units_idle && both_idle_at_ == kNever) both_idle_at_ = cycle_;
     } else {
       abort_seen_at_ = kNever;
       top_.mem_idle = random_.chance(0.5) ? 1 : 0;
-      top_.post_idle = random_.chance(0.5) ? 1 : 0;
+      top_.units_idle = random_.chance(0.5) ? 1 : 0;
     }
     if (!out_of_reset) top_.frame_start = top_.chirp_trigger = 0;
 
@@ -735,7 +735,7 @@ class Bench {
   uint64_t report_at_ = kNever;
   uint64_t abort_seen_at_ = kNever;
   uint64_t abort_idle_delay_ = 10;
-  uint64_t post_idle_delay_ = 0;
+  uint64_t units_idle_delay_ = 0;
   uint64_t both_idle_at_ = kNever;
   bool force_frame_start_ = false;
   bool force_trigger_ = false;

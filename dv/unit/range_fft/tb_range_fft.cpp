@@ -15,6 +15,8 @@ namespace {
 constexpr uint64_t kCycleLimit = 3'000'000;
 constexpr uint64_t kQuietLimit = 40'000;
 constexpr int kLanes = 2;
+// Cycles from the flush rising until the paths report idle
+constexpr int kFlushIdleCycles = 2;
 
 struct Phase {
   const char *label;
@@ -65,6 +67,8 @@ class Bench {
     }
     check_saturation();
     reset_mid_traffic(phases[7]);
+    flush_mid_traffic(phases[5]);
+    flush_mid_traffic(phases[10]);
     measure_rate();
     check_quiet();
     check_saturation();
@@ -75,6 +79,7 @@ class Bench {
  private:
   // Assert reset with a falling edge so the asynchronous reset acts before the first clock
   void reset() {
+    top_->flush = 0;
     top_->in_valid = 0;
     top_->out_ready = 0;
     top_->clk = 0;
@@ -121,6 +126,36 @@ class Bench {
     check_saturation();
   }
 
+  // Flush with transforms and markers in flight and beats still offered, then run the phase again
+  // The lanes must take and drop every beat, pass nothing on, go idle and leave no trace in the
+  // transforms that follow.
+  void flush_mid_traffic(const Phase &phase) {
+    queue_phase(phase);
+    for (int cycle = 0; cycle < 1500; ++cycle) tick();
+    checker_.progress("flush in mid-traffic with %zu and %zu beats left", drivers_[0].pending(),
+                      drivers_[1].pending());
+    top_->flush = 1;
+    flushing_ = true;
+    int idle_after = -1;
+    for (int cycle = 0; cycle < 40; ++cycle) {
+      tick();
+      if (idle_after < 0 && top_->idle) idle_after = cycle + 1;
+    }
+    checker_.check(idle_after >= 0 && idle_after <= kFlushIdleCycles, "paths idle %d cycles after the flush",
+                   idle_after);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      drivers_[lane].clear();
+      expected_[lane].clear();
+      sat_seen_[lane] = sat_expected_[lane] = 0;
+    }
+    top_->flush = 0;
+    flushing_ = false;
+    tick();
+    checker_.check(top_->idle && top_->out_valid == 0, "paths busy after the flush");
+    run_phase(phase);
+    check_saturation();
+  }
+
   void tick() {
     ingest::drive_lanes(top_.get(), drivers_, random_);
     uint32_t ready = 0;
@@ -133,6 +168,9 @@ class Bench {
     coverage_.sample(top_->cover_events);
 
     uint32_t taken = top_->in_valid & top_->in_ready;
+    if (flushing_) {
+      checker_.check(top_->in_ready == 3 && top_->out_valid == 0, "a beat refused or passed on during the flush");
+    }
     for (int lane = 0; lane < kLanes; ++lane) {
       if ((top_->out_valid & top_->out_ready) >> lane & 1) receive(lane);
       sat_seen_[lane] += ingest::field(top_->sat_event_count, lane, 4);
@@ -300,6 +338,7 @@ class Bench {
   uint64_t sat_expected_[kLanes] = {0, 0};
   uint64_t accepted_ = 0;
   uint64_t quiet_ = 0;
+  bool flushing_ = false;
   ingest::Coverage coverage_{{"marker waiting for room in the marker queue", "core held for a due marker",
                               "first sample held while the core drains for a new length"}};
 };

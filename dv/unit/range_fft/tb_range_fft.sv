@@ -3,6 +3,7 @@
 module tb_range_fft (
     input logic clk,
     input logic rst_n,
+    input logic flush,
 
     input logic [1:0][3:0] ctx_log2_samples,
     input logic [1:0][9:0] ctx_range_scale,
@@ -36,6 +37,7 @@ module tb_range_fft (
     output logic [1:0][23:0] out_im,
 
     output logic [1:0][3:0] sat_event_count,
+    output logic            idle,
 
     output logic [2:0] cover_events
 );
@@ -89,6 +91,7 @@ module tb_range_fft (
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .flush          (flush),
       .ctx_info       (ctx_info),
       .lane_in_valid  (in_valid),
       .lane_in_ready  (in_ready),
@@ -96,7 +99,8 @@ module tb_range_fft (
       .range_out_valid(out_valid),
       .range_out_ready(out_ready),
       .range_out      (range_out),
-      .sat_event_count(sat_event_count)
+      .sat_event_count(sat_event_count),
+      .idle           (idle)
   );
 
   // Flag the cases the testbench must reach

@@ -102,7 +102,7 @@ these need and runs the same command. Other targets:
 | Skew histograms, CRC-error and arrival-time logs not built | Deferred; their register windows answer with `pslverr` |
 | Statistics block contents not built | Only words 28 and 29 are filled, the rest is written as zero |
 | Abort during post waits for CFAR | The sequencer ends an abort only when CFAR's `busy` is low. The CFAR abort input is built on another branch, so on this one an abort while CFAR runs a frame does not finish |
-| Abort in mid-chirp leaves the ingest lanes dirty | A top-level run showed the range FFT keeping part of a chirp that the abort cut, which trips `a_in_first` in the next frame; the ingest lanes have no abort handling |
+| Abort in mid-chirp may leave the conditioner and cube writer dirty | The range FFT paths flush on an abort and report idle to the sequencer. The conditioner and cube writer take their flush on another branch, and the sequencer does not yet wait for the cube writer's lanes |
 | Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
 | Sustained-ingest, accuracy and detection targets not measured | Their runs are not built (`doc/test_plan.rst`) |
 | Frame latency with a 16-row antenna table not run | Design-review finding 10; the angle unit test measures 256 cycles per detection with such a table |
