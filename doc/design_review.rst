@@ -75,7 +75,7 @@ First review
      - Medium
      - Corner-turn halves of 256 KB, ``G`` the largest multiple of 8 that
        divides ``V`` and fits, ``G = V`` merging cells into longer bursts.
-     - ``doppler`` unit test reports cycles per group at D = 256 (99.2 % of
+     - ``doppler`` unit test reports cycles per group at D = 256 (98.9 % of
        the compute rate at a 50 % grant) and D = 64 (99.8 %). The
        steady-state run at 1,024 chirps does not exist yet.
    * - 6

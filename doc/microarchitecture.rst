@@ -100,11 +100,12 @@ that still arrives. From the cycle after the abort rises, each unit holds its
 frame datapath in reset. The configuration registers and the table RAMs with
 their APB port stay outside that reset, so tables keep their contents and
 table accesses go on. A write fence sits between each writing unit and the
-memory port. It passes a command only once the beats of the command before
-have gone, so the port never holds beats ahead of their command, and during
-an abort it finishes a burst the port has already taken with zero beats. A
-unit's ``busy`` falls once its fence owes no beat. Read data still due is
-dropped by the memory port. The range FFT paths take the abort as a flush.
+memory port. It holds the command of the burst in progress, passes that
+burst's beats, and passes a tag close only once the port has taken the
+command before it. During an abort it drops a burst of which the port has
+seen nothing and finishes any other, with its command if the port has not
+taken it yet and zero beats for the rest. A unit's ``busy`` falls once its
+fence holds no burst. Read data still due is dropped by the memory port. The range FFT paths take the abort as a flush.
 They take and drop every lane beat while it is high and hold their core,
 marker queue and output register in reset in the same way. The sequencer
 ends the abort once the port, every post unit (CFAR included) and the range

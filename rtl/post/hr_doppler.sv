@@ -180,6 +180,7 @@ module hr_doppler
   logic                                 fence_writer_beat_ready;
   wr_beat_t                             writer_fence_beat;
   logic                                 writer_tag_close_valid;
+  logic           [       TagWidth-1:0] writer_tag_close_tag;
 
   // Hold the frame datapath in reset while an abort runs
   // The abort part of the reset comes from a flop and acts a cycle after the abort rises. The
@@ -230,7 +231,7 @@ module hr_doppler
           if (group_done_valid && GroupCountWidth'(group_done_group) == cfg_last_group_q) begin
             map_done_q <= 1'b1;
           end
-          if (map_done_q && writer_done) begin
+          if (map_done_q && writer_done && !fence_busy) begin
             frame_state_q <= FrameIdle;
             frame_done_q  <= 1'b1;
           end
@@ -482,30 +483,33 @@ module hr_doppler
       .wr_beat_ready            (fence_writer_beat_ready),
       .wr_beat                  (writer_fence_beat),
       .tag_close_valid          (writer_tag_close_valid),
-      .tag_close_tag            (tag_close_tag),
+      .tag_close_tag            (writer_tag_close_tag),
       .writer_done              (writer_done)
   );
 
   // Finish a caught burst with zero beats while an abort runs
   hr_write_fence u_fence (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .abort_active (abort_active),
-      .in_cmd_valid (writer_fence_cmd_valid),
-      .in_cmd_ready (fence_writer_cmd_ready),
-      .in_cmd       (writer_fence_cmd),
-      .in_beat_valid(writer_fence_beat_valid),
-      .in_beat_ready(fence_writer_beat_ready),
-      .in_beat      (writer_fence_beat),
-      .wr_cmd_valid (wr_cmd_valid),
-      .wr_cmd_ready (wr_cmd_ready),
-      .wr_cmd       (wr_cmd),
-      .wr_beat_valid(wr_beat_valid),
-      .wr_beat_ready(wr_beat_ready),
-      .wr_beat      (wr_beat),
-      .busy         (fence_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort_active   (abort_active),
+      .in_cmd_valid   (writer_fence_cmd_valid),
+      .in_cmd_ready   (fence_writer_cmd_ready),
+      .in_cmd         (writer_fence_cmd),
+      .in_beat_valid  (writer_fence_beat_valid),
+      .in_beat_ready  (fence_writer_beat_ready),
+      .in_beat        (writer_fence_beat),
+      .in_close_valid (writer_tag_close_valid),
+      .in_close_tag   (writer_tag_close_tag),
+      .wr_cmd_valid   (wr_cmd_valid),
+      .wr_cmd_ready   (wr_cmd_ready),
+      .wr_cmd         (wr_cmd),
+      .wr_beat_valid  (wr_beat_valid),
+      .wr_beat_ready  (wr_beat_ready),
+      .wr_beat        (wr_beat),
+      .tag_close_valid(tag_close_valid),
+      .tag_close_tag  (tag_close_tag),
+      .busy           (fence_busy)
   );
 
-  assign tag_close_valid = writer_tag_close_valid && !abort_active;
 
 endmodule

@@ -242,7 +242,7 @@ module hr_report
       !cmd_valid_q && length_push_ready && burst != '0 && available >= BeatCountWidth'(burst);
 
   // The FIFOs are empty once every beat of the frame has been accepted
-  assign drained = !cmd_valid_q && !beat_pop_valid && length_fill == '0;
+  assign drained = !cmd_valid_q && !beat_pop_valid && length_fill == '0 && !fence_busy;
 
   // Step through records, tail, tag close, wait and header
   always_ff @(posedge clk or negedge frame_rst_n) begin
@@ -371,27 +371,29 @@ module hr_report
 
   // Finish a caught burst with zero beats while an abort runs
   hr_write_fence u_fence (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .abort_active (abort_active),
-      .in_cmd_valid (cmd_valid_q),
-      .in_cmd_ready (report_fence_cmd_ready),
-      .in_cmd       (cmd_q),
-      .in_beat_valid(report_fence_beat_valid),
-      .in_beat_ready(fence_report_beat_ready),
-      .in_beat      (report_fence_beat),
-      .wr_cmd_valid (wr_cmd_valid),
-      .wr_cmd_ready (wr_cmd_ready),
-      .wr_cmd       (wr_cmd),
-      .wr_beat_valid(wr_beat_valid),
-      .wr_beat_ready(wr_beat_ready),
-      .wr_beat      (wr_beat),
-      .busy         (fence_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort_active   (abort_active),
+      .in_cmd_valid   (cmd_valid_q),
+      .in_cmd_ready   (report_fence_cmd_ready),
+      .in_cmd         (cmd_q),
+      .in_beat_valid  (report_fence_beat_valid),
+      .in_beat_ready  (fence_report_beat_ready),
+      .in_beat        (report_fence_beat),
+      .in_close_valid (close_q),
+      .in_close_tag   (TagReport),
+      .wr_cmd_valid   (wr_cmd_valid),
+      .wr_cmd_ready   (wr_cmd_ready),
+      .wr_cmd         (wr_cmd),
+      .wr_beat_valid  (wr_beat_valid),
+      .wr_beat_ready  (wr_beat_ready),
+      .wr_beat        (wr_beat),
+      .tag_close_valid(tag_close_valid),
+      .tag_close_tag  (tag_close_tag),
+      .busy           (fence_busy)
   );
 
-  assign tag_close_valid = close_q && !abort_active;
-  assign tag_close_tag   = TagReport;
-  assign frame_done      = done_q && !abort_active;
-  assign busy            = phase_q != PhaseIdle || fence_busy;
+  assign frame_done = done_q && !abort_active;
+  assign busy       = phase_q != PhaseIdle || fence_busy;
 
 endmodule

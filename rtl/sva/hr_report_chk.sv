@@ -135,9 +135,10 @@ module hr_report_chk
       abort_active, 3
   ));
 
-  // Issue no command during an abort, and finish a caught burst
+  // Issue no command during an abort except that of a burst whose beats have begun
   a_abort_no_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_active |-> !wr_cmd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_active && wr_cmd_valid |-> sents_q > lengths_q || beat_count_q != '0);
 
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n) abort_active && $past(

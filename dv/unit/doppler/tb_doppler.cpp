@@ -454,7 +454,8 @@ class Bench {
 
     // Request nothing and report nothing while an abort runs, and take every read beat
     if (top_->abort_active) {
-      checker_.check(!top_->rd_cmd_valid && !top_->wr_cmd_valid, "request during the abort");
+      checker_.check(!top_->rd_cmd_valid && (!top_->wr_cmd_valid || write_beats_ahead()),
+                     "request during the abort other than the command of a begun burst");
       checker_.check(top_->rd_beat_ready, "read beat refused during the abort");
       checker_.check(!top_->map_wr_valid && !top_->group_done_valid && !top_->tag_close_valid &&
                          !top_->frame_done,
@@ -500,6 +501,13 @@ class Bench {
     return owed - std::min<uint64_t>(owed, write_beats_.size());
   }
 
+  // Beats taken ahead of their command
+  bool write_beats_ahead() const {
+    uint64_t commanded = 0;
+    for (const WriteBurst &burst : write_queue_) commanded += burst.beats;
+    return write_beats_.size() > commanded;
+  }
+
   // Abort in mid-frame, answer what is outstanding, and check the engine goes quiet and idle
   void abort_frame() {
     checker_.progress("%s: abort at cycle %llu with %zu read bursts, %llu write beats owed and %zu write "
@@ -507,13 +515,13 @@ class Bench {
                       frame_.name, static_cast<unsigned long long>(cycle_ - start_cycle_), read_queue_.size(),
                       static_cast<unsigned long long>(write_beats_owed()), responses_.size());
     aborts_with_reads_ += read_queue_.empty() ? 0 : 1;
-    aborts_with_writes_ += write_beats_owed() + responses_.size() == 0 ? 0 : 1;
+    aborts_with_writes_ += write_queue_.empty() && write_beats_.empty() && responses_.empty() ? 0 : 1;
     top_->abort_active = 1;
     const uint64_t abort_cycle = cycle_;
     uint64_t settled = kNever;
     uint64_t idle = kNever;
     while (cycle_ - abort_cycle < 200000) {
-      if (settled == kNever && write_beats_owed() == 0) settled = cycle_;
+      if (settled == kNever && write_queue_.empty() && write_beats_.empty()) settled = cycle_;
       if (idle == kNever && !top_->busy) idle = cycle_;
       if (read_queue_.empty() && responses_.empty() && idle != kNever) break;
       drive_and_step();

@@ -170,7 +170,7 @@ class Bench {
         abort_cycle = cycle_;
       }
       if (aborting) {
-        if (settled == kNever && owed_beats() == 0) settled = cycle_;
+        if (settled == kNever && bursts_.empty() && pending_beats_.empty()) settled = cycle_;
         if (idle == kNever && !top_.busy) idle = cycle_;
         if (idle != kNever && settled != kNever && bursts_.empty() && all_responded()) {
           finish_abort(test, abort_cycle, settled, idle);
@@ -209,8 +209,9 @@ class Bench {
       top_.clk = 0;
       top_.eval();
       if (aborting) {
-        checker_.check(!top_.wr_cmd_valid && !top_.tag_close_valid && !top_.frame_done,
-                       "%s: command, tag close or frame done during the abort", test.label.c_str());
+        checker_.check((!top_.wr_cmd_valid || beats_ahead()) && !top_.tag_close_valid && !top_.frame_done,
+                       "%s: command other than that of a begun burst, tag close or frame done during the abort",
+                       test.label.c_str());
       }
 
       // Answer a fragment-map read one cycle later
@@ -443,11 +444,11 @@ class Bench {
     }
   }
 
-  // Beats owed to accepted commands
-  size_t owed_beats() const {
-    size_t owed = 0;
-    for (const Burst &burst : bursts_) owed += burst.beats;
-    return owed - std::min(owed, pending_beats_.size());
+  // Beats taken ahead of their command
+  bool beats_ahead() const {
+    size_t commanded = 0;
+    for (const Burst &burst : bursts_) commanded += burst.beats;
+    return pending_beats_.size() > commanded;
   }
 
   // Check the writer went idle in time, release the abort and check it stays idle

@@ -88,7 +88,7 @@ these need and runs the same command. Other targets:
 | Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,619 cycles | `make latency` |
 | Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 | `make test` (`angle` unit test) |
 | Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.04 % with two-beat rows | `make test` (`mem_port` unit test) |
-| Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 99.2 % | `make test` (`doppler` unit test) |
+| Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 98.9 % | `make test` (`doppler` unit test) |
 | Sustained ingest | no dropped chirp, no backpressure beyond the skid | not measured | none yet |
 | Accuracy and detection | 0.5 dB, 0.05 bin, 98 % | not measured | none yet |
 | Clock on ASAP7 | 360 MHz | not measured | none yet |
