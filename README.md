@@ -61,6 +61,7 @@ these need and runs the same command. Other targets:
 | `make latency` | The frame-latency case of the top-level testbench (about three minutes) |
 | `make mutants` | Every row of the mutant table, each on a copy of the tree |
 | `make format-check` | Verible formatting of `rtl/` |
+| `make formal` | SymbiYosys proof that the frame sequencer ends every abort within its bound |
 
 ## Features
 
@@ -89,7 +90,7 @@ these need and runs the same command. Other targets:
 | Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,619 cycles | `make latency` |
 | Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 | `make test` (`angle` unit test) |
 | Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.04 % with two-beat rows | `make test` (`mem_port` unit test) |
-| Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 99.2 % | `make test` (`doppler` unit test) |
+| Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 98.9 % | `make test` (`doppler` unit test) |
 | Sustained ingest | no dropped chirp, no backpressure beyond the skid | not measured | none yet |
 | Accuracy and detection | 0.5 dB, 0.05 bin, 98 % | not measured | none yet |
 | Clock on ASAP7 | 360 MHz | not measured | none yet |
@@ -100,8 +101,6 @@ these need and runs the same command. Other targets:
 | --- | --- |
 | ADC-saturation and interference detection and raw capture checked only in unit tests | No top-level case runs them yet; the detector's flag pulses reach `hr_top` but not the statistics block |
 | Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early |
-| Ingest lanes not waited for at the end of an abort | The cube writer's `lanes_idle` is not connected to the sequencer, and the range FFT has no flush in this build, so an abort during a chirp's readout can leave part of the chirp in the range FFT |
-| Abort not built in the post units | Doppler, CFAR, angle and report writer have no abort input, so an abort during post is not expected to finish cleanly; untested at the top |
 | Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
 | Sustained-ingest, accuracy and detection targets not measured | Their runs are not built (`doc/test_plan.rst`) |
 | Frame latency with a 16-row antenna table not run | Design-review finding 10; the angle unit test measures 256 cycles per detection with such a table |
@@ -111,6 +110,6 @@ these need and runs the same command. Other targets:
 | Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
 | Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
 | Mutants M06 and M25 survive | Both change a reset value that is reloaded before use; their equivalence proofs did not finish. Of the other 28 rows, 24 are killed, M07 and M28 are proved equivalent and M20 and M30 are waived with reasons (`dv/mutants/mutants.csv`). `make mutants` therefore fails and is not run by `.ci/run` yet, so the units' share of the mutants has not joined CI |
-| `make coverage` and `make formal` not provided | No coverage run and no SymbiYosys proof yet |
+| `make coverage` not provided, `make formal` covers one property | No coverage run. The only proof is the sequencer's abort bound, which is not part of `make ci` |
 | `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
 | Design-review findings 5, 7, 8, 9, 10 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
