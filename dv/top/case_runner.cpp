@@ -107,6 +107,7 @@ bool CaseRunner::plan() {
     } else {
       bank_owner[frame.bank] = &plan->desc;
       make_tables(tables_, frame.bank, desc);
+      if (spec_.tables) spec_.tables(tables_, frame.bank, desc);
     }
 
     // Predict the frame
@@ -485,12 +486,22 @@ void CaseRunner::check_latency() {
 
 int CaseRunner::run() {
   if (!plan()) return checker_.finish();
+  if (spec_.probe) {
+    std::vector<const FramePlan *> plans;
+    for (const auto &plan : plans_) plans.push_back(plan.get());
+    if (!spec_.probe->planned(plans, checker_)) return checker_.finish();
+  }
   configure();
+  if (spec_.probe) {
+    spec_.probe->attach(bench_, checker_);
+    bench_.on_cycle([this](uint64_t cycle) { spec_.probe->cycle(bench_, cycle); });
+  }
   schedule();
   wait_frames();
   drain();
   check_counters();
   if (spec_.latency_target > 0) check_latency();
+  if (spec_.probe) spec_.probe->finish(bench_, checker_);
   return checker_.finish();
 }
 

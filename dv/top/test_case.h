@@ -4,15 +4,43 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <memory>
 #include <string>
 #include <vector>
 
 #include "axi_memory.h"
 #include "frame_plan.h"
 #include "hr_model.h"
+#include "hr_unit.h"
 #include "mmic_driver.h"
 
 namespace top_tb {
+
+class Bench;
+
+// Measurement hooks of a case: after the model predicted every frame (false stops the case there),
+// after configuration, on every cycle and at the end
+class Probe {
+ public:
+  virtual ~Probe() = default;
+  virtual bool planned(const std::vector<const FramePlan *> &plans, hr_unit::Checker &checker) {
+    (void)plans;
+    (void)checker;
+    return true;
+  }
+  virtual void attach(Bench &bench, hr_unit::Checker &checker) {
+    (void)bench;
+    (void)checker;
+  }
+  virtual void cycle(Bench &bench, uint64_t cycle) {
+    (void)bench;
+    (void)cycle;
+  }
+  virtual void finish(Bench &bench, hr_unit::Checker &checker) {
+    (void)bench;
+    (void)checker;
+  }
+};
 
 struct FrameSpec {
   hr::Descriptor desc;
@@ -48,9 +76,17 @@ struct CaseSpec {
 
   bool check_port_counters = false;
   uint64_t latency_target = 0;
+
+  // Table contents other than those of make_tables, applied after it
+  std::function<void(hr::Tables &, uint32_t, const hr::Descriptor &)> tables;
+  std::shared_ptr<Probe> probe;
 };
 
 bool find_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> case_names();
+
+// Full-size cases and target measurements
+bool find_full_case(const std::string &name, CaseSpec *spec);
+std::vector<std::string> full_case_names();
 
 }  // namespace top_tb

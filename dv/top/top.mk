@@ -11,6 +11,10 @@ TOP_BIN := $(TOP_BUILD_DIR)/obj/Vtb
 
 TOP_CASES := smoke backpressure review-1 review-2 review-3 review-4 ingress-faults mem-error
 TOP_SLOW_CASES := latency
+TOP_CASES += full-array-short full-range full-doppler full-list full-steady-short sustained-short
+TOP_SLOW_CASES += latency-rows full-array full-steady sustained accuracy-rtl
+TOP_FULL_SCENES := full-array full-array-short full-range full-doppler full-list full-steady full-steady-short \
+	sustained sustained-short latency-rows
 
 TOP_CPP := $(wildcard $(TOP_TB_DIR)/*.cpp) dv/model/hr_model.cpp dv/model/hr_model_arith.cpp
 TOP_HEADERS := $(wildcard $(TOP_TB_DIR)/*.h) dv/model/hr_model.h dv/model/hr_model_arith.h \
@@ -26,6 +30,7 @@ PYTHON ?= python3
 TOP_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 
 .PHONY: test-top test-top-runs latency
+.PHONY: full sustained accuracy detection
 
 $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 	@mkdir -p $(TOP_BUILD_DIR)
@@ -42,6 +47,21 @@ $(TOP_SCENES)/%.stamp: $(TOP_TB_DIR)/scenes.py
 	@echo "scenes: $*"
 	@$(PYTHON) $(TOP_TB_DIR)/scenes.py --case $* --out $(TOP_SCENES) > $(TOP_SCENES)/$*.log 2>&1 \
 		|| { echo "scenes: $* FAILED, see $(TOP_SCENES)/$*.log"; tail -5 $(TOP_SCENES)/$*.log; exit 1; }
+	@touch $@
+
+# Scenes of the full-size and target cases
+$(TOP_FULL_SCENES:%=$(TOP_SCENES)/%.stamp): $(TOP_SCENES)/%.stamp: $(TOP_TB_DIR)/scenes_full.py $(TOP_TB_DIR)/scenes.py
+	@mkdir -p $(TOP_SCENES)
+	@echo "scenes: $*"
+	@$(PYTHON) $(TOP_TB_DIR)/scenes_full.py --case $* --out $(TOP_SCENES) > $(TOP_SCENES)/$*.log 2>&1 \
+		|| { echo "scenes: $* FAILED, see $(TOP_SCENES)/$*.log"; tail -5 $(TOP_SCENES)/$*.log; exit 1; }
+	@touch $@
+$(TOP_SCENES)/accuracy-rtl.stamp: $(TOP_TB_DIR)/accuracy.py $(TOP_TB_DIR)/scenes_full.py
+	@mkdir -p $(TOP_SCENES)
+	@echo "scenes: accuracy-rtl"
+	@$(PYTHON) -m pip install --quiet numpy scipy
+	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py scene --out $(TOP_SCENES) > $(TOP_SCENES)/accuracy-rtl.log 2>&1 \
+		|| { echo "scenes: accuracy-rtl FAILED, see $(TOP_SCENES)/accuracy-rtl.log"; exit 1; }
 	@touch $@
 
 define top_case_rule
@@ -70,5 +90,23 @@ test-top:
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-latency: $(TOP_BUILD_DIR)/latency/status
-	@[ "$$(cat $(TOP_BUILD_DIR)/latency/status)" = pass ]
+latency: $(TOP_BUILD_DIR)/latency/status $(TOP_BUILD_DIR)/latency-rows/status
+	@[ "$$(cat $(TOP_BUILD_DIR)/latency/status)" = pass ] && [ "$$(cat $(TOP_BUILD_DIR)/latency-rows/status)" = pass ]
+
+# Full-size frames and the measured targets, each outside make test
+full: $(TOP_BUILD_DIR)/full-array/status $(TOP_BUILD_DIR)/full-steady/status
+	@[ "$$(cat $(TOP_BUILD_DIR)/full-array/status)" = pass ] && [ "$$(cat $(TOP_BUILD_DIR)/full-steady/status)" = pass ]
+
+sustained: $(TOP_BUILD_DIR)/sustained/status
+	@grep -E "sustained:|tready|window|covered" $(TOP_BUILD_DIR)/sustained/run.log | tail -8
+	@[ "$$(cat $(TOP_BUILD_DIR)/sustained/status)" = pass ]
+
+# The model gives the fixed-point side of every scene, and one scene also runs through the design
+accuracy: $(TOP_BIN) $(TOP_BUILD_DIR)/accuracy-rtl/status
+	@$(PYTHON) -m pip install --quiet numpy scipy
+	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py accuracy --out $(TOP_BUILD_DIR)/accuracy --harness $(abspath $(TOP_BIN))
+	@[ "$$(cat $(TOP_BUILD_DIR)/accuracy-rtl/status)" = pass ]
+
+detection: $(TOP_BIN)
+	@$(PYTHON) -m pip install --quiet numpy scipy
+	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py detection --out $(TOP_BUILD_DIR)/detection --harness $(abspath $(TOP_BIN))

@@ -53,6 +53,7 @@ void Bench::tick() {
   apb_.sample(*top_);
   for (uint32_t port = 0; port < 4; ++port) mmics_[port]->sample(pins_[port], cycle_);
   memory_.sample(*top_, cycle_);
+  if (cycle_handler_) cycle_handler_(cycle_);
 
   top_->clk = 1;
   top_->eval();

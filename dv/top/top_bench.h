@@ -40,6 +40,7 @@ class Bench {
   MmicDriver &mmic(uint32_t port) { return *mmics_[port]; }
 
   void on_pulse(std::function<void(const PulseEvent &, uint64_t)> handler) { pulse_handler_ = std::move(handler); }
+  void on_cycle(std::function<void(uint64_t)> handler) { cycle_handler_ = std::move(handler); }
 
  private:
   static constexpr uint64_t kApbTimeout = 1000;
@@ -56,6 +57,7 @@ class Bench {
   std::array<std::unique_ptr<MmicDriver>, 4> mmics_;
   std::array<StreamPins, 4> pins_;
   std::function<void(const PulseEvent &, uint64_t)> pulse_handler_;
+  std::function<void(uint64_t)> cycle_handler_;
   uint64_t cycle_ = 0;
   uint64_t release_cycle_ = 0;
   uint64_t ready_delay_ = 0;

@@ -1,0 +1,385 @@
+#!/usr/bin/env python3
+# Accuracy and detection of the fixed-point chain against a float64 chain
+
+import argparse
+import math
+import os
+import subprocess
+import sys
+
+import numpy as np
+from scipy import stats
+
+import scenes
+import scenes_full
+from scenes_full import Frame, Target
+
+# Scene sizes of the accuracy and detection cases in cases_full.cpp
+LOG2_SAMPLES = 8
+TX_COUNT = 4
+LOG2_DOPPLER = 6
+KEPT = 128
+NOISE = 4.0
+
+ACCURACY_SCENES = 8
+ACCURACY_TARGETS = 6
+ACCURACY_REALIZATIONS = 3
+LOSS_LIMIT_DB = 0.5
+ANGLE_LIMIT_BINS = 0.05
+
+DETECTION_SCENES = 20
+DETECTION_TARGETS = 40
+DETECTION_SNR_DB = 15.0
+DETECTION_REQUIRED = 0.98
+
+
+def hann(length):
+    return np.round(32767 * (0.5 - 0.5 * np.cos(2 * np.pi * np.arange(length) / length))) / 32768
+
+
+def amplitude_for(snr_db):
+    # Input amplitude of a target whose range-Doppler SNR per virtual channel is snr_db (on-bin, Hann windows)
+    wr = hann(1 << LOG2_SAMPLES)
+    wd = hann(1 << LOG2_DOPPLER)
+    gain = (wr.sum() * wd.sum()) ** 2 / ((wr ** 2).sum() * (wd ** 2).sum())
+    return math.sqrt(10 ** (snr_db / 10) * 2 * NOISE ** 2 / gain)
+
+
+def frame_of(targets, seed, phases=None):
+    frame = Frame(LOG2_SAMPLES, TX_COUNT, LOG2_DOPPLER, targets, noise=NOISE, seed=seed)
+    frame.phases = phases
+    return frame
+
+
+# ---------------------------------------------------------------------------
+# Scenes
+
+
+def accuracy_scenes():
+    # Six targets per scene, apart in range and in Doppler, levels from 10 to 60 dB spread over the scenes.
+    # Each scene comes in several noise realizations with the same targets and phases.
+    rng = np.random.default_rng(500)
+    levels = rng.permutation(np.linspace(10.0, 60.0, ACCURACY_SCENES * ACCURACY_TARGETS))
+    scenes_list = []
+    for s in range(ACCURACY_SCENES):
+        dopplers = rng.choice(np.arange(-28, 29, 5), ACCURACY_TARGETS, replace=False)
+        targets = []
+        for i in range(ACCURACY_TARGETS):
+            level = float(levels[s * ACCURACY_TARGETS + i])
+            targets.append(Target(8 + 20 * i + int(rng.integers(0, 4)), int(dopplers[i]),
+                                  float(rng.uniform(-0.4, 0.4)), float(rng.uniform(-0.3, 0.3)),
+                                  amplitude_for(level)))
+            targets[-1].level = level
+        phases = rng.uniform(0.0, 1.0, ACCURACY_TARGETS)
+        scenes_list.append([frame_of(targets, 510 + 10 * s + n, phases) for n in range(ACCURACY_REALIZATIONS)])
+    return scenes_list
+
+
+def detection_scenes():
+    # Targets at random fractional cells, apart by 12 range bins or 10 Doppler bins
+    rng = np.random.default_rng(600)
+    doppler = 1 << LOG2_DOPPLER
+    frames = []
+    for s in range(DETECTION_SCENES):
+        targets = []
+        while len(targets) < DETECTION_TARGETS:
+            r = float(rng.uniform(4, KEPT - 5))
+            k = float(rng.uniform(-doppler / 2, doppler / 2))
+            if all(abs(r - t.range_bin) >= 12 or abs((k - t.doppler_bin + doppler / 2) % doppler - doppler / 2) >= 10
+                   for t in targets):
+                targets.append(Target(r, k, float(rng.uniform(-0.4, 0.4)), float(rng.uniform(-0.3, 0.3)),
+                                      amplitude_for(DETECTION_SNR_DB)))
+        frames.append(frame_of(targets, 610 + s))
+    return frames
+
+
+def write_scene(path, frame):
+    quantized, clipped = scenes_full.synthesize(frame)
+    if clipped:
+        raise SystemExit(f"accuracy: {path}: {clipped} parts clipped")
+    scenes.write_scene(path, frame, quantized)
+    return quantized
+
+
+# ---------------------------------------------------------------------------
+# Model results
+
+
+def read_model(path):
+    data = open(path, "rb").read()
+    words = np.frombuffer(data, "<u4", 32)
+    if words[0] != 0x4C444D48 or words[1] != 1:
+        raise SystemExit(f"accuracy: {path} is not a model dump")
+    log2_samples, tx, log2_doppler, kept, log2_az, forwarded, records = (int(w) for w in words[2:9])
+    samples, doppler, channels = 1 << log2_samples, 1 << log2_doppler, 16 * tx
+    model = {"desc": words[16:32].copy(), "tx": tx, "samples": samples, "doppler": doppler, "kept": kept,
+             "azimuth": 1 << log2_az, "channels": channels, "saturation": (int(words[10]), int(words[11]))}
+    at = 128
+
+    def take(dtype, count):
+        nonlocal at
+        array = np.frombuffer(data, dtype, count, at)
+        at += array.nbytes
+        return array
+
+    model["range_window"] = take("<i2", samples) / 32768
+    model["doppler_window"] = take("<i2", doppler) / 32768
+    cal = take("<i2", 32).reshape(16, 2)
+    model["rx_cal"] = (cal[:, 0] + 1j * cal[:, 1]) / 16384
+    cal = take("<i2", 2 * channels).reshape(channels, 2)
+    model["va_cal"] = (cal[:, 0] + 1j * cal[:, 1]) / 16384
+    model["antenna"] = take("<u2", channels)
+    out = take("<i2", kept * doppler * channels * 2).reshape(kept, doppler, channels, 2).astype(np.float64)
+    model["doppler_out"] = out[..., 0] + 1j * out[..., 1]
+    model["map"] = take("<u2", kept * doppler).reshape(kept, doppler)
+    model["detections"] = take("<u2", 4 * forwarded).reshape(forwarded, 4)[:, :3].astype(int)
+    raw = take("u1", 16 * records).reshape(records, 16)
+    halves = raw[:, :12].copy().view("<u2").reshape(records, 6)
+    model["records"] = [{"range": int(h[0]), "doppler": int(h[1]), "azimuth": int(np.int16(h[2])) / 256,
+                         "elevation": int(np.int16(h[3])) / 256, "flags": int(h[5])} for h in halves]
+    cube = take("<i2", channels * doppler * kept * 2).reshape(channels, doppler, kept, 2).astype(np.float64)
+    model["cube"] = cube[..., 0] + 1j * cube[..., 1]
+
+    # Gain of the fixed-point chain: every scaled FFT stage and both output shifts halve
+    desc = model["desc"]
+    range_scale = int(desc[3]) & 0x3FF & ((1 << log2_samples) - 1)
+    range_shift = (int(desc[3]) >> 10) & 0xF
+    doppler_scale = (int(desc[3]) >> 14) & 0xFF & ((1 << log2_doppler) - 1)
+    doppler_shift = (int(desc[3]) >> 22) & 0xF
+    model["gain"] = 2.0 ** -(bin(range_scale).count("1") + range_shift + bin(doppler_scale).count("1")
+                             + doppler_shift)
+    return model
+
+
+def run_model(harness, folder, case):
+    command = [harness, f"+case={case}", f"+scenes={folder}", "+verilator+rand+reset+2"]
+    result = subprocess.run(command, capture_output=True, text=True)
+    lines = result.stdout.strip().splitlines()
+    if result.returncode != 0 or not lines or not lines[-1].startswith("PASS"):
+        print(result.stdout[-2000:])
+        raise SystemExit(f"accuracy: model run of {case} failed")
+    return read_model(os.path.join(folder, f"{case}_f0.model"))
+
+
+# ---------------------------------------------------------------------------
+# Float64 chain, the steps of the specification without rounding or saturation
+
+
+def float_chain(samples, model):
+    # samples: [chirp][rx][n] complex; returns [r][k][v]
+    chirps = samples.shape[0]
+    x = samples - samples.mean(axis=2, keepdims=True)
+    x = x * model["rx_cal"][None, :, None] * model["range_window"][None, None, :]
+    cube = np.fft.fft(x, axis=2)[:, :, :model["kept"]]
+    tx, doppler = model["tx"], model["doppler"]
+    cube = cube.reshape(doppler, tx, 16, model["kept"]).reshape(doppler, tx * 16, model["kept"])
+    assert chirps == doppler * tx
+    cube = cube * model["doppler_window"][:, None, None]
+    return np.fft.fft(cube, axis=0).transpose(2, 0, 1)
+
+
+def interpolate(power, peak):
+    length = len(power)
+    minus, centre, plus = power[(peak - 1) % length], power[peak], power[(peak + 1) % length]
+    den = 2 * (2 * centre - minus - plus)
+    return 0.0 if den == 0 else (plus - minus) / den
+
+
+def signed_bin(index, length):
+    return index - length if index >= length // 2 else index
+
+
+def float_angle(values, cell, model):
+    # Angle estimate of one cell's V channel values: azimuth and elevation in signed bins
+    r, k = cell
+    tx, doppler, azimuth = model["tx"], model["doppler"], model["azimuth"]
+    ks = k - doppler if k >= doppler // 2 else k
+    slot = np.arange(model["channels"]) // 16
+    y = values * np.exp(-2j * np.pi * slot * ks / (tx * doppler)) * model["va_cal"]
+    grid = np.zeros((16, azimuth), complex)
+    occupied = np.zeros(16, bool)
+    for v, entry in enumerate(model["antenna"]):
+        if entry & 0x8000:
+            row, column = entry & 0xF, ((entry >> 4) & 0x7F) % azimuth
+            grid[row, column] += y[v]
+            occupied[row] = True
+    spectrum = np.fft.fft(grid, axis=1) * occupied[:, None]
+    power = (np.abs(spectrum) ** 2).sum(axis=0)
+    first = int(np.argmax(power))
+    column = np.fft.fft(spectrum[:, first])
+    elevation_power = np.abs(column) ** 2
+    row = int(np.argmax(elevation_power))
+    return (signed_bin(first, azimuth) + interpolate(power, first),
+            signed_bin(row, 16) + interpolate(elevation_power, row))
+
+
+def circular(difference, length):
+    return (difference + length / 2) % length - length / 2
+
+
+# ---------------------------------------------------------------------------
+# Runs
+
+
+def samples_of(quantized):
+    return quantized[..., 0].astype(np.float64) + 1j * quantized[..., 1]
+
+
+def noise_mask(frame, shape):
+    # Noise cells: away from every target in range or in Doppler, and off the DC bins
+    kept, doppler = shape
+    mask = np.ones(shape, bool)
+    mask[:3, :] = False
+    for t in frame.targets:
+        near_r = np.abs(np.arange(kept) - t.range_bin) < 16
+        near_k = np.abs(circular(np.arange(doppler) - t.doppler_bin % doppler, doppler)) < 16
+        mask &= ~(near_r[:, None] & near_k[None, :])
+    return mask
+
+
+def measure_accuracy(folder, harness):
+    print(f"accuracy: {ACCURACY_SCENES} scenes of {ACCURACY_TARGETS} targets in {ACCURACY_REALIZATIONS} noise "
+          f"realizations each, N={1 << LOG2_SAMPLES} K={KEPT} T={TX_COUNT} D={1 << LOG2_DOPPLER}, input noise "
+          f"{NOISE} LSB per part")
+    print("accuracy: loss = 10 log10((N + E) / N), N the float chain's noise per channel and cell, E the "
+          "fixed-point error power at the target cell over its V channels and the realizations")
+    failures = 0
+    losses = []
+    angle_errors = []
+    for s, realizations in enumerate(accuracy_scenes()):
+        targets = realizations[0].targets
+        noise_sum = 0.0
+        error_sum = np.zeros(len(targets))
+        signal = np.zeros(len(targets))
+        worst_angle = [None] * len(targets)
+        for n, frame in enumerate(realizations):
+            case = f"accuracy-{s * ACCURACY_REALIZATIONS + n}"
+            quantized = write_scene(os.path.join(folder, f"{case}_f0.bin"), frame)
+            model = run_model(harness, folder, case)
+            floating = float_chain(samples_of(quantized), model)
+            fixed = model["doppler_out"] / model["gain"]
+            error = fixed - floating
+            doppler = model["doppler"]
+            mask = noise_mask(frame, floating.shape[:2])
+            noise = float(np.mean(np.abs(floating[mask]) ** 2))
+            noise_sum += noise
+            print(f"accuracy: scene {s}.{n}: saturation events {model['saturation'][0]} + "
+                  f"{model['saturation'][1]}, float noise per channel {noise:.4g} "
+                  f"({math.sqrt(noise / 2) * model['gain']:.2f} LSB per part in the Doppler output, "
+                  f"{math.sqrt(noise / 2) * model['gain'] * 2 ** int((model['desc'][3] >> 22) & 0xF) / math.sqrt((model['doppler_window'] ** 2).sum()):.2f} "
+                  f"in the range cube), fixed-point error {float(np.mean(np.abs(error[mask]) ** 2)):.4g} on the "
+                  f"noise cells")
+            if n == 0:
+                clean = float_chain(scenes_full.synthesize(frame, noise_free=True), model)
+            for i, t in enumerate(targets):
+                cell = (int(t.range_bin), int(t.doppler_bin) % doppler)
+                if n == 0:
+                    signal[i] = float(np.mean(np.abs(clean[cell]) ** 2))
+                error_sum[i] += float(np.mean(np.abs(error[cell]) ** 2))
+
+                # Angle of the record against the float estimate of the same cell
+                records = [rec for rec in model["records"]
+                           if rec["range"] == cell[0] and rec["doppler"] == cell[1] and not rec["flags"] & 1]
+                if not records:
+                    worst_angle[i] = (math.inf, math.inf, None, None)
+                    continue
+                az, el = float_angle(floating[cell], cell, model)
+                d_az = circular(records[0]["azimuth"] - az, model["azimuth"])
+                d_el = circular(records[0]["elevation"] - el, 16)
+                if worst_angle[i] is None or max(abs(d_az), abs(d_el)) > max(abs(worst_angle[i][0]),
+                                                                           abs(worst_angle[i][1])):
+                    worst_angle[i] = (d_az, d_el, records[0], (az, el))
+
+        noise = noise_sum / len(realizations)
+        for i, t in enumerate(targets):
+            snr_float = 10 * math.log10(signal[i] / noise)
+            loss = 10 * math.log10((noise + error_sum[i] / len(realizations)) / noise)
+            losses.append(loss)
+            ok = loss <= LOSS_LIMIT_DB
+            line = (f"accuracy: scene {s} target r={int(t.range_bin)} k={int(t.doppler_bin) % 64} level "
+                    f"{t.level:5.1f} dB: SNR float {snr_float:6.2f} dB, fixed {snr_float - loss:6.2f} dB, loss "
+                    f"{loss:.3f} dB")
+            d_az, d_el, record, estimate = worst_angle[i]
+            if record is None:
+                line += ", not detected in every realization, so no angle"
+                ok = False
+            else:
+                angle_errors.append(max(abs(d_az), abs(d_el)))
+                line += (f"; worst realization: azimuth {record['azimuth']:+.3f} float {estimate[0]:+.3f} "
+                         f"({d_az:+.3f} bin), elevation {record['elevation']:+.3f} float {estimate[1]:+.3f} "
+                         f"({d_el:+.3f} bin)")
+                ok = ok and abs(d_az) <= ANGLE_LIMIT_BINS and abs(d_el) <= ANGLE_LIMIT_BINS
+            if not ok:
+                failures += 1
+                line += "  MISS"
+            print(line)
+
+    print(f"accuracy: {len(losses)} targets, worst SNR loss {max(losses):.3f} dB, mean {np.mean(losses):.3f} dB "
+          f"(limit {LOSS_LIMIT_DB}), worst angle error "
+          f"{max(angle_errors) if angle_errors else float('nan'):.3f} bin (limit {ANGLE_LIMIT_BINS}), "
+          f"{failures} targets outside")
+    return failures == 0
+
+
+def measure_detection(folder, harness):
+    print(f"detection: {DETECTION_SCENES} scenes of {DETECTION_TARGETS} targets at {DETECTION_SNR_DB} dB "
+          f"range-Doppler SNR per channel (on-bin), random fractional cells and angles")
+    doppler = 1 << LOG2_DOPPLER
+    total = detected = false_alarms = 0
+    for s, frame in enumerate(detection_scenes()):
+        case = f"detection-{s}"
+        write_scene(os.path.join(folder, f"{case}_f0.bin"), frame)
+        model = run_model(harness, folder, case)
+        detections = model["detections"]
+        claimed = np.zeros(len(detections), bool)
+        misses = []
+        for t in frame.targets:
+            r, k = round(t.range_bin), round(t.doppler_bin) % doppler
+            near = (np.abs(detections[:, 0] - r) <= 1) & (np.abs(circular(detections[:, 1] - k, doppler)) <= 1)
+            total += 1
+            if near.any():
+                detected += 1
+            else:
+                misses.append((t, r, k))
+            close = (np.abs(detections[:, 0] - t.range_bin) <= 2.5) & \
+                (np.abs(circular(detections[:, 1] - t.doppler_bin, doppler)) <= 2.5)
+            claimed |= close
+        false_alarms += int((~claimed).sum())
+        print(f"detection: scene {s}: {len(frame.targets) - len(misses)} of {len(frame.targets)} detected, "
+              f"{int((~claimed).sum())} detections away from every target")
+        for t, r, k in misses:
+            local = model["map"][max(r - 1, 0):r + 2, :][:, [(k - 1) % doppler, k, (k + 1) % doppler]]
+            print(f"detection: scene {s} MISS target at range {t.range_bin:.2f} Doppler {t.doppler_bin:.2f}, map "
+                  f"around it {local.tolist()}")
+
+    rate = detected / total
+    lower = stats.beta.ppf(0.05, detected, total - detected + 1) if detected < total else 0.05 ** (1 / total)
+    print(f"detection: {detected} of {total} targets detected ({100 * rate:.2f} %), one-sided 95 % lower bound "
+          f"{100 * lower:.2f} % (Clopper-Pearson); {false_alarms} detections away from every target in "
+          f"{DETECTION_SCENES} frames; required {100 * DETECTION_REQUIRED:.0f} %")
+    return rate >= DETECTION_REQUIRED
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Measure accuracy and detection against a float64 chain")
+    parser.add_argument("run", choices=["accuracy", "detection", "scene"])
+    parser.add_argument("--out", required=True, help="folder for scenes and model results")
+    parser.add_argument("--harness", help="top-level testbench binary that writes the model results")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+
+    # The RTL run takes the first accuracy scene under its own case name
+    if args.run == "scene":
+        write_scene(os.path.join(args.out, "accuracy-rtl_f0.bin"), accuracy_scenes()[0][0])
+        print("scenes: accuracy-rtl written")
+        return 0
+    if not args.harness:
+        parser.error("--harness is needed")
+    ok = measure_accuracy(args.out, args.harness) if args.run == "accuracy" else \
+        measure_detection(args.out, args.harness)
+    print(f"{args.run}: {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
