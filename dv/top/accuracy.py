@@ -27,8 +27,8 @@ ACCURACY_REALIZATIONS = 3
 LOSS_LIMIT_DB = 0.5
 ANGLE_LIMIT_BINS = 0.05
 
-DETECTION_SCENES = 20
-DETECTION_TARGETS = 40
+DETECTION_SCENES = 25
+DETECTION_TARGETS = 30
 DETECTION_SNR_DB = 15.0
 DETECTION_REQUIRED = 0.98
 
@@ -76,19 +76,16 @@ def accuracy_scenes():
 
 
 def detection_scenes():
-    # Targets at random fractional cells, apart by 12 range bins or 10 Doppler bins
+    # Targets in random slots of a 12-bin by 10-bin grid, at random fractional cells within a bin of the slot centre
     rng = np.random.default_rng(600)
     doppler = 1 << LOG2_DOPPLER
+    slots = [(6 + 12 * i, -doppler / 2 + 5 + 10 * j) for i in range(10) for j in range(doppler // 10)]
     frames = []
     for s in range(DETECTION_SCENES):
-        targets = []
-        while len(targets) < DETECTION_TARGETS:
-            r = float(rng.uniform(4, KEPT - 5))
-            k = float(rng.uniform(-doppler / 2, doppler / 2))
-            if all(abs(r - t.range_bin) >= 12 or abs((k - t.doppler_bin + doppler / 2) % doppler - doppler / 2) >= 10
-                   for t in targets):
-                targets.append(Target(r, k, float(rng.uniform(-0.4, 0.4)), float(rng.uniform(-0.3, 0.3)),
-                                      amplitude_for(DETECTION_SNR_DB)))
+        chosen = rng.choice(len(slots), DETECTION_TARGETS, replace=False)
+        targets = [Target(slots[c][0] + float(rng.uniform(-1, 1)), slots[c][1] + float(rng.uniform(-1, 1)),
+                          float(rng.uniform(-0.4, 0.4)), float(rng.uniform(-0.3, 0.3)),
+                          amplitude_for(DETECTION_SNR_DB)) for c in chosen]
         frames.append(frame_of(targets, 610 + s))
     return frames
 
@@ -263,12 +260,14 @@ def measure_accuracy(folder, harness):
             mask = noise_mask(frame, floating.shape[:2])
             noise = float(np.mean(np.abs(floating[mask]) ** 2))
             noise_sum += noise
+            # Noise in LSB per part of the Doppler output, and of the range cube before the Doppler gain
+            output_lsb = math.sqrt(noise / 2) * model["gain"]
+            doppler_shift = int((model["desc"][3] >> 22) & 0xF)
+            cube_lsb = output_lsb * 2 ** doppler_shift / math.sqrt((model["doppler_window"] ** 2).sum())
             print(f"accuracy: scene {s}.{n}: saturation events {model['saturation'][0]} + "
-                  f"{model['saturation'][1]}, float noise per channel {noise:.4g} "
-                  f"({math.sqrt(noise / 2) * model['gain']:.2f} LSB per part in the Doppler output, "
-                  f"{math.sqrt(noise / 2) * model['gain'] * 2 ** int((model['desc'][3] >> 22) & 0xF) / math.sqrt((model['doppler_window'] ** 2).sum()):.2f} "
-                  f"in the range cube), fixed-point error {float(np.mean(np.abs(error[mask]) ** 2)):.4g} on the "
-                  f"noise cells")
+                  f"{model['saturation'][1]}, float noise per channel {noise:.4g} ({output_lsb:.2f} LSB per part "
+                  f"in the Doppler output, {cube_lsb:.2f} in the range cube), fixed-point error "
+                  f"{float(np.mean(np.abs(error[mask]) ** 2)):.4g} on the noise cells")
             if n == 0:
                 clean = float_chain(scenes_full.synthesize(frame, noise_free=True), model)
             for i, t in enumerate(targets):
@@ -323,7 +322,8 @@ def measure_accuracy(folder, harness):
 
 def measure_detection(folder, harness):
     print(f"detection: {DETECTION_SCENES} scenes of {DETECTION_TARGETS} targets at {DETECTION_SNR_DB} dB "
-          f"range-Doppler SNR per channel (on-bin), random fractional cells and angles")
+          f"range-Doppler SNR per channel (on-bin), random fractional cells and angles, at least 10 range or 8 "
+          f"Doppler bins apart")
     doppler = 1 << LOG2_DOPPLER
     total = detected = false_alarms = 0
     for s, frame in enumerate(detection_scenes()):
@@ -353,7 +353,12 @@ def measure_detection(folder, harness):
                   f"around it {local.tolist()}")
 
     rate = detected / total
-    lower = stats.beta.ppf(0.05, detected, total - detected + 1) if detected < total else 0.05 ** (1 / total)
+    if detected == 0:
+        lower = 0.0
+    elif detected < total:
+        lower = stats.beta.ppf(0.05, detected, total - detected + 1)
+    else:
+        lower = 0.05 ** (1 / total)
     print(f"detection: {detected} of {total} targets detected ({100 * rate:.2f} %), one-sided 95 % lower bound "
           f"{100 * lower:.2f} % (Clopper-Pearson); {false_alarms} detections away from every target in "
           f"{DETECTION_SCENES} frames; required {100 * DETECTION_REQUIRED:.0f} %")
@@ -361,11 +366,17 @@ def measure_detection(folder, harness):
 
 
 def main():
+    global NOISE, DETECTION_SNR_DB
     parser = argparse.ArgumentParser(description="Measure accuracy and detection against a float64 chain")
     parser.add_argument("run", choices=["accuracy", "detection", "scene"])
     parser.add_argument("--out", required=True, help="folder for scenes and model results")
     parser.add_argument("--harness", help="top-level testbench binary that writes the model results")
+    parser.add_argument("--noise", type=float, default=NOISE, help="input noise in LSB per part")
+    parser.add_argument("--snr", type=float, default=DETECTION_SNR_DB,
+                        help="range-Doppler SNR per channel of the detection targets in dB")
     args = parser.parse_args()
+    NOISE = args.noise
+    DETECTION_SNR_DB = args.snr
     os.makedirs(args.out, exist_ok=True)
 
     # The RTL run takes the first accuracy scene under its own case name

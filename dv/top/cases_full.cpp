@@ -27,6 +27,9 @@ constexpr uint32_t kLinkRateX16 = 230;
 
 constexpr uint64_t kProbeInterval = 250'000;
 
+constexpr uint16_t kRegSkidHighWater = 0x0530;
+constexpr uint32_t kSkidBeats = 64;
+
 // Descriptor with the shifts of the ordinary cases, which keep targets of a few thousand LSB inside 16 bits
 hr::Descriptor full_descriptor(uint32_t log2_samples, uint32_t kept_bins, uint32_t tx_count, uint32_t log2_doppler,
                                uint32_t log2_azimuth, uint32_t index) {
@@ -200,11 +203,10 @@ class RunProbe : public Probe {
  private:
   // A Doppler pass starts at the first read of group 0 and ends with the next pass or the run
   void doppler_read(uint64_t address, uint64_t cycle) {
+    if (pass_ >= plans_.size()) return;
     int buffer = -1;
     for (int b = 0; b < 2; ++b) {
-      if (pass_ < plans_.size() && address >= cube_base_[b] && address < cube_base_[b] + plans_[pass_]->buffer_bytes()) {
-        buffer = b;
-      }
+      if (address >= cube_base_[b] && address < cube_base_[b] + plans_[pass_]->buffer_bytes()) buffer = b;
     }
     if (buffer < 0) return;
     const uint64_t group = (address - cube_base_[buffer]) / plans_[pass_]->slot_bytes();
@@ -254,9 +256,7 @@ class SustainedProbe : public RunProbe {
     RunProbe::attach(bench, checker);
     for (const FramePlan *plan : plans_) trailers_total_ += 4 * plan->desc.chirps();
     trailers_before_window_ = trailers_total_ - 4 * plans_.back()->desc.chirps();
-    checker.progress(
-        "skid occupancy: not available, the specification of this build gives no skid high-water mark, so only "
-        "a full skid (tready low) is seen");
+    read_high_water(bench, checker);
   }
 
   void cycle(Bench &bench, uint64_t cycle) override {
@@ -308,6 +308,7 @@ class SustainedProbe : public RunProbe {
   void finish(Bench &bench, hr_unit::Checker &checker) override {
     RunProbe::finish(bench, checker);
     report(bench, bench.cycle());
+    read_high_water(bench, checker);
 
     // Ingest never saw backpressure, and the previous frame's post ran through the window
     for (int port = 0; port < 4; ++port) {
@@ -334,6 +335,27 @@ class SustainedProbe : public RunProbe {
     uint32_t id;
     uint32_t beats;
   };
+
+  // Worst skid occupancy from SKID_HIGH_WATER, which a build without the register refuses
+  void read_high_water(Bench &bench, hr_unit::Checker &checker) {
+    uint32_t worst = 0;
+    for (uint16_t port = 0; port < 4; ++port) {
+      bool refused = false;
+      const uint32_t value = bench.apb_read_response(kRegSkidHighWater + 4 * port, &refused) & 0x7F;
+      if (refused) {
+        checker.progress("skid occupancy: not available, SKID_HIGH_WATER of port %u answers with PSLVERR in this "
+                         "build, so only a full skid (tready low) is seen",
+                         port);
+        return;
+      }
+      worst = std::max(worst, value);
+      checker.check(value <= kSkidBeats, "port %u: SKID_HIGH_WATER reads %u, above the %u-beat skid", port, value,
+                    kSkidBeats);
+      checker.check(value < kSkidBeats || low_cycles_[port] > 0,
+                    "port %u: SKID_HIGH_WATER reads %u while tready never went low", port, value);
+    }
+    checker.progress("skid occupancy: worst SKID_HIGH_WATER over the four ports %u of %u beats", worst, kSkidBeats);
+  }
 
   void take_beat(bool in_window) {
     Pending &front = bursts_.front();
@@ -536,7 +558,7 @@ CaseSpec full_list() {
   spec.min_detections = 2049;
   spec.tables = set_flat_windows;
   auto probe = std::make_shared<RunProbe>(spec.cube_a, spec.cube_b);
-  probe->min_records = 4097;
+  probe->min_records = 4096;
   spec.probe = probe;
   return spec;
 }

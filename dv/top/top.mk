@@ -104,7 +104,8 @@ sustained: $(TOP_BUILD_DIR)/sustained/status
 # The model gives the fixed-point side of every scene, and one scene also runs through the design
 accuracy: $(TOP_BIN) $(TOP_BUILD_DIR)/accuracy-rtl/status
 	@$(PYTHON) -m pip install --quiet numpy scipy
-	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py accuracy --out $(TOP_BUILD_DIR)/accuracy --harness $(abspath $(TOP_BIN))
+	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py accuracy --out $(TOP_BUILD_DIR)/accuracy --harness $(abspath $(TOP_BIN)) \
+		$(ACCURACY_ARGS)
 	@[ "$$(cat $(TOP_BUILD_DIR)/accuracy-rtl/status)" = pass ]
 
 detection: $(TOP_BIN)

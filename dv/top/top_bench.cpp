@@ -94,6 +94,13 @@ uint32_t Bench::apb_read(uint16_t address, bool expect_error) {
   return apb_.read_data();
 }
 
+uint32_t Bench::apb_read_response(uint16_t address, bool *error) {
+  apb_.start(false, address, 0, 0);
+  apb_wait("read", address);
+  *error = apb_.error();
+  return apb_.read_data();
+}
+
 void Bench::apb_write(uint16_t address, uint32_t data, bool expect_error, uint8_t strobe) {
   apb_.start(true, address, data, strobe);
   apb_wait("write", address);

@@ -34,6 +34,9 @@ class Bench {
   uint32_t apb_read(uint16_t address, bool expect_error = false);
   void apb_write(uint16_t address, uint32_t data, bool expect_error = false, uint8_t strobe = 0xF);
 
+  // Register read that returns PSLVERR to the caller instead of checking it
+  uint32_t apb_read_response(uint16_t address, bool *error);
+
   AxiMemory &memory() { return memory_; }
   FrameTracker &tracker() { return tracker_; }
   TimingDriver &timing() { return timing_; }
