@@ -76,8 +76,14 @@ First review
      - Corner-turn halves of 256 KB, ``G`` the largest multiple of 8 that
        divides ``V`` and fits, ``G = V`` merging cells into longer bursts.
      - ``doppler`` unit test reports cycles per group at D = 256 (99.2 % of
-       the compute rate at a 50 % grant) and D = 64 (99.8 %). The
-       steady-state run at 1,024 chirps does not exist yet.
+       the compute rate at a 50 % grant) and D = 64 (99.8 %). ``make full``
+       runs ``full-steady``, four frames of 1,024 chirps of 256 samples at
+       D = 256 back to back at full duty: no frame skipped and every frame
+       bit-exact. Each post stage took 2.66 M cycles of the 3.81 M-cycle
+       frame, with the Doppler reads at 75 % of the compute rate while the
+       next frame arrives at a 50 % grant (89 % for the last frame, alone),
+       and ``full-array`` read at 97 % at D = 64 and V = 192. ``make test``
+       runs ``full-steady-short`` (three frames, none skipped).
    * - 6
      - No detections in the last groups: the header's response returned
        while the last Doppler block was still queued, so a later SLVERR was
@@ -117,8 +123,11 @@ First review
        burst ahead, beat-counted weights giving ingest 60 %, and 14 write
        slots reserved for ingest.
      - ``mem_port`` unit test (beat-counted share of at least 60 % with
-       two-beat rows at a 25 % grant, whole-burst AW, reserved slots). The
-       sustained-ingest run does not exist yet.
+       two-beat rows at a 25 % grant, whole-burst AW, reserved slots).
+       ``make sustained`` at K = 512 and a 25 % grant with the previous
+       frame's post stage running over the whole window: ``tready`` never
+       low, no chirp missing, the cube writer took 55.9 % of 0.247 W beats
+       per cycle. ``make test`` runs ``sustained-short``.
    * - 10
      - A 16-row antenna table at two samples per cycle needed 1,024 cycles
        per detection and a frame latency of 1.06 M cycles.
@@ -127,8 +136,8 @@ First review
        detection for any table.
      - ``angle`` unit test measures 256 cycles per detection with a 16-row
        table. ``make latency`` measured 546,619 cycles with a four-row
-       table. The run with a 16-row table and the detections in the last
-       groups does not exist yet.
+       table (``latency``) and 568,421 cycles with a 16-row table and
+       the 512 detections in range groups 13 to 15 (``latency-rows``).
 
 Second review
 -------------

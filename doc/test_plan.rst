@@ -91,6 +91,54 @@ review-4, ingress-faults, mem-error and latency) compare the range cube, the
 Doppler output and the detection list with the model and check ownership of
 every memory access.
 
+The full-size cases run the same checks at the product's sizes. In
+``make test`` they run in short forms: ``full-array-short`` (12 TX, 192
+channels, a 128-point azimuth grid, a 16-row antenna table with two channels
+on one grid point and a detection in every range group), ``full-range``
+(1,024-sample chirps, 512 kept bins), ``full-doppler`` (D = 256),
+``full-list`` (a list filled to its 4,096 records with records dropped),
+``full-steady-short`` (three frames back to back at full duty, none skipped)
+and ``sustained-short``. The long forms have their own targets:
+``make full`` runs ``full-array`` (N = K = 512, D = 64, a 25 MB cube) and
+``full-steady`` (four frames of 1,024 chirps of 256 samples at D = 256, back
+to back at full duty).
+
+Targets
+-------
+
+Each target of the requirements has its own make target, which prints its
+figures as it runs. ``dv/top/README.rst`` gives the method of each. The
+fixed-point side of the accuracy and detection runs is the bit-exact C++
+model, not the design. The top-level cases check that the design matches
+the model bit for bit, and ``accuracy-rtl`` runs the first accuracy scene
+through the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Make target
+     - Run
+   * - Sustained ingest
+     - ``make sustained``
+     - 64 chirps of 512 samples at K = 512 and 25 Msample/s at full duty,
+       25 % grant, 144-cycle latency, the previous frame's post stage
+       running throughout. ``tready`` must never be low, no chirp may be
+       missing, and the run prints the W-beat share of each requester
+   * - Frame latency
+     - ``make latency``
+     - ``latency`` and ``latency-rows`` (a 16-row antenna table and the
+       512 detections in the last three range groups)
+   * - Accuracy
+     - ``make accuracy``
+     - 48 targets from 10 to 60 dB in eight scenes of three noise
+       realizations, the bit-exact model against a float64 chain written
+       from the processing steps, and one scene through the design
+   * - Detection
+     - ``make detection``
+     - 750 targets at 15 dB range-Doppler SNR per channel in 25 scenes
+       through the model, every miss printed
+
 Cases not yet built
 -------------------
 
@@ -115,14 +163,6 @@ known-issues list of the README.
      - The next frame bit-exact, no stale response accepted
    * - Abort in mid-ingest and mid-post, then a clean frame
      - Every buffer free, ring empty, the next frame bit-exact
-   * - Sustained ingest: 64 chirps of 512 samples at full duty, K = 512,
-       25 % grant, previous frame's post stage running
-     - No dropped chirp, no skid FIFO full
-   * - Frame latency with a 16-row antenna table and the detections in the
-       last three range groups
-     - At most 750,000 cycles
-   * - Steady-state frames of 1,024 chirps of 256 samples at D = 256
-     - No frame skipped
    * - A write error in mid-frame followed by a clean frame, statistics
        block and logs read back
      - First frame flagged, second clean

@@ -58,7 +58,11 @@ these need and runs the same command. Other targets:
 
 | Target | Runs |
 | --- | --- |
-| `make latency` | The frame-latency case of the top-level testbench (about three minutes) |
+| `make latency` | The frame-latency cases of the top-level testbench (about four minutes each on a busy machine) |
+| `make full` | The full-size runs: 12 TX at N = K = 512, and four frames of 1,024 chirps at D = 256 back to back |
+| `make sustained` | The sustained-ingest target (about five minutes) |
+| `make accuracy` | The accuracy target: model against a float64 chain, one scene through the design |
+| `make detection` | The detection target through the model |
 | `make mutants` | Every row of the mutant table, each on a copy of the tree |
 | `make format-check` | Verible formatting of `rtl/` |
 
@@ -88,8 +92,13 @@ these need and runs the same command. Other targets:
 | Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 | `make test` (`angle` unit test) |
 | Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.04 % with two-beat rows | `make test` (`mem_port` unit test) |
 | Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 99.2 % | `make test` (`doppler` unit test) |
-| Sustained ingest | no dropped chirp, no backpressure beyond the skid | not measured | none yet |
-| Accuracy and detection | 0.5 dB, 0.05 bin, 98 % | not measured | none yet |
+| Doppler reads per range group at full size, V = 192, D = 64, 50 % grant, 144-cycle latency | compute rate | 97.0 % | `make full` (`full-array`) |
+| Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 568,421 cycles | `make latency` (`latency-rows`) |
+| Sustained ingest (16 RX at 25 Msample/s, 64 chirps of 512 samples at full duty, K = 512, 25 % grant, 144-cycle latency, previous frame's post running) | no dropped chirp, no backpressure beyond the 64-beat skid | no chirp missing, `tready` never low; the cube writer took 55.9 % of the W beats (0.247 per cycle); skid occupancy not available | `make sustained` |
+| Steady-state frames, 1,024 chirps of 256 samples at D = 256, back to back at full duty | no frame skipped | four frames, none skipped, all bit-exact; each post stage 2.66 M cycles of the 3.81 M-cycle frame | `make full` (`full-steady`) |
+| Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB (model) | 0.5 dB or less | worst 0.470 dB, mean 0.398 dB | `make accuracy` |
+| Angle against the float model, same targets (model) | within 0.05 bin | 0.048 bin for the 45 targets of 13 dB and above, 0.117 bin worst at 10 to 12 dB | `make accuracy` |
+| Detection, 750 targets at 15 dB range-Doppler SNR per channel (model) | at least 98 % | 100 % (one-sided 95 % lower bound 99.60 %), no detection away from a target | `make detection` |
 | Clock on ASAP7 | 360 MHz | not measured | none yet |
 
 ## Known issues
@@ -102,8 +111,10 @@ these need and runs the same command. Other targets:
 | Statistics block contents not built | Only words 28 and 29 are filled, the rest is written as zero |
 | Abort not built in the post units | Doppler, CFAR, angle and report writer have no abort input, so an abort during post is not expected to finish cleanly; untested at the top |
 | Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
-| Sustained-ingest, accuracy and detection targets not measured | Their runs are not built (`doc/test_plan.rst`) |
-| Frame latency with a 16-row antenna table not run | Design-review finding 10; the angle unit test measures 256 cycles per detection with such a table |
+| Angle more than 0.05 bin from the float model for targets of 10 to 12 dB | `make accuracy` measured 0.117 bin (elevation) at worst, for 3 of 48 targets; targets of 13 dB and above stay within 0.048 bin. The float angle chain fed with the model's own 16-bit Doppler output differs from the record by 0.109 bin for the worst target, so the angle engine's 16-bit steps cause most of it. With `ACCURACY_ARGS=--noise 6` (4.1 LSB of noise in the Doppler output) the worst is 0.087 bin |
+| Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model; `accuracy-rtl` runs one accuracy scene through the design and matches the model |
+| Detection at 15 dB read as the SNR per virtual channel | The requirement does not say whether 15 dB includes the gain of the 64 channels. Read as 15 dB after that gain (about -3 dB per channel), the model with the ordinary CFAR offsets of 2 octaves detects 0 of the 750 targets (`accuracy.py detection --snr -3.06`) |
+| Skid occupancy not measured | `SKID_HIGH_WATER` is specified, but this build answers it with `pslverr`, so `make sustained` sees only a full skid (through `tready`) |
 | CFAR below one cell per cycle on average | The `cfar` unit test measures 0.79 to 0.96 cells per cycle (0.79 at K = 64 and D = 64), because of a bubble per group and the final readout |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds; it reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
 | Saturation events near a frame boundary may be charged to the neighbouring frame | Events are charged to the context last seen on the lane nearest where they are raised |
@@ -112,4 +123,4 @@ these need and runs the same command. Other targets:
 | Mutants M06 and M25 survive | Both change a reset value that is reloaded before use; their equivalence proofs did not finish. Of the other 28 rows, 24 are killed, M07 and M28 are proved equivalent and M20 and M30 are waived with reasons (`dv/mutants/mutants.csv`). `make mutants` therefore fails and is not run by `.ci/run` yet, so the units' share of the mutants has not joined CI |
 | `make coverage` and `make formal` not provided | No coverage run and no SymbiYosys proof yet |
 | `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
-| Design-review findings 5, 7, 8, 9, 10 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
+| Design-review findings 7, 8 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
