@@ -112,6 +112,7 @@ these need and runs the same command. Other targets:
 | Abort not built in the post units | Doppler, CFAR, angle and report writer have no abort input, so an abort during post is not expected to finish cleanly; untested at the top |
 | Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
 | Angle more than 0.05 bin from the float model for targets of 10 to 12 dB | `make accuracy` measured 0.117 bin (elevation) at worst, for 3 of 48 targets; targets of 13 dB and above stay within 0.048 bin. The float angle chain fed with the model's own 16-bit Doppler output differs from the record by 0.109 bin for the worst target, so the angle engine's 16-bit steps cause most of it. With `ACCURACY_ARGS=--noise 6` (4.1 LSB of noise in the Doppler output) the worst is 0.087 bin |
+| SNR loss near the limit, and larger beside a strong target | `make accuracy` measured 0.470 dB at worst and 0.398 dB on average with the noise at 2.75 LSB in the Doppler output (0.22 dB at worst with `ACCURACY_ARGS=--noise 6`). The rounding of the range window near its ends, where a sample times the window falls below one LSB, leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with a 60 dB and a 36.6 dB target in the same Doppler bin, the weaker one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart, so this case is not part of the measured figure |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model; `accuracy-rtl` runs one accuracy scene through the design and matches the model |
 | Detection at 15 dB read as the SNR per virtual channel | The requirement does not say whether 15 dB includes the gain of the 64 channels. Read as 15 dB after that gain (about -3 dB per channel), the model with the ordinary CFAR offsets of 2 octaves detects 0 of the 750 targets (`accuracy.py detection --snr -3.06`) |
 | Skid occupancy not measured | `SKID_HIGH_WATER` is specified, but this build answers it with `pslverr`, so `make sustained` sees only a full skid (through `tready`) |
