@@ -39,13 +39,17 @@ Unit tests
      - Every header error alone (including a chirp index at the trigger
        count), late, duplicate and gap fragments, CRC and length faults,
        skid-full behaviour, discard, reset in mid-fragment, a beat in the
-       first cycle after reset
+       first cycle after reset, header stamps, the CRC-error log across its
+       wrap, the frame each event is charged to and the skid high-water mark
    * - ``aligner``
      - ``hr_aligner``
      - Skewed ports, a stalled MMIC past the timeout, a gap, late and
        duplicate fragments, a fragment needing an open slot, back-to-back
        frames with ``frame_start`` before the last trailer, triggers that stop
-       early, one MMIC dead for a frame with the skids never full
+       early, one MMIC dead for a frame with the skids never full, skew
+       histograms and arrival-time logs at seven ``SKEW_SHIFT`` values with
+       offsets across the stamp wrap, at the edge of the last bin and past
+       the 16-bit log field
    * - ``conditioner``
      - ``hr_conditioner``
      - Bit-exact against the model with random tables in both banks, two
@@ -65,7 +69,15 @@ Unit tests
    * - ``cfar``
      - ``hr_cfar``
      - Directed maps (range edges, Doppler wraparound, ties, rank ties,
-       capacity) and random maps against the model
+       capacity) and random maps against the model, abort in mid-group
+       (long and single-cycle) with no detection after it, ``busy`` low
+       within 8 cycles and the next frame bit-exact, and cells per cycle at
+       K of 16, 64 and 512 and D of 16, 64 and 256 within the map size of
+       the build. The rate is counted from the cycle of the first map read
+       to the cycle that writes the last verdict into the result slots, both
+       included, and a run below 1.0 fails. The figure from the first
+       group done to the done pulse, which adds the readout of the last
+       group, is printed beside it and not checked
    * - ``angle``
      - ``hr_angle``
      - Records bit-exact for random detections, two-peak scenes, a 16-row
@@ -73,7 +85,8 @@ Unit tests
    * - ``report``
      - ``hr_report``
      - Capacity below the record count with two-peak detections, 4 KB
-       splits, header last and only after every other response
+       splits, header last and only after every other response, statistics
+       block words from the event collector and the writer's own words
    * - ``mem_port``
      - ``hr_mem_port``
      - Random bursts of every requester, tag counts and readable bits,
@@ -81,7 +94,8 @@ Unit tests
    * - ``regs``, ``frame_seq``
      - ``hr_regs``, ``hr_frame_seq``
      - Register access types and ``pslverr`` cases, descriptor limits, ring
-       and repeat rule, buffer ownership, skipped frames, abort
+       and repeat rule, buffer ownership, skipped frames, abort, every log,
+       histogram, pointer and high-water word read through its window
 
 Top-level cases
 ---------------
