@@ -126,8 +126,9 @@ First review
        two-beat rows at a 25 % grant, whole-burst AW, reserved slots).
        ``make sustained`` at K = 512 and a 25 % grant with the previous
        frame's post stage running over the whole window: ``tready`` never
-       low, no chirp missing, the cube writer took 55.9 % of 0.247 W beats
-       per cycle. ``make test`` runs ``sustained-short``.
+       low, no chirp missing, a skid high-water mark of 1 beat, and the cube
+       writer took 56.1 % of 0.246 W beats per cycle. ``make test`` runs
+       ``sustained-short``.
    * - 10
      - A 16-row antenna table at two samples per cycle needed 1,024 cycles
        per detection and a frame latency of 1.06 M cycles.

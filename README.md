@@ -96,7 +96,7 @@ these need and runs the same command. Other targets:
 | Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 99.2 % | `make test` (`doppler` unit test) |
 | Doppler reads per range group at full size, V = 192, D = 64, 50 % grant, 144-cycle latency | compute rate | 97.0 % | `make full` (`full-array`) |
 | Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 568,421 cycles | `make latency` (`latency-rows`) |
-| Sustained ingest (16 RX at 25 Msample/s, 64 chirps of 512 samples at full duty, K = 512, 25 % grant, 144-cycle latency, previous frame's post running) | no dropped chirp, no backpressure beyond the 64-beat skid | no chirp missing, `tready` never low; the cube writer took 55.9 % of the W beats (0.247 per cycle); skid occupancy not available | `make sustained` |
+| Sustained ingest (16 RX at 25 Msample/s, 64 chirps of 512 samples at full duty, K = 512, 25 % grant, 144-cycle latency, previous frame's post running) | no dropped chirp, no backpressure beyond the 64-beat skid | no chirp missing, `tready` never low, worst skid occupancy 1 of 64 beats (`SKID_HIGH_WATER`); the cube writer took 56.1 % of the W beats (0.246 per cycle) | `make sustained` |
 | Steady-state frames, 1,024 chirps of 256 samples at D = 256, back to back at full duty | no frame skipped | four frames, none skipped, all bit-exact; each post stage 2.66 M cycles of the 3.81 M-cycle frame | `make full` (`full-steady`) |
 | Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB (model) | 0.5 dB or less | worst 0.470 dB, mean 0.398 dB | `make accuracy` |
 | Angle against the float model, same targets (model) | within 0.05 bin | 0.048 bin for the 45 targets of 13 dB and above, 0.117 bin worst at 10 to 12 dB | `make accuracy` |
@@ -116,7 +116,6 @@ these need and runs the same command. Other targets:
 | SNR loss near the limit, and larger beside a strong target | `make accuracy` measured 0.470 dB at worst and 0.398 dB on average with the noise at 2.75 LSB in the Doppler output (0.22 dB at worst with `ACCURACY_ARGS=--noise 6`). The rounding of the range window near its ends, where a sample times the window falls below one LSB, leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with a 60 dB and a 36.6 dB target in the same Doppler bin, the weaker one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart, so this case is not part of the measured figure |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model; `accuracy-rtl` runs one accuracy scene through the design and matches the model |
 | Detection at 15 dB read as the SNR per virtual channel | The requirement does not say whether 15 dB includes the gain of the 64 channels. Read as 15 dB after that gain (about -3 dB per channel), the model with the ordinary CFAR offsets of 2 octaves detects 0 of the 750 targets (`accuracy.py detection --snr -3.06`) |
-| Skid occupancy not measured | `SKID_HIGH_WATER` is specified, but this build answers it with `pslverr`, so `make sustained` sees only a full skid (through `tready`) |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse (`make build/test/cfar/full/status`). The readout passes over a 16-bin segment without a detection in one cycle but reads the others at two cells per cycle, so with one range group (K = 16) and a detection in most segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds; it reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
 | Range FFT saturation events near a frame boundary may be charged to the neighbouring frame | The range FFT raises them inside the transform without a context, so they are charged to the context last seen at its output (statistics words 24 and 47, header word 8); calibration and cube-conversion events carry their own context |
