@@ -136,8 +136,8 @@ First review
      - The azimuth stage transforms eight samples per cycle, 256 cycles per
        detection for any table.
      - ``angle`` unit test measures 256 cycles per detection with a 16-row
-       table. ``make latency`` measured 546,619 cycles with a four-row
-       table (``latency``) and 568,421 cycles with a 16-row table and
+       table. ``make latency`` measured 546,702 cycles with a four-row
+       table (``latency``) and 567,985 cycles with a 16-row table and
        the 512 detections in range groups 13 to 15 (``latency-rows``).
 
 Second review
