@@ -138,7 +138,8 @@ through the design.
      - 64 chirps of 512 samples at K = 512 and 25 Msample/s at full duty,
        25 % grant, 144-cycle latency, the previous frame's post stage
        running throughout. ``tready`` must never be low, no chirp may be
-       missing, and the run prints the W-beat share of each requester
+       missing, and the run prints the worst ``SKID_HIGH_WATER`` and the
+       W-beat share of each requester
    * - Frame latency
      - ``make latency``
      - ``latency`` and ``latency-rows`` (a 16-row antenna table and the
