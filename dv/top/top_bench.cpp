@@ -56,6 +56,7 @@ void Bench::tick() {
   apb_.sample(*top_);
   for (uint32_t port = 0; port < 4; ++port) mmics_[port]->sample(pins_[port], cycle_);
   memory_.sample(*top_, cycle_);
+  if (cycle_handler_) cycle_handler_(cycle_);
 
   top_->clk = 1;
   top_->eval();
@@ -93,6 +94,13 @@ uint32_t Bench::apb_read(uint16_t address, bool expect_error) {
   apb_wait("read", address);
   checker_.check(apb_.error() == expect_error, "APB read of 0x%04x: PSLVERR %d, expected %d", address, apb_.error(),
                  expect_error);
+  return apb_.read_data();
+}
+
+uint32_t Bench::apb_read_response(uint16_t address, bool *error) {
+  apb_.start(false, address, 0, 0);
+  apb_wait("read", address);
+  *error = apb_.error();
   return apb_.read_data();
 }
 

@@ -271,10 +271,12 @@ CaseSpec latency() {
 }  // namespace
 
 std::vector<std::string> case_names() {
-  return {"smoke", "backpressure", "review-1", "review-2", "review-3", "review-4", "ingress-faults", "mem-error",
-          "adc-interference", "raw-capture", "raw-full", "skew", "range-saturation", "raw-stress", "skid-full",
-          "raw-frames",
-          "latency"};
+  std::vector<std::string> names = {"smoke",    "backpressure",   "review-1",  "review-2", "review-3",
+                                    "review-4", "ingress-faults", "mem-error", "latency"};
+  names.insert(names.end(), {"adc-interference", "raw-capture", "raw-full", "skew", "range-saturation", "raw-stress",
+                             "skid-full", "raw-frames"});
+  for (const std::string &name : full_case_names()) names.push_back(name);
+  return names;
 }
 
 bool find_case(const std::string &name, CaseSpec *spec) {
@@ -288,6 +290,7 @@ bool find_case(const std::string &name, CaseSpec *spec) {
   else if (name == "mem-error") *spec = mem_error();
   else if (name == "latency") *spec = latency();
   else if (find_ingest_case(name, spec)) return true;
+  else if (find_full_case(name, spec)) return true;
   else return false;
   return true;
 }
