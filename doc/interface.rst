@@ -1635,6 +1635,13 @@ descriptor that breaks a limit in this table, or whose ``T D`` exceeds 1,024,
 is refused at load. The sequencer does not check ``RECIPROCAL``.
 ``RAW_FIRST`` must keep its limit even when ``RAW_COUNT`` is 0.
 
+Choose ``DOPPLER_SHIFT``, ``AZ_SHIFT`` and ``EL_SHIFT`` as small as the
+strongest target you expect allows without saturating ``z``, ``Z`` or ``H``
+or clamping ``P``, and ``ACC_PRESHIFT`` so that its accumulator stays below
+``2**32``. The elevation interpolation is sensitive to independent rounding
+errors at its three bins, so a target 50 dB below the strongest one (``H``
+near 100 LSB) needs every bit to stay within 0.05 bin of the float estimate.
+
 Tables
 ======
 

@@ -205,7 +205,10 @@ through the design.
      - ``make accuracy``
      - 48 targets from 10 to 60 dB in eight scenes of three noise
        realizations, the bit-exact model against a float64 chain written
-       from the processing steps, and one scene through the design
+       from the processing steps, and one scene through the design. The
+       descriptor's shifts bring the 60 dB target near full scale in the
+       Doppler output and the angle engine (``DOPPLER_SHIFT`` 0,
+       ``AZ_SHIFT`` 3, ``EL_SHIFT`` 2)
    * - Detection
      - ``make detection``
      - 750 targets at 15 dB range-Doppler SNR per channel in 25 scenes

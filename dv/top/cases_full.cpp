@@ -637,14 +637,15 @@ CaseSpec latency_rows() {
   return spec;
 }
 
-// Accuracy and detection scenes: N = 256, K = 128, T = 4, D = 64, A = 32, with the shifts that put the noise
-// at 2 to 4 LSB in both cubes
+// Accuracy and detection scenes: N = 256, K = 128, T = 4, D = 64, A = 32. The range shift puts the noise at
+// about 2 LSB in the cube. The later shifts are the smallest that keep a 60 dB target below full scale in the
+// Doppler output, Z and H, which gives weak targets the most bits at the angle interpolation.
 hr::Descriptor accuracy_descriptor() {
   hr::Descriptor desc = full_descriptor(8, 128, 4, 6, 5, 0);
   desc.range_shift = 4;
-  desc.doppler_shift = 2;
-  desc.acc_preshift = 0;
-  desc.az_shift = 2;
+  desc.doppler_shift = 0;
+  desc.acc_preshift = 3;
+  desc.az_shift = 3;
   desc.el_shift = 2;
   desc.second_threshold = 0;
   desc.list_capacity = 1024;

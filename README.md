@@ -99,8 +99,8 @@ these need and runs the same command. Other targets:
 | Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 567,985 cycles | `make latency` (`latency-rows`) |
 | Sustained ingest (16 RX at 25 Msample/s, 64 chirps of 512 samples at full duty, K = 512, 25 % grant, 144-cycle latency, previous frame's post running) | no dropped chirp, no backpressure beyond the 64-beat skid | no chirp missing, `tready` never low, worst skid occupancy 1 of 64 beats (`SKID_HIGH_WATER`); the cube writer took 56.1 % of the W beats (0.246 per cycle) | `make sustained` |
 | Steady-state frames, 1,024 chirps of 256 samples at D = 256, back to back at full duty | no frame skipped | four frames, none skipped, all bit-exact; each post stage 2.66 M cycles of the 3.81 M-cycle frame | `make full` (`full-steady`) |
-| Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB (model) | 0.5 dB or less | worst 0.470 dB, mean 0.398 dB | `make accuracy` |
-| Angle against the float model, same targets (model) | within 0.05 bin | 0.048 bin for the 45 targets of 13 dB and above, 0.117 bin worst at 10 to 12 dB | `make accuracy` |
+| Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB (model) | 0.5 dB or less | worst 0.402 dB, mean 0.346 dB | `make accuracy` |
+| Angle against the float model, same targets (model) | within 0.05 bin | worst 0.046 bin (elevation, at 11.1 dB), 0.029 bin for the 45 targets of 13 dB and above | `make accuracy` |
 | Detection, 750 targets at 15 dB range-Doppler SNR per channel (model) | at least 98 % | 100 % (one-sided 95 % lower bound 99.60 %), no detection away from a target | `make detection` |
 | Clock on ASAP7 | 360 MHz | not measured | none yet |
 
@@ -111,8 +111,8 @@ these need and runs the same command. Other targets:
 | ADC-saturation and interference detection and raw capture checked only in unit tests | No top-level case runs them yet; the detector's flag pulses reach `hr_top` but not the statistics block |
 | Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early |
 | Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
-| Angle more than 0.05 bin from the float model for targets of 10 to 12 dB | `make accuracy` measured 0.117 bin (elevation) at worst, for 3 of 48 targets; targets of 13 dB and above stay within 0.048 bin. The float angle chain fed with the model's own 16-bit Doppler output differs from the record by 0.109 bin for the worst target, so the angle engine's 16-bit steps cause most of it. With `ACCURACY_ARGS=--noise 6` (4.1 LSB of noise in the Doppler output) the worst is 0.087 bin |
-| SNR loss near the limit, and larger beside a strong target | `make accuracy` measured 0.470 dB at worst and 0.398 dB on average with the noise at 2.75 LSB in the Doppler output (0.22 dB at worst with `ACCURACY_ARGS=--noise 6`). The rounding of the range window near its ends, where a sample times the window falls below one LSB, leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with a 60 dB and a 36.6 dB target in the same Doppler bin, the weaker one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart, so this case is not part of the measured figure |
+| Angle of the 10 to 12 dB targets only just within 0.05 bin | `make accuracy` measured 0.046 bin (elevation) at worst. The descriptor already brings the 60 dB target near full scale in `Z` and `H`, which leaves the weakest targets' `H` at 80 to 100 LSB. The elevation interpolation reads three strongly correlated bins, so the independent rounding of `H` at each of them moves it by 0.014 to 0.022 bin rms at that level (a probe that adds only that rounding to the float `H`), and another scene set may exceed 0.05 bin. The 16-bit `H` and `Z` of the specification set this limit. The settings suit 4 LSB of input noise: with `ACCURACY_ARGS=--noise 6` the 60 dB target exceeds full scale in `Z` (1.5 times 26,900 per part), the angle engine counts no event, and its elevation is 0.178 bin off (the other 47 targets stay within 0.048 bin) |
+| SNR loss near the limit, and larger beside a strong target | `make accuracy` measured 0.402 dB at worst and 0.346 dB on average with the noise at 2.2 LSB in the range cube and 11 LSB in the Doppler output (0.190 dB at worst with `ACCURACY_ARGS=--noise 6`). The rounding of the range window near its ends, where a sample times the window falls below one LSB, leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with a 60 dB and a 36.6 dB target in the same Doppler bin, run with the earlier `DOPPLER_SHIFT` of 2, the weaker one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart, so this case is not part of the measured figure |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model; `accuracy-rtl` runs one accuracy scene through the design and matches the model |
 | Detection at 15 dB read as the SNR per virtual channel | The requirement does not say whether 15 dB includes the gain of the 64 channels. Read as 15 dB after that gain (about -3 dB per channel), the model with the ordinary CFAR offsets of 2 octaves detects 0 of the 750 targets (`accuracy.py detection --snr -3.06`) |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse (`make build/test/cfar/full/status`). The readout passes over a 16-bin segment without a detection in one cycle but reads the others at two cells per cycle, so with one range group (K = 16) and a detection in most segments the second figure falls below one. No rate case runs such a map |
