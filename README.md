@@ -111,7 +111,7 @@ these need and runs the same command. Other targets:
 | ADC-saturation and interference detection and raw capture checked only in unit tests | No top-level case runs them yet; the detector's flag pulses reach `hr_top` but not the statistics block |
 | Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early |
 | Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
-| Angle of the 10 to 12 dB targets only just within 0.05 bin | `make accuracy` measured 0.046 bin (elevation) at worst. The descriptor already brings the 60 dB target near full scale in `Z` and `H`, which leaves the weakest targets' `H` at 80 to 100 LSB. The elevation interpolation reads three strongly correlated bins, so the independent rounding of `H` at each of them moves it by 0.014 to 0.022 bin rms at that level (a probe that adds only that rounding to the float `H`), and another scene set may exceed 0.05 bin. The 16-bit `H` and `Z` of the specification set this limit. The settings suit 4 LSB of input noise: with `ACCURACY_ARGS=--noise 6` the 60 dB target exceeds full scale in `Z` (1.5 times 26,900 per part), the angle engine counts no event, and its elevation is 0.178 bin off (the other 47 targets stay within 0.048 bin) |
+| Angle of the 10 to 12 dB targets only just within 0.05 bin | `make accuracy` measured 0.046 bin (elevation) at worst. The descriptor already brings the 60 dB target near full scale in `Z` and `H`, which leaves the weakest targets' `H` at 78 to 103 LSB. The elevation interpolation reads three strongly correlated bins, so the independent rounding of `H` at each of them moves it by 0.014 to 0.022 bin rms at that level (a probe that adds only that rounding to the float `H`), and another scene set may exceed 0.05 bin. The 16-bit `H` and `Z` of the specification set this limit. The settings suit 4 LSB of input noise: with `ACCURACY_ARGS=--noise 6` the 60 dB target exceeds full scale in `Z` (1.5 times 26,900 per part), the angle engine counts no event, and its elevation is 0.178 bin off (the other 47 targets stay within 0.048 bin) |
 | SNR loss near the limit, and larger beside a strong target | `make accuracy` measured 0.402 dB at worst and 0.346 dB on average with the noise at 2.2 LSB in the range cube and 11 LSB in the Doppler output (0.190 dB at worst with `ACCURACY_ARGS=--noise 6`). The rounding of the range window near its ends, where a sample times the window falls below one LSB, leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with a 60 dB and a 36.6 dB target in the same Doppler bin, run with the earlier `DOPPLER_SHIFT` of 2, the weaker one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart, so this case is not part of the measured figure |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model; `accuracy-rtl` runs one accuracy scene through the design and matches the model |
 | Detection at 15 dB read as the SNR per virtual channel | The requirement does not say whether 15 dB includes the gain of the 64 channels. Read as 15 dB after that gain (about -3 dB per channel), the model with the ordinary CFAR offsets of 2 octaves detects 0 of the 750 targets (`accuracy.py detection --snr -3.06`) |
