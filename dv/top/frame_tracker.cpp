@@ -44,7 +44,7 @@ void FrameTracker::frame_started(uint32_t index, uint64_t cycle) {
   // Take buffer A when it is free, otherwise B
   bool busy[2] = {false, false};
   for (const Run &other : runs_) {
-    if (other.buffer >= 0 && other.stage != Stage::kDone) busy[other.buffer] = true;
+    if (other.buffer >= 0 && other.stage != Stage::kDone && other.stage != Stage::kDropped) busy[other.buffer] = true;
   }
   run.buffer = !busy[0] ? 0 : (!busy[1] ? 1 : -1);
   if (!checker_.check(run.buffer >= 0, "frame %u: frame_start at cycle %llu with both buffers owned", index,
@@ -66,6 +66,15 @@ void FrameTracker::frame_started(uint32_t index, uint64_t cycle) {
   run.slot_reads.assign(groups, 0);
   checker_.progress("frame %u (number %u) started at cycle %llu in buffer %c", index, plan.number,
                     static_cast<ull>(cycle), run.buffer == 0 ? 'A' : 'B');
+}
+
+void FrameTracker::drop_in_flight() {
+  for (size_t i = 0; i < runs_.size(); ++i) {
+    if (runs_[i].stage != Stage::kIngest && runs_[i].stage != Stage::kPost) continue;
+    runs_[i].stage = Stage::kDropped;
+    checker_.progress("frame %zu dropped", i);
+  }
+  burst_frame_.clear();
 }
 
 FrameTracker::Row FrameTracker::decode_row(const Run &run, uint32_t row) const {

@@ -26,6 +26,9 @@ class FrameTracker : public MemoryObserver {
   void add_frame(FramePlan *plan);
   void frame_started(uint32_t index, uint64_t cycle);
 
+  // Forget every frame in flight, as an abort or a reset does, and ignore its later responses
+  void drop_in_flight();
+
   void write_issued(const Burst &burst, uint64_t cycle) override;
   void write_completed(const Burst &burst, uint64_t cycle) override;
   void read_issued(const Burst &burst, uint64_t cycle) override;
@@ -34,12 +37,13 @@ class FrameTracker : public MemoryObserver {
   uint32_t completed() const;
   bool done(uint32_t index) const { return runs_[index].stage == Stage::kDone; }
   bool started(uint32_t index) const { return runs_[index].stage != Stage::kWaiting; }
+  bool in_post(uint32_t index) const { return runs_[index].stage == Stage::kPost; }
   bool memory_error(uint32_t index) const { return runs_[index].memory_error; }
   uint64_t header_cycle(uint32_t index) const { return runs_[index].header_cycle; }
   uint64_t last_record_cycle(uint32_t index) const { return runs_[index].last_record_cycle; }
 
  private:
-  enum class Stage { kWaiting, kIngest, kPost, kDone };
+  enum class Stage { kWaiting, kIngest, kPost, kDone, kDropped };
 
   struct Run {
     FramePlan *plan = nullptr;

@@ -67,6 +67,10 @@ class MmicDriver {
   void reset();
 
   bool idle() const { return orders_.empty() && beats_.empty(); }
+  bool mid_fragment() const { return next_beat_ > 0 && !beats_.empty(); }
+
+  // Forget the fragments not yet begun
+  void drop_orders() { orders_.clear(); }
   uint64_t last_trailer(uint32_t frame_number) const;
 
  private:

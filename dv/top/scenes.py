@@ -91,6 +91,42 @@ CASES = {
 }
 
 
+# Abort, reset, sequencer and corner cases
+def small(seed, count=1):
+    # Point targets in the kept bins of N = 64, K = 32, one per frame unless asked
+    rng = np.random.default_rng(seed)
+    targets = [Target(float(rng.uniform(4.0, 27.0)), float(rng.uniform(-7.0, 7.0)),
+                      float(rng.uniform(-0.3, 0.3)), float(rng.uniform(-0.2, 0.2)),
+                      float(rng.uniform(1500.0, 2000.0))) for _ in range(count)]
+    return Frame(**SMALL, targets=targets, seed=seed)
+
+
+WIDE = dict(log2_samples=7, tx_sequence=(2, 0, 1), log2_doppler=4)
+PAIRS = pairs([(5, 2), (11, -4), (17, 5), (23, -1), (28, 3), (14, -6)], 0.125, -0.25, 2000.0, 1500.0)
+
+CASES.update({
+    "abort-ingest": [small(301), small(302)],
+    "abort-post": [small(303), small(304)],
+    "abort-overlap": [small(305), small(306), small(307)],
+    "reset-traffic": [small(308), small(309), small(310)],
+    "chirp-gap": [small(311)],
+    "stalled-mmic": [small(312)],
+    "desc-change": [small(313),
+                    Frame(**WIDE, targets=[Target(30.3, 5.1, -0.17, 0.06, 1500.0),
+                                           Target(40.7, -3.2, 0.27, -0.09, 1200.0)], seed=314)],
+    "list-overflow": [Frame(**SMALL, targets=PAIRS, seed=315), Frame(**SMALL, targets=PAIRS, seed=316)],
+    "write-error": [small(317 + k, 2) for k in range(5)],
+    "seq-regs": [small(322 + k) for k in range(5)],
+    "random": [small(327, 2), Frame(**WIDE, targets=[Target(21.6, 4.2, 0.2, -0.1, 1600.0)], seed=328),
+               small(329, 3), Frame(**WIDE, targets=[Target(35.1, -6.3, -0.1, 0.05, 1800.0),
+                                                     Target(9.7, 1.6, 0.3, 0.0, 1400.0)], seed=330),
+               small(331, 2)],
+    "reduced": [Frame(log2_samples=8, tx_sequence=(0, 1, 2, 3), log2_doppler=4,
+                      targets=[Target(37.4, 3.3, 0.11, 0.07, 1500.0),
+                               Target(101.2, -5.6, -0.23, -0.04, 1300.0)], seed=332)],
+})
+
+
 def synthesize(frame):
     # Sum the targets as separable products so that large scenes stay fast
     samples = 1 << frame.log2_samples

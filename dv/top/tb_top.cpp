@@ -31,6 +31,7 @@ int main(int argc, char **argv) {
   hr_unit::Checker checker(spec.name, spec.cycle_limit);
   checker.progress("seed %llu, watchdog %llu cycles, scenes from %s", static_cast<unsigned long long>(spec.seed),
                    static_cast<unsigned long long>(spec.cycle_limit), scene_dir.c_str());
+  if (spec.control) return spec.control(spec, scene_dir, checker, context.get());
   top_tb::CaseRunner runner(spec, scene_dir, checker, context.get());
   return runner.run();
 }

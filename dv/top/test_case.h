@@ -48,9 +48,16 @@ struct CaseSpec {
 
   bool check_port_counters = false;
   uint64_t latency_target = 0;
+
+  // A case with a flow of its own, run instead of the frame sequence above
+  std::function<int(const CaseSpec &, const std::string &, hr_unit::Checker &, VerilatedContext *)> control;
 };
 
 bool find_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> case_names();
+
+// Abort, reset, sequencer and corner cases of cases_control.cpp
+bool find_control_case(const std::string &name, CaseSpec *spec);
+std::vector<std::string> control_case_names();
 
 }  // namespace top_tb

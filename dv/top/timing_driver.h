@@ -25,6 +25,7 @@ class TimingDriver {
   std::vector<PulseEvent> drive(Vtb &top, uint64_t cycle);
 
   bool idle() const { return events_.empty(); }
+  void clear() { events_.clear(); }
 
  private:
   std::multimap<uint64_t, PulseEvent> events_;

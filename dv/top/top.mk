@@ -11,6 +11,7 @@ TOP_BIN := $(TOP_BUILD_DIR)/obj/Vtb
 
 TOP_CASES := smoke backpressure review-1 review-2 review-3 review-4 ingress-faults mem-error
 TOP_SLOW_CASES := latency
+TOP_CASES += abort-ingest abort-post abort-overlap reset-traffic chirp-gap stalled-mmic desc-change list-overflow write-error seq-regs random reduced
 
 TOP_CPP := $(wildcard $(TOP_TB_DIR)/*.cpp) dv/model/hr_model.cpp dv/model/hr_model_arith.cpp
 TOP_HEADERS := $(wildcard $(TOP_TB_DIR)/*.h) dv/model/hr_model.h dv/model/hr_model_arith.h \
@@ -36,6 +37,19 @@ $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 		|| { echo "build: top FAILED, see $(TOP_BUILD_DIR)/build.log"; \
 		     grep -E '%(Error|Warning)|error:' $(TOP_BUILD_DIR)/build.log | head -20; exit 1; }
 
+# The reduced build of hr_top, which runs the cases that name it in TOP_BIN_<case>
+TOP_REDUCED_BIN := $(TOP_BUILD_DIR)/obj_reduced/Vtb
+TOP_BIN_reduced := $(TOP_REDUCED_BIN)
+
+$(TOP_REDUCED_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
+	@mkdir -p $(TOP_BUILD_DIR)
+	@echo "build: top reduced"
+	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_BUILD_DIR)/obj_reduced -o Vtb \
+		--top-module hr_top $(REDUCED_FLAGS) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
+		$(TOP_DESIGN) $(abspath $(TOP_CPP)) > $(TOP_BUILD_DIR)/build_reduced.log 2>&1 \
+		|| { echo "build: top reduced FAILED, see $(TOP_BUILD_DIR)/build_reduced.log"; \
+		     grep -E '%(Error|Warning)|error:' $(TOP_BUILD_DIR)/build_reduced.log | head -20; exit 1; }
+
 # Scenes of one case, generated here and never committed
 $(TOP_SCENES)/%.stamp: $(TOP_TB_DIR)/scenes.py
 	@mkdir -p $(TOP_SCENES)
@@ -45,12 +59,12 @@ $(TOP_SCENES)/%.stamp: $(TOP_TB_DIR)/scenes.py
 	@touch $@
 
 define top_case_rule
-$(TOP_BUILD_DIR)/$(1)/status: $(TOP_BIN) $(TOP_SCENES)/$(1).stamp FORCE
+$(TOP_BUILD_DIR)/$(1)/status: $(or $(TOP_BIN_$(1)),$(TOP_BIN)) $(TOP_SCENES)/$(1).stamp FORCE
 	@rm -f $$@
 	@mkdir -p $(TOP_BUILD_DIR)/$(1)
 	@echo "run: top/$(1)"
 	@scripts/run_test.sh top/$(1) $(TOP_BUILD_DIR)/$(1) \
-		$(abspath $(TOP_BIN)) $(RUN_FLAGS) +case=$(1) +scenes=$(abspath $(TOP_SCENES))
+		$(abspath $(or $(TOP_BIN_$(1)),$(TOP_BIN))) $(RUN_FLAGS) +case=$(1) +scenes=$(abspath $(TOP_SCENES))
 endef
 
 $(foreach case,$(TOP_CASES) $(TOP_SLOW_CASES),$(eval $(call top_case_rule,$(case))))

@@ -262,8 +262,10 @@ CaseSpec latency() {
 }  // namespace
 
 std::vector<std::string> case_names() {
-  return {"smoke", "backpressure", "review-1", "review-2", "review-3", "review-4", "ingress-faults", "mem-error",
-          "latency"};
+  std::vector<std::string> names = {"smoke",    "backpressure",   "review-1",  "review-2", "review-3",
+                                    "review-4", "ingress-faults", "mem-error", "latency"};
+  for (const std::string &name : control_case_names()) names.push_back(name);
+  return names;
 }
 
 bool find_case(const std::string &name, CaseSpec *spec) {
@@ -276,6 +278,7 @@ bool find_case(const std::string &name, CaseSpec *spec) {
   else if (name == "ingress-faults") *spec = ingress_faults();
   else if (name == "mem-error") *spec = mem_error();
   else if (name == "latency") *spec = latency();
+  else if (find_control_case(name, spec)) return true;
   else return false;
   return true;
 }

@@ -1,0 +1,720 @@
+// Abort, reset, sequencer and corner cases
+#include <algorithm>
+
+#include "control_runner.h"
+#include "tables.h"
+
+namespace top_tb {
+
+namespace {
+
+using ull = unsigned long long;
+using Flow = void (*)(ControlRunner &);
+
+// The abort completes within this many cycles of the later of its write and the last response
+constexpr uint64_t kAbortBound = 2048;
+
+constexpr uint32_t kIrqEverything = kIrqAll;
+constexpr uint64_t kFrameLimit = 400'000;
+
+hr::Limits reduced_limits() {
+  hr::Limits limits;
+  limits.range_len_max = 256;
+  limits.kept_bins_max = 128;
+  limits.doppler_len_max = 64;
+  limits.tx_max = 4;
+  limits.azimuth_len_max = 64;
+  limits.map_cells_max = 8192;
+  limits.list_records_max = 1024;
+  return limits;
+}
+
+CaseSpec control_case(const char *name, uint64_t seed, uint64_t cycle_limit, Flow flow,
+                      hr::Limits limits = hr::Limits{}) {
+  CaseSpec spec;
+  spec.name = name;
+  spec.seed = seed;
+  spec.cycle_limit = cycle_limit;
+  spec.control = [flow, limits](const CaseSpec &own, const std::string &scenes, hr_unit::Checker &checker,
+                                VerilatedContext *context) {
+    ControlRunner runner(own, scenes, checker, context);
+    if (runner.prepare(limits)) flow(runner);
+    return runner.finish();
+  };
+  return spec;
+}
+
+FrameSpec small_frame(uint32_t index) {
+  FrameSpec frame;
+  frame.desc = control_descriptor(6, 32, {0, 1}, 4, 4, index);
+  frame.trigger_period = 400;
+  return frame;
+}
+
+MemoryConfig busy_memory() {
+  MemoryConfig memory;
+  memory.read_latency = 144;
+  memory.write_latency = 144;
+  memory.aw_ready = 0.5;
+  memory.w_grant = 0.5;
+  memory.b_offer = 0.5;
+  memory.ar_ready = 0.5;
+  memory.r_grant = 0.5;
+  memory.reorder = true;
+  return memory;
+}
+
+// Reset, the tables of every bank in use, the first descriptors and the enable
+void configure(ControlRunner &runner, uint32_t first_number) {
+  runner.start(first_number, kIrqEverything);
+  std::vector<uint32_t> banks;
+  for (uint32_t k = 0; k < runner.frames(); ++k) {
+    if (std::find(banks.begin(), banks.end(), runner.plan(k).bank) != banks.end()) continue;
+    banks.push_back(runner.plan(k).bank);
+    runner.write_tables(runner.plan(k).bank);
+  }
+  const uint32_t ring = std::min<uint32_t>(runner.frames(), 4);
+  for (uint32_t k = 0; k < ring; ++k) runner.push(runner.plan(k).desc);
+  runner.enable();
+}
+
+void finish_frames(ControlRunner &runner, const std::vector<std::array<uint32_t, 4>> &memory_errors, bool ports) {
+  std::vector<uint32_t> done;
+  for (uint32_t k = 0; k < runner.frames(); ++k) {
+    runner.check_stats(k, memory_errors.empty() ? std::array<uint32_t, 4>{} : memory_errors[k]);
+    done.push_back(k);
+  }
+  runner.check_counters(done, 0, ports);
+  runner.check_status(0xFFFFFFFF, 0, "after the last frame");
+}
+
+// Frames one after another, each starting a fixed time after the previous one's last trigger
+void sequence(ControlRunner &runner, const std::vector<uint64_t> &gaps) {
+  configure(runner, 0xFFFE);
+  uint64_t start = runner.cycle() + 50;
+  for (uint32_t k = 0; k < runner.frames(); ++k) {
+    const uint64_t last = runner.send(k, start, 0xFFFE + k);
+    start = last + (k < gaps.size() ? gaps[k] : 2000);
+    if (k + 4 < runner.frames()) {
+      runner.run_until([&runner, k] { return runner.bench().tracker().started(k); }, kFrameLimit, "frame start");
+      runner.push(runner.plan(k + 4).desc);
+    }
+  }
+  for (uint32_t k = 0; k < runner.frames(); ++k) runner.wait_done(k, kFrameLimit);
+}
+
+// Corner cases of the requirements
+
+CaseSpec chirp_gap() {
+  CaseSpec spec = control_case("chirp-gap", 201, 400'000, [](ControlRunner &runner) {
+    sequence(runner, {});
+    finish_frames(runner, {}, true);
+  });
+  FrameSpec frame = small_frame(0);
+  frame.faults = {{5, 2, Fault::kDrop}, {6, 2, Fault::kDrop}, {7, 2, Fault::kDrop}, {12, 0, Fault::kDrop}};
+  spec.frames = {frame};
+  spec.skew = {0, 30, 60, 90};
+  return spec;
+}
+
+CaseSpec stalled_mmic() {
+  CaseSpec spec = control_case("stalled-mmic", 202, 400'000, [](ControlRunner &runner) {
+    sequence(runner, {});
+    finish_frames(runner, {}, true);
+  });
+
+  // The stalled fragment reaches the aligner while the next chirp is open, and holds up the next one of its port
+  FrameSpec frame = small_frame(0);
+  frame.trigger_period = 800;
+  frame.desc.chirp_timeout = 400;
+  frame.desc.frame_timeout = 40000;
+  frame.late_delay = 900;
+  frame.faults = {{7, 1, Fault::kLate}, {20, 3, Fault::kLate}};
+  spec.frames = {frame};
+  return spec;
+}
+
+CaseSpec desc_change() {
+  CaseSpec spec = control_case("desc-change", 203, 500'000, [](ControlRunner &runner) {
+    runner.start(0x0100, kIrqEverything);
+    runner.write_tables(0);
+    runner.push(runner.plan(0).desc);
+    runner.enable();
+    runner.send(0, runner.cycle() + 50, 0x0100);
+
+    // New tables and descriptor while frame 0's Doppler pass runs
+    runner.run_until([&runner] { return runner.bench().tracker().in_post(0); }, kFrameLimit, "post of frame 0");
+    runner.bench().apb_write(doppler_window_address(0, 1), 0, true);
+    runner.write_tables(1);
+    runner.push(runner.plan(1).desc);
+    runner.checker().check(runner.bench().tracker().in_post(0), "frame 0 left post before the descriptor change");
+    runner.send(1, runner.cycle() + 20, 0x0101);
+    runner.run_for(100);
+    runner.checker().check(runner.bench().tracker().in_post(0) && runner.bench().tracker().started(1),
+                           "frame 1 did not start during frame 0's post stage");
+    runner.wait_done(0, kFrameLimit);
+    runner.wait_done(1, kFrameLimit);
+    finish_frames(runner, {}, true);
+  });
+  FrameSpec second;
+  second.desc = control_descriptor(7, 48, {2, 0, 1}, 4, 4, 1);
+  second.bank = 1;
+  second.trigger_period = 500;
+  spec.frames = {small_frame(0), second};
+  spec.memory.read_latency = 60;
+  spec.memory.write_latency = 60;
+  spec.memory.reorder = true;
+  return spec;
+}
+
+CaseSpec list_overflow() {
+  CaseSpec spec = control_case("list-overflow", 204, 400'000, [](ControlRunner &runner) {
+    const hr::ReportResult &first = runner.plan(0).report;
+    runner.checker().check(first.not_forwarded > 0 && first.dropped > 0,
+                           "frame 0: model drops %u records and forwards all but %u detections, need both above 0",
+                           first.dropped, first.not_forwarded);
+    sequence(runner, {});
+    finish_frames(runner, {}, true);
+  });
+  FrameSpec first = small_frame(0);
+  first.desc.list_capacity = 5;
+  FrameSpec second = small_frame(1);
+  second.desc.list_capacity = 1;
+  spec.frames = {first, second};
+  spec.memory.reorder = true;
+  return spec;
+}
+
+// Row write error in ingest during the previous frame's post, then tile and gather read errors, then a clean frame
+CaseSpec write_error() {
+  CaseSpec spec = control_case("write-error", 205, 800'000, [](ControlRunner &runner) {
+    configure(runner, 0x0200);
+    const FramePlan &plan = runner.plan(1);
+
+    // One row in the middle of frame 1's buffer, B because frame 0 holds A
+    ErrorRule row_error;
+    row_error.write = true;
+    row_error.id = kIdCubeWriter;
+    row_error.low = 0x1'0400'0000 + plan.buffer_bytes() / 2;
+    row_error.high = row_error.low + 64;
+    runner.bench().memory().add_error(row_error);
+
+    const uint64_t last = runner.send(0, runner.cycle() + 50, 0x0200);
+    runner.send(1, last + 200, 0x0201);
+    runner.wait_done(0, kFrameLimit);
+    runner.wait_done(1, kFrameLimit);
+    runner.checker().check(runner.bench().tracker().memory_error(1) && !runner.bench().tracker().memory_error(0),
+                           "the row write error did not land on frame 1 alone");
+
+    // Tile read error, then gather read error, then a clean frame
+    const int ids[2] = {static_cast<int>(kIdDoppler), static_cast<int>(kIdAngle)};
+    for (uint32_t k = 2; k < 5; ++k) {
+      if (k < 4) {
+        ErrorRule read_error;
+        read_error.write = false;
+        read_error.id = ids[k - 2];
+        read_error.low = 0;
+        read_error.high = ~0ull;
+        runner.bench().memory().add_error(read_error);
+      }
+      if (k == 4) runner.push(runner.plan(4).desc);
+      runner.send(k, runner.cycle() + 50, 0x0200 + k);
+      runner.wait_done(k, kFrameLimit);
+      runner.checker().check(runner.bench().tracker().memory_error(k) == (k < 4), "frame %u: memory error %d", k,
+                             runner.bench().tracker().memory_error(k));
+    }
+    finish_frames(runner, {{0, 0, 0, 0}, {1, 0, 0, 0}, {0, 1, 0, 0}, {0, 0, 1, 0}, {0, 0, 0, 0}}, true);
+  });
+  spec.frames = {small_frame(0), small_frame(1), small_frame(2), small_frame(3), small_frame(4)};
+  spec.memory.read_latency = 60;
+  spec.memory.write_latency = 60;
+  spec.memory.reorder = true;
+  return spec;
+}
+
+// Sequencer and register rules
+
+void register_rules(ControlRunner &runner) {
+  Bench &bench = runner.bench();
+  hr_unit::Checker &checker = runner.checker();
+
+  // Unaligned, unmapped and read-only addresses
+  const uint16_t unmapped[] = {0x0054, 0x00FC, 0x0174, 0x0900, 0x3FFC, 0x6880, 0x7300, 0x7B00, 0x8000, 0xFFFC};
+  for (uint16_t address : unmapped) {
+    bench.apb_read(address, true);
+    bench.apb_write(address, 0x12345678, true);
+  }
+  bench.apb_read(kRegCtrl + 1, true);
+  bench.apb_write(kRegIrqEnable + 2, 0xFFFF, true);
+  const uint16_t read_only[] = {kRegId, kRegVersion, kRegStatus, kRegRingConsumer, kRegFrameNumber, kRegRawStatus,
+                                kCountChirpsClosed};
+  for (uint16_t address : read_only) {
+    const uint32_t before = bench.apb_read(address);
+    bench.apb_write(address, ~before, true);
+    checker.check(bench.apb_read(address) == before, "read-only 0x%04x changed by a refused write", address);
+  }
+
+  // Byte strobes on a register and reserved bits
+  bench.apb_write(kRegExpectedFrame, 0x1234);
+  bench.apb_write(kRegExpectedFrame, 0xABCD, false, 0x2);
+  checker.check(bench.apb_read(kRegExpectedFrame) == 0xAB34, "EXPECTED_FRAME byte write gave 0x%04x",
+                bench.apb_read(kRegExpectedFrame));
+  const std::pair<uint16_t, uint32_t> widths[] = {{kRegIrqEnable, 0x3FF},   {kRegExpectedFrame, 0xFFFF},
+                                                  {kRegStatusMask, 0xFF},   {kRegWriteWeights, 0xFFFF},
+                                                  {kRegReadWeights, 0xFFFF}, {kRegReserved, 0x3F},
+                                                  {kRegSkewShift, 0x1F}};
+  for (const auto &[address, mask] : widths) {
+    const uint32_t before = bench.apb_read(address);
+    bench.apb_write(address, 0xFFFFFFFF);
+    const uint32_t got = bench.apb_read(address);
+    checker.check(got == mask, "register 0x%04x reads 0x%08x after writing all ones, expected 0x%08x", address, got,
+                  mask);
+    bench.apb_write(address, before);
+  }
+
+  // Table writes need every strobe
+  const uint16_t entry = rx_cal_address(1, 2);
+  bench.apb_write(entry, 0x11112222);
+  bench.apb_write(entry, 0x33334444, true, 0x3);
+  checker.check(bench.apb_read(entry) == 0x11112222, "table entry changed by a write with PSTRB 0x3");
+}
+
+// Descriptor words of frame 0 with one field broken, as the model decodes them
+void broken(const hr::Descriptor &base, int which, uint32_t words[16]) {
+  hr::encode_descriptor(base, words);
+  switch (which) {
+    case 0: words[0] = (words[0] & ~(0x3FFu << 12)) | (40u << 12); break;  // K not a multiple of 16
+    case 1: words[0] = (words[0] & ~0xFFu) | 12u | (7u << 4); break;         // T D of 1,536
+    case 2: words[7] = (words[7] & ~(0x3FFu << 8)) | (32u << 8); break;      // RAW_FIRST at T D, no capture
+    default: words[8] = 0; break;                                            // chirp timeout 0
+  }
+}
+
+CaseSpec seq_regs() {
+  CaseSpec spec = control_case("seq-regs", 206, 600'000, [](ControlRunner &runner) {
+    Bench &bench = runner.bench();
+    hr_unit::Checker &checker = runner.checker();
+    FrameTracker &tracker = bench.tracker();
+    const uint32_t first = 0x4000;
+    runner.start(first, 0);
+    runner.allow_irq(kIrqFrameSkipped | kIrqDescRefused);
+    register_rules(runner);
+    runner.set_expected_frame(first);
+    runner.write_tables(0);
+    runner.enable();
+
+    // Ring empty and nothing loaded: the frame is skipped, and the lines follow IRQ_ENABLE
+    runner.set_auto_irq(false);
+    runner.pulse_frame_start(runner.cycle() + 2);
+    runner.run_for(40);
+    checker.check(bench.apb_read(kRegIrqStatus) == kIrqFrameSkipped, "IRQ_STATUS 0x%03x after a skipped frame",
+                  bench.apb_read(kRegIrqStatus));
+    checker.check(bench.apb_read(kCountFramesSkipped) == 1, "frames-skipped counter differs from 1");
+    checker.check((bench.apb_read(kRegFrameNumber) & 0xFFFF) == first, "FRAME_NUMBER after the skipped frame");
+    runner.check_status(0xFFFFFFFF, 0, "after a skipped frame, ABORT_DONE cleared and nothing owned");
+    checker.check(!bench.top().irq_error && !bench.top().irq_frame_done, "interrupt line high with IRQ_ENABLE 0");
+    bench.apb_write(kRegIrqEnable, kIrqFrameDone);
+    runner.run_for(3);
+    checker.check(!bench.top().irq_error && !bench.top().irq_frame_done, "interrupt line high for a disabled bit");
+    bench.apb_write(kRegIrqEnable, kIrqFrameSkipped);
+    runner.run_for(2);
+    checker.check(bench.top().irq_error && !bench.top().irq_frame_done,
+                  "irq_error low two cycles after enabling a set FRAME_SKIPPED");
+    bench.apb_write(kRegIrqStatus, ~kIrqFrameSkipped);
+    runner.run_for(2);
+    checker.check(bench.top().irq_error, "writing 0 to FRAME_SKIPPED cleared it");
+    bench.apb_write(kRegIrqStatus, kIrqFrameSkipped);
+    runner.run_for(2);
+    checker.check(!bench.top().irq_error && bench.apb_read(kRegIrqStatus) == 0, "W1C left FRAME_SKIPPED set");
+
+    // Two refused descriptors, two frames, and a full ring that refuses a fifth
+    uint32_t words[16];
+    broken(runner.plan(0).desc, 0, words);
+    runner.push(words);
+    broken(runner.plan(0).desc, 1, words);
+    runner.push(words);
+    for (int which = 0; which < 4; ++which) {
+      broken(runner.plan(0).desc, which, words);
+      checker.check(!hr::descriptor_valid(hr::decode_descriptor(words), hr::Limits{}),
+                    "broken descriptor %d passes the model", which);
+    }
+    runner.push(runner.plan(0).desc);
+    runner.push(runner.plan(1).desc);
+    runner.push(words, true);
+    runner.check_status(0x700, 4u << 8, "with four descriptors in the ring");
+
+    // A bank named by the ring is locked, the other bank is not
+    bench.apb_write(doppler_window_address(0, 3), 7, true);
+    bench.apb_write(doppler_window_address(1, 3), 7);
+    checker.check((bench.apb_read(doppler_window_address(1, 3)) & 0xFFFF) == 7, "bank 1 entry did not take a write");
+
+    // Refused descriptors leave the ring with DESC_REFUSED alone
+    for (uint32_t i = 0; i < 2; ++i) {
+      runner.pulse_frame_start(runner.cycle() + 2);
+      runner.run_for(40);
+      const uint32_t status = bench.apb_read(kRegIrqStatus);
+      checker.check(status == kIrqDescRefused, "IRQ_STATUS 0x%03x after refused descriptor %u", status, i);
+      bench.apb_write(kRegIrqStatus, status);
+      checker.check(bench.apb_read(kRegRingConsumer) == i + 1, "RING_CONSUMER after refused descriptor %u", i);
+      checker.check((bench.apb_read(kRegFrameNumber) & 0xFFFF) == first + 1 + i, "FRAME_NUMBER after a refusal");
+    }
+    checker.check(bench.apb_read(kCountFramesSkipped) == 3, "frames-skipped counter differs from 3");
+    runner.push(runner.plan(2).desc);
+    runner.set_irq_enable(kIrqEverything);
+    runner.set_auto_irq(true);
+
+    // Frame 0 in ingest, then frame 1 in ingest while frame 0 is in post
+    runner.send(0, runner.cycle() + 10, first + 3);
+    runner.run_for(200);
+    runner.check_status(0x07F6, (1u << 1) | (1u << 4) | (2u << 8), "in ingest of frame 0 (buffer A)");
+    const uint32_t open = bench.apb_read(kRegStatus) & 0x3000;
+    checker.check(open == 0x1000 || open == 0x2000, "STATUS context bits 0x%04x with one frame in ingest", open);
+    runner.run_until([&tracker] { return tracker.in_post(0); }, kFrameLimit, "post of frame 0");
+    runner.send(1, runner.cycle() + 10, first + 4);
+    runner.run_for(200);
+    runner.check_status(0x07F6, (1u << 1) | (1u << 2) | (2u << 4) | (1u << 6) | (1u << 8),
+                        "with frame 0 in post and frame 1 in ingest");
+
+    // No buffer free: skipped with the ring untouched
+    runner.pulse_frame_start(runner.cycle() + 2);
+    runner.run_for(40);
+    checker.check(bench.apb_read(kRegRingConsumer) == 4, "RING_CONSUMER moved for a frame skipped without buffer");
+    checker.check(bench.apb_read(kCountFramesSkipped) == 4, "frames-skipped counter differs from 4");
+    runner.wait_done(0, kFrameLimit);
+    runner.wait_done(1, kFrameLimit);
+
+    // Frame 2 repeats: with the ring empty it runs again as frame 3, then frame 4 without repeat
+    runner.send(2, runner.cycle() + 10, first + 6);
+    runner.wait_done(2, kFrameLimit);
+    runner.send(3, runner.cycle() + 10, first + 7);
+    runner.wait_done(3, kFrameLimit);
+    checker.check(bench.apb_read(kRegRingConsumer) == 5, "RING_CONSUMER moved for a repeated descriptor");
+    runner.push(runner.plan(4).desc);
+    runner.send(4, runner.cycle() + 10, first + 8);
+    runner.wait_done(4, kFrameLimit);
+    runner.pulse_frame_start(runner.cycle() + 2);
+    runner.run_for(40);
+    checker.check(bench.apb_read(kCountFramesSkipped) == 5, "frame after a descriptor without repeat not skipped");
+
+    // Nothing names bank 0 now
+    bench.apb_write(doppler_window_address(0, 3), 7);
+    runner.check_counters({0, 1, 2, 3, 4}, 5, false);
+    runner.check_status(0xFFFFFFFF, 0, "after the last frame");
+  });
+  spec.frames = {small_frame(0), small_frame(1), small_frame(2), small_frame(3), small_frame(4)};
+  spec.frames[2].desc.repeat = true;
+  spec.frames[3].desc = spec.frames[2].desc;
+  return spec;
+}
+
+// Random faults, backpressure, errors and descriptor changes on a fixed seed
+CaseSpec random_case() {
+  CaseSpec spec = control_case("random", 207, 1'500'000, [](ControlRunner &runner) {
+    // Each frame starts a random time after the previous one's last trigger, once a buffer is sure to be free
+    hr_unit::Random random(2070);
+    configure(runner, 0x0900);
+    uint64_t last = runner.cycle();
+    for (uint32_t k = 0; k < runner.frames(); ++k) {
+      if (k >= 2) runner.wait_done(k - 2, kFrameLimit);
+      if (k >= 4) runner.push(runner.plan(k).desc);
+      last = runner.send(k, std::max(runner.cycle() + 10, last + 30 + random.below(3000)), 0x0900 + k);
+    }
+    for (uint32_t k = 0; k < runner.frames(); ++k) runner.wait_done(k, kFrameLimit);
+    std::vector<std::array<uint32_t, 4>> errors(runner.frames());
+    for (uint32_t k = 0; k < runner.frames(); ++k) errors[k][1] = runner.bench().tracker().memory_error(k) ? 1 : 0;
+    finish_frames(runner, errors, true);
+  });
+
+  hr_unit::Random random(2071);
+  const Fault kinds[] = {Fault::kCrc,  Fault::kShort,     Fault::kLong,     Fault::kDrop,
+                         Fault::kDrop, Fault::kDuplicate, Fault::kBadStatus};
+  for (uint32_t k = 0; k < 5; ++k) {
+    FrameSpec frame;
+    if (k % 2 == 0) {
+      frame = small_frame(k);
+    } else {
+      frame.desc = control_descriptor(7, 48, {2, 0, 1}, 4, 4, k);
+      frame.bank = 1;
+      frame.trigger_period = 500;
+    }
+    const uint32_t chirps = frame.desc.chirps();
+    const uint32_t count = static_cast<uint32_t>(random.below(4));
+    for (uint32_t i = 0; i < count; ++i) {
+      FaultSpec fault;
+      fault.chirp = 1 + static_cast<uint32_t>(random.below(chirps - 3));
+      fault.mmic = static_cast<uint32_t>(random.below(4));
+      fault.fault = kinds[random.below(7)];
+      const bool taken = std::any_of(frame.faults.begin(), frame.faults.end(), [&](const FaultSpec &other) {
+        return other.chirp == fault.chirp && other.mmic == fault.mmic;
+      });
+      if (!taken) frame.faults.push_back(fault);
+    }
+    spec.frames.push_back(frame);
+  }
+
+  // An error on the first group-0 output write of the first two frames in post
+  ErrorRule rule;
+  rule.write = true;
+  rule.id = kIdDoppler;
+  rule.low = spec.spare;
+  rule.high = spec.spare + 0x10'0000;
+  rule.count = 2;
+  spec.errors.push_back(rule);
+  spec.memory.read_latency = 16 + static_cast<uint32_t>(random.below(128));
+  spec.memory.write_latency = 16 + static_cast<uint32_t>(random.below(128));
+  spec.memory.aw_ready = 0.5 + 0.5 * static_cast<double>(random.below(100)) / 100.0;
+  spec.memory.w_grant = 0.5 + 0.5 * static_cast<double>(random.below(100)) / 100.0;
+  spec.memory.b_offer = 0.5 + 0.5 * static_cast<double>(random.below(100)) / 100.0;
+  spec.memory.ar_ready = 0.5 + 0.5 * static_cast<double>(random.below(100)) / 100.0;
+  spec.memory.r_grant = 0.5 + 0.5 * static_cast<double>(random.below(100)) / 100.0;
+  spec.memory.reorder = true;
+  for (uint32_t port = 0; port < 4; ++port) spec.skew[port] = static_cast<uint32_t>(random.below(120));
+  spec.jitter = 20;
+  spec.link.stall = 0.1;
+  spec.link.stall_max = 6;
+  return spec;
+}
+
+// Reduced build: descriptors that only the full build takes are refused, then a frame at its largest N, K, T, A, C
+CaseSpec reduced() {
+  CaseSpec spec = control_case(
+      "reduced", 208, 600'000,
+      [](ControlRunner &runner) {
+        Bench &bench = runner.bench();
+        hr_unit::Checker &checker = runner.checker();
+        runner.start(0x0300, kIrqEverything & ~kIrqDescRefused);
+        runner.allow_irq(kIrqDescRefused);
+        runner.write_tables(0);
+        runner.enable();
+
+        // One descriptor per limit of the build
+        const hr::Descriptor &base = runner.plan(0).desc;
+        std::vector<hr::Descriptor> refused(6, base);
+        refused[0].tx_count = 5;
+        refused[1].log2_doppler = 7;
+        refused[1].kept_bins = 32;
+        refused[2].log2_samples = 9;
+        refused[3].kept_bins = 144;
+        refused[4].log2_azimuth = 7;
+        refused[5].list_capacity = 1025;
+        uint32_t number = 0x0300;
+        for (size_t i = 0; i < refused.size(); ++i) {
+          checker.check(hr::descriptor_valid(refused[i], hr::Limits{}) &&
+                            !hr::descriptor_valid(refused[i], reduced_limits()),
+                        "descriptor %zu is not one that only the full build takes", i);
+          runner.push(refused[i]);
+          runner.pulse_frame_start(runner.cycle() + 2);
+          runner.run_for(40);
+          const uint32_t status = bench.apb_read(kRegIrqStatus);
+          checker.check(status == kIrqDescRefused, "IRQ_STATUS 0x%03x after reduced-build refusal %zu", status, i);
+          bench.apb_write(kRegIrqStatus, status);
+          ++number;
+        }
+        checker.check(bench.apb_read(kCountFramesSkipped) == refused.size(), "frames-skipped counter after refusals");
+        runner.push(runner.plan(0).desc);
+        runner.send(0, runner.cycle() + 10, number);
+        runner.wait_done(0, kFrameLimit);
+        runner.check_stats(0, {0, 0, 0, 0});
+        runner.check_counters({0}, static_cast<uint32_t>(refused.size()), true);
+      },
+      reduced_limits());
+  FrameSpec frame;
+  frame.desc = control_descriptor(8, 128, {0, 1, 2, 3}, 4, 6, 0);
+  frame.desc.list_capacity = 1024;
+  frame.trigger_period = 320;
+  spec.frames = {frame};
+  spec.memory.read_latency = 40;
+  spec.memory.write_latency = 40;
+  spec.memory.reorder = true;
+  return spec;
+}
+
+// Reset in mid-traffic, then an access on every interface in the first cycle after reset
+CaseSpec reset_traffic() {
+  CaseSpec spec = control_case("reset-traffic", 209, 600'000, [](ControlRunner &runner) {
+    Bench &bench = runner.bench();
+    hr_unit::Checker &checker = runner.checker();
+    FrameTracker &tracker = bench.tracker();
+    configure(runner, 0x0500);
+    const uint64_t last = runner.send(0, runner.cycle() + 50, 0x0500);
+    runner.send(1, last + 100, 0x0501);
+    const bool traffic = runner.run_until(
+        [&] {
+          bool fragment = false;
+          for (uint32_t port = 0; port < 4; ++port) fragment = fragment || bench.mmic(port).mid_fragment();
+          return tracker.in_post(0) && tracker.started(1) && bench.memory().outstanding_reads() >= 4 &&
+                 runner.write_burst_partial() && fragment;
+        },
+        kFrameLimit, "post reads, a half-sent W burst and a fragment in flight at once");
+    if (!traffic) return;
+    runner.reset_block(4);
+
+    // First cycle after reset: a fragment, an APB read, a frame_start and a memory ready on every channel
+    bench.memory().configure(MemoryConfig{});
+    runner.pulse_frame_start(runner.cycle());
+    for (uint32_t port = 0; port < 4; ++port) {
+      FragmentOrder order;
+      order.scene = &runner.plan(2).scene;
+      order.frame_number = 0;
+      order.chirp = 0;
+      order.release_cycle = runner.cycle();
+      bench.mmic(port).queue(order);
+    }
+    const uint64_t released = runner.cycle();
+    const uint32_t id = bench.apb_read(kRegId);
+    const uint64_t apb_cycles = runner.cycle() - released;
+    checker.check(id == 0x48525350, "ID read in the first cycle after reset gave 0x%08x", id);
+    checker.check(apb_cycles >= 3, "APB access issued in the first cycle after reset completed after %llu cycles, "
+                  "before the synchronized reset was released", static_cast<ull>(apb_cycles));
+    runner.run_for(300);
+    checker.progress("first-cycle APB read completed after %llu cycles, tready first high at sample %llu",
+                     static_cast<ull>(apb_cycles), static_cast<ull>(bench.ready_delay()));
+    checker.check(bench.ready_delay() >= 3 && bench.ready_delay() <= 4,
+                  "tready of every port first high at sample %llu after reset, expected 3 or 4",
+                  static_cast<ull>(bench.ready_delay()));
+
+    // Registers at their reset values, the stray fragment counted as a bad header on each port
+    const std::pair<uint16_t, uint32_t> values[] = {
+        {kRegCtrl, 0},         {kRegStatus, 1},           {kRegIrqEnable, 0},     {kRegExpectedFrame, 0},
+        {kRegStatusMask, 0xFF}, {kRegCubeA, 0},           {kRegCubeA + 4, 0},     {kRegCubeB, 0},
+        {kRegSpare, 0},        {kRegWriteWeights, 0x406}, {kRegReadWeights, 0x101}, {kRegReserved, 14},
+        {kRegRingProducer, 0}, {kRegRingConsumer, 0},     {kRegFrameNumber, 0},   {kRegRawStatus, 0},
+        {kRegSkewShift, 4},    {kRegIrqStatus, kIrqIngressError},
+    };
+    for (const auto &[address, value] : values) {
+      const uint32_t got = bench.apb_read(address);
+      checker.check(got == value, "register 0x%04x is 0x%08x after reset, expected 0x%08x", address, got, value);
+    }
+    for (uint16_t address = kCountFirst; address <= kCountLast; address += 4) {
+      const bool bad_header = address >= kCountBadHeader && address < kCountBadHeader + 16;
+      const uint32_t got = bench.apb_read(address);
+      checker.check(got == (bad_header ? 1u : 0u), "counter 0x%04x is %u after reset and one stray fragment", address,
+                    got);
+    }
+    bench.apb_write(kRegIrqStatus, kIrqIngressError);
+
+    // Tables are undefined after reset, so everything is written again before the next frame
+    runner.set_expected_frame(0x0600);
+    const uint64_t bases[3] = {0x1'0000'0000, 0x1'0400'0000, 0x1'0800'0000};
+    const uint16_t registers[3] = {kRegCubeA, kRegCubeB, kRegSpare};
+    for (int i = 0; i < 3; ++i) {
+      bench.apb_write(registers[i], static_cast<uint32_t>(bases[i]) & 0xFFFFF000u);
+      bench.apb_write(registers[i] + 4, static_cast<uint32_t>(bases[i] >> 32) & 0xFF);
+    }
+    runner.set_irq_enable(kIrqEverything);
+    runner.write_tables(0);
+    runner.push(runner.plan(2).desc);
+    runner.enable();
+    runner.send(2, runner.cycle() + 10, 0x0600);
+    runner.wait_done(2, kFrameLimit);
+    runner.check_stats(2, {0, 0, 0, 0});
+    runner.check_counters({2}, 0, false);
+  });
+  spec.frames = {small_frame(0), small_frame(1), small_frame(2)};
+  spec.memory = busy_memory();
+  spec.skew = {0, 20, 40, 60};
+  return spec;
+}
+
+// Abort cases: frame 0 (and frame 1) aborted, a frame_start with the ring empty, then a clean frame
+
+void abort_flow(ControlRunner &runner, bool overlap, bool in_post) {
+  Bench &bench = runner.bench();
+  hr_unit::Checker &checker = runner.checker();
+  FrameTracker &tracker = bench.tracker();
+  const uint32_t clean = runner.frames() - 1;
+  runner.start(0x0700, kIrqEverything);
+  runner.allow_irq(kIrqAbortDone | kIrqFrameSkipped | kIrqIngressError);
+  runner.write_tables(0);
+
+  // The aborted descriptors repeat, and two more wait in the ring
+  for (uint32_t k = 0; k < clean; ++k) {
+    hr::Descriptor desc = runner.plan(k).desc;
+    desc.repeat = true;
+    runner.push(desc);
+  }
+  runner.push(runner.plan(clean).desc);
+  runner.push(runner.plan(clean).desc);
+  runner.enable();
+  const uint64_t last = runner.send(0, runner.cycle() + 50, 0x0700);
+  if (overlap) runner.send(1, last + 200, 0x0701);
+
+  const auto fragment = [&bench] {
+    bool any = false;
+    for (uint32_t port = 0; port < 4; ++port) any = any || bench.mmic(port).mid_fragment();
+    return any;
+  };
+  const auto ready = [&] {
+    if (overlap) return tracker.in_post(0) && tracker.started(1) && fragment() && bench.memory().outstanding_reads() > 0;
+    if (in_post) return tracker.in_post(0) && bench.memory().outstanding_reads() > 0;
+    return bench.memory().write_beats() > 200 && fragment() && bench.memory().outstanding_writes() > 0;
+  };
+  if (!runner.run_until(ready, kFrameLimit, "the abort point")) return;
+  runner.begin_abort();
+  runner.finish_abort(kAbortBound, true, true);
+
+  // The abort forgot the last loaded descriptor, so an empty ring skips the frame
+  runner.set_expected_frame(0x0800);
+  runner.pulse_frame_start(runner.cycle() + 2);
+  runner.run_for(40);
+  checker.check((bench.apb_read(kRegIrqStatus) & kIrqFrameSkipped) != 0, "frame after the abort not skipped");
+  checker.check((bench.apb_read(kRegFrameNumber) & 0xFFFF) == 0x0800, "skipped frame after the abort is not 0x0800");
+  runner.check_status(kStatusAbortDone, 0, "after a frame_start accepted after the abort");
+
+  // A clean frame, bit-exact
+  runner.push(runner.plan(clean).desc);
+  runner.send(clean, runner.cycle() + 10, 0x0801);
+  runner.wait_done(clean, kFrameLimit);
+  runner.check_stats(clean, {0, 0, 0, 0});
+  checker.check(bench.apb_read(kCountFramesDone) == 1, "frames-done counter differs from 1");
+  runner.check_status(0xFFFFFFFF, 0, "after the clean frame");
+}
+
+CaseSpec abort_case(const char *name, uint64_t seed, Flow flow, bool overlap) {
+  CaseSpec spec = control_case(name, seed, 600'000, flow);
+  spec.frames = {small_frame(0), small_frame(1)};
+  if (overlap) spec.frames.push_back(small_frame(2));
+  spec.memory = busy_memory();
+  spec.skew = {0, 20, 40, 60};
+  return spec;
+}
+
+}  // namespace
+
+std::vector<std::string> control_case_names() {
+  return {"abort-ingest", "abort-post",    "abort-overlap", "reset-traffic", "chirp-gap", "stalled-mmic",
+          "desc-change",  "list-overflow", "write-error",   "seq-regs",      "random",    "reduced"};
+}
+
+bool find_control_case(const std::string &name, CaseSpec *spec) {
+  if (name == "abort-ingest") {
+    *spec = abort_case("abort-ingest", 210, [](ControlRunner &runner) { abort_flow(runner, false, false); }, false);
+  } else if (name == "abort-post") {
+    *spec = abort_case("abort-post", 211, [](ControlRunner &runner) { abort_flow(runner, false, true); }, false);
+  } else if (name == "abort-overlap") {
+    *spec = abort_case("abort-overlap", 212, [](ControlRunner &runner) { abort_flow(runner, true, true); }, true);
+  } else if (name == "reset-traffic") {
+    *spec = reset_traffic();
+  } else if (name == "chirp-gap") {
+    *spec = chirp_gap();
+  } else if (name == "stalled-mmic") {
+    *spec = stalled_mmic();
+  } else if (name == "desc-change") {
+    *spec = desc_change();
+  } else if (name == "list-overflow") {
+    *spec = list_overflow();
+  } else if (name == "write-error") {
+    *spec = write_error();
+  } else if (name == "seq-regs") {
+    *spec = seq_regs();
+  } else if (name == "random") {
+    *spec = random_case();
+  } else if (name == "reduced") {
+    *spec = reduced();
+  } else {
+    return false;
+  }
+  return true;
+}
+
+}  // namespace top_tb
