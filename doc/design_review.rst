@@ -55,8 +55,9 @@ First review
        overflow count. CFAR also stops at the capacity. Records drop in CFAR
        order, first peak before second.
      - ``report`` unit test (capacity below the record count with two-peak
-       detections), ``cfar`` unit test (capacity reached) and ``review-3`` of
-       ``dv/top``.
+       detections), ``cfar`` unit test (capacity reached), ``review-3`` and
+       ``list-overflow`` of ``dv/top`` (detections not forwarded and records
+       dropped).
    * - 4
      - T = 8, D = 128, K = 512: a spare slot inside a buffer made it 33 MB,
        so with B placed right after A, ingest of frame N overwrote the slot
@@ -98,7 +99,10 @@ First review
        reset comes from a register.
      - ``ingress`` and ``mem_port`` unit tests (reset in mid-traffic with
        the memory model reset alongside, an access in the first cycle after
-       reset). The top-level reset test does not exist yet.
+       reset) and ``reset-traffic`` of ``dv/top`` (reset with reads
+       outstanding, a W burst half sent and fragments in flight, the memory
+       and link models reset alongside, an access on every interface in the
+       first cycle after reset, the next frame bit-exact).
    * - 8
      - An early ``frame_start`` or a dead link made 156 empty chirps each
        read out zero-filled for 4,096 cycles, which filled the skids of the

@@ -91,6 +91,39 @@ review-4, ingress-faults, mem-error and latency) compare the range cube, the
 Doppler output and the detection list with the model and check ownership of
 every memory access.
 
+The control cases run the same checks and also read back the statistics
+block of every frame and the counters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - What must hold
+   * - ``abort-ingest``, ``abort-post``, ``abort-overlap``
+     - ``ABORT_DONE`` within the specified bound after the last response, no
+       request issued after the abort begins, both buffers free, ring empty,
+       no frame-done interrupt, a second abort write and a ``frame_start``
+       without effect, an error response during the abort counted but
+       raising no status bit, then a clean frame bit-exact
+   * - ``reset-traffic``
+     - After a reset with reads outstanding, a W burst half sent and
+       fragments in flight, and accesses on every interface in the first
+       cycle after reset: the reset values, the release timing of
+       ``tready`` and ``pready``, and the next frame bit-exact
+   * - ``chirp-gap``, ``stalled-mmic``, ``desc-change``, ``list-overflow``,
+       ``write-error``
+     - The corner cases of the requirements except the ADC saturation and
+       interference burst, against the model
+   * - ``seq-regs``
+     - Skipped and refused frames, the repeat rule, bank locks, ``pslverr``
+       cases, interrupt enables and W1C
+   * - ``random``
+     - Five frames with random link faults, backpressure, reordering, errors
+       and descriptor changes on fixed seeds
+   * - ``reduced``
+     - The reduced build refuses every descriptor past its limits and runs a
+       frame at its largest N, K, T, A and C
+
 Cases not yet built
 -------------------
 
@@ -109,12 +142,6 @@ known-issues list of the README.
    * - ADC saturation and an interference burst
      - Flagged samples zeroed and tapered exactly as the model, counts in
        the statistics block
-   * - Reset of the block in mid-traffic with the memory and link models
-       reset alongside, and an access on every interface in the first cycle
-       after reset
-     - The next frame bit-exact, no stale response accepted
-   * - Abort in mid-ingest and mid-post, then a clean frame
-     - Every buffer free, ring empty, the next frame bit-exact
    * - Sustained ingest: 64 chirps of 512 samples at full duty, K = 512,
        25 % grant, previous frame's post stage running
      - No dropped chirp, no skid FIFO full
@@ -123,6 +150,3 @@ known-issues list of the README.
      - At most 750,000 cycles
    * - Steady-state frames of 1,024 chirps of 256 samples at D = 256
      - No frame skipped
-   * - A write error in mid-frame followed by a clean frame, statistics
-       block and logs read back
-     - First frame flagged, second clean

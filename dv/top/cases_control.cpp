@@ -650,8 +650,23 @@ void abort_flow(ControlRunner &runner, bool overlap, bool in_post) {
     return bench.memory().write_beats() > 200 && fragment() && bench.memory().outstanding_writes() > 0;
   };
   if (!runner.run_until(ready, kFrameLimit, "the abort point")) return;
+
+  // In post alone, the abort starts while a tile read that will answer SLVERR is outstanding
+  if (in_post && !overlap) {
+    runner.snapshot();
+    ErrorRule rule;
+    rule.write = false;
+    rule.id = kIdDoppler;
+    rule.low = 0;
+    rule.high = ~0ull;
+    bench.memory().add_error(rule);
+    runner.run_until([&bench] { return bench.memory().error_responses() > 0; }, 5000, "an erroring tile read");
+  }
   runner.begin_abort();
   runner.finish_abort(kAbortBound, true, true);
+  const uint32_t errors = bench.apb_read(kCountMemoryErrors);
+  checker.check(errors == bench.memory().error_responses(), "memory-error counter %u after the abort, %llu given",
+                errors, static_cast<ull>(bench.memory().error_responses()));
 
   // The abort forgot the last loaded descriptor, so an empty ring skips the frame
   runner.set_expected_frame(0x0800);

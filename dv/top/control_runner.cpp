@@ -370,10 +370,7 @@ void ControlRunner::abort_cycle_checks() {
   }
 }
 
-void ControlRunner::begin_abort() {
-  // Start from a clear IRQ_STATUS, so that irq_error rises with ABORT_DONE alone
-  const uint32_t status = read_irq();
-  bench_.apb_write(kRegIrqStatus, status);
+void ControlRunner::snapshot() {
   counters_before_.clear();
   for (uint16_t address = kCountFirst; address <= kCountLast; address += 4) {
     counters_before_.push_back(bench_.apb_read(address));
@@ -381,6 +378,16 @@ void ControlRunner::begin_abort() {
   number_before_ = bench_.apb_read(kRegFrameNumber) & 0xFFFF;
   done_before_ = bench_.apb_read(kCountFramesDone);
   skipped_before_ = bench_.apb_read(kCountFramesSkipped);
+  snapshot_taken_ = true;
+}
+
+void ControlRunner::begin_abort() {
+  if (!snapshot_taken_) snapshot();
+  snapshot_taken_ = false;
+
+  // Start from a clear IRQ_STATUS, so that irq_error rises with ABORT_DONE alone
+  const uint32_t status = read_irq();
+  bench_.apb_write(kRegIrqStatus, status);
 
   bench_.apb_write(kRegCtrl, kCtrlEnable | kCtrlAbort);
   aborting_ = true;
@@ -438,8 +445,8 @@ uint64_t ControlRunner::finish_abort(uint64_t bound, bool second_write, bool sta
 
   // State after the abort
   const uint32_t status = bench_.apb_read(kRegIrqStatus);
-  checker_.check((status & kIrqAbortDone) != 0 && (status & kIrqFrameDone) == 0,
-                 "IRQ_STATUS 0x%03x after the abort, expected ABORT_DONE and no FRAME_DONE", status);
+  checker_.check((status & kIrqAbortDone) != 0 && (status & (kIrqFrameDone | kIrqMemError)) == 0,
+                 "IRQ_STATUS 0x%03x after the abort, expected ABORT_DONE and neither FRAME_DONE nor MEM_ERROR", status);
   check_status(0xFFFFFFFF, kStatusAbortDone, "after the abort");
   const uint32_t ctrl_after = bench_.apb_read(kRegCtrl);
   checker_.check(ctrl_after == kCtrlEnable, "CTRL reads 0x%08x after the abort, expected ENABLE alone", ctrl_after);

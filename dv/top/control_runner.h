@@ -103,7 +103,8 @@ class ControlRunner : public MemoryObserver {
   void set_auto_irq(bool on) { auto_irq_ = on; }
   uint32_t read_irq();
 
-  // Abort, returning the cycle of ABORT_DONE
+  // Abort, returning the cycle of ABORT_DONE, with the counters read first unless a snapshot was taken
+  void snapshot();
   void begin_abort();
   uint64_t finish_abort(uint64_t bound, bool second_write, bool start_during);
 
@@ -165,6 +166,7 @@ class ControlRunner : public MemoryObserver {
   uint32_t number_before_ = 0;
   uint32_t done_before_ = 0;
   uint32_t skipped_before_ = 0;
+  bool snapshot_taken_ = false;
   uint32_t irq_enable_ = 0;
 
   // W beats against the AW bursts issued
