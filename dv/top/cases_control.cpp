@@ -88,13 +88,13 @@ void finish_frames(ControlRunner &runner, const std::vector<std::array<uint32_t,
   runner.check_status(0xFFFFFFFF, 0, "after the last frame");
 }
 
-// Frames one after another, each starting a fixed time after the previous one's last trigger
-void sequence(ControlRunner &runner, const std::vector<uint64_t> &gaps) {
+// Frames one after another, each starting 2,000 cycles after the previous one's last trigger
+void sequence(ControlRunner &runner) {
   configure(runner, 0xFFFE);
   uint64_t start = runner.cycle() + 50;
   for (uint32_t k = 0; k < runner.frames(); ++k) {
     const uint64_t last = runner.send(k, start, 0xFFFE + k);
-    start = last + (k < gaps.size() ? gaps[k] : 2000);
+    start = last + 2000;
     if (k + 4 < runner.frames()) {
       runner.run_until([&runner, k] { return runner.bench().tracker().started(k); }, kFrameLimit, "frame start");
       runner.push(runner.plan(k + 4).desc);
@@ -107,7 +107,7 @@ void sequence(ControlRunner &runner, const std::vector<uint64_t> &gaps) {
 
 CaseSpec chirp_gap() {
   CaseSpec spec = control_case("chirp-gap", 201, 400'000, [](ControlRunner &runner) {
-    sequence(runner, {});
+    sequence(runner);
     finish_frames(runner, {}, true);
   });
   FrameSpec frame = small_frame(0);
@@ -119,7 +119,7 @@ CaseSpec chirp_gap() {
 
 CaseSpec stalled_mmic() {
   CaseSpec spec = control_case("stalled-mmic", 202, 400'000, [](ControlRunner &runner) {
-    sequence(runner, {});
+    sequence(runner);
     finish_frames(runner, {}, true);
   });
 
@@ -173,7 +173,7 @@ CaseSpec list_overflow() {
     runner.checker().check(first.not_forwarded > 0 && first.dropped > 0,
                            "frame 0: model drops %u records and forwards all but %u detections, need both above 0",
                            first.dropped, first.not_forwarded);
-    sequence(runner, {});
+    sequence(runner);
     finish_frames(runner, {}, true);
   });
   FrameSpec first = small_frame(0);
@@ -317,9 +317,9 @@ CaseSpec seq_regs() {
     runner.run_for(3);
     checker.check(!bench.top().irq_error && !bench.top().irq_frame_done, "interrupt line high for a disabled bit");
     bench.apb_write(kRegIrqEnable, kIrqFrameSkipped);
-    runner.run_for(2);
+    runner.run_for(1);
     checker.check(bench.top().irq_error && !bench.top().irq_frame_done,
-                  "irq_error low two cycles after enabling a set FRAME_SKIPPED");
+                  "irq_error low a cycle after enabling a set FRAME_SKIPPED");
     bench.apb_write(kRegIrqStatus, ~kIrqFrameSkipped);
     runner.run_for(2);
     checker.check(bench.top().irq_error, "writing 0 to FRAME_SKIPPED cleared it");
@@ -389,15 +389,45 @@ CaseSpec seq_regs() {
     runner.send(3, runner.cycle() + 10, first + 7);
     runner.wait_done(3, kFrameLimit);
     checker.check(bench.apb_read(kRegRingConsumer) == 5, "RING_CONSUMER moved for a repeated descriptor");
+    // Frame 4 takes its Doppler window from bank 1, a copy of bank 0, so the model's result stands
+    const hr::Tables &tables = runner.tables();
+    for (uint32_t d = 0; d < runner.plan(4).desc.doppler(); ++d) {
+      bench.apb_write(doppler_window_address(1, d), static_cast<uint16_t>(tables.doppler_window[0][d]));
+    }
+    runner.plan(4).desc.bank_doppler_window = true;
     runner.push(runner.plan(4).desc);
+
+    // Each table locks only the bank that the ring names
+    const uint16_t window0 = doppler_window_address(0, 3);
+    const uint16_t window1 = doppler_window_address(1, 3);
+    bench.apb_write(window1, static_cast<uint16_t>(tables.doppler_window[0][3]), true);
+    bench.apb_write(window0, static_cast<uint16_t>(tables.doppler_window[0][3]));
+    bench.apb_write(range_window_address(0, 3), static_cast<uint16_t>(tables.range_window[0][3]), true);
+    bench.apb_write(range_window_address(1, 3), 0x1234);
+
+    // FRAME_DONE disabled: the status bit sets and the line stays low until it is enabled
+    runner.set_auto_irq(false);
+    runner.set_irq_enable(kIrqEverything & ~kIrqFrameDone);
     runner.send(4, runner.cycle() + 10, first + 8);
+    runner.run_until([&tracker] { return tracker.done(4); }, kFrameLimit, "header response of frame 4");
+    runner.run_for(20);
+    checker.check(!bench.top().irq_frame_done && (bench.apb_read(kRegIrqStatus) & kIrqFrameDone) != 0,
+                  "frame 4 done with FRAME_DONE disabled: line %d, IRQ_STATUS 0x%03x", bench.top().irq_frame_done,
+                  bench.apb_read(kRegIrqStatus));
+    runner.set_irq_enable(kIrqEverything);
+    runner.run_for(1);
+    checker.check(bench.top().irq_frame_done, "irq_frame_done low a cycle after FRAME_DONE was enabled");
+    runner.set_auto_irq(true);
     runner.wait_done(4, kFrameLimit);
+    runner.run_for(4);
+    checker.check(!bench.top().irq_frame_done, "irq_frame_done high after the W1C of FRAME_DONE");
     runner.pulse_frame_start(runner.cycle() + 2);
     runner.run_for(40);
     checker.check(bench.apb_read(kCountFramesSkipped) == 5, "frame after a descriptor without repeat not skipped");
 
-    // Nothing names bank 0 now
-    bench.apb_write(doppler_window_address(0, 3), 7);
+    // Nothing names a bank now
+    bench.apb_write(range_window_address(0, 3), static_cast<uint16_t>(tables.range_window[0][3]));
+    bench.apb_write(window1, static_cast<uint16_t>(tables.doppler_window[0][3]));
     runner.check_counters({0, 1, 2, 3, 4}, 5, false);
     runner.check_status(0xFFFFFFFF, 0, "after the last frame");
   });

@@ -415,8 +415,11 @@ uint64_t ControlRunner::finish_abort(uint64_t bound, bool second_write, bool sta
   }
   if (second_write && !bench_.memory().idle()) {
     bench_.apb_write(kRegCtrl, kCtrlEnable | kCtrlAbort);
-    checker_.progress("second abort write at cycle %llu, %s", static_cast<ull>(cycle()),
-                      bench_.memory().idle() ? "memory idle" : "transactions outstanding");
+    checker_.progress("second abort write at cycle %llu with %u reads and %u writes outstanding",
+                      static_cast<ull>(cycle()), bench_.memory().outstanding_reads(),
+                      bench_.memory().outstanding_writes());
+  } else if (second_write) {
+    checker_.check(false, "no transaction outstanding for the second abort write, so it was not tried");
   }
 
   // Wait for ABORT_DONE through irq_error

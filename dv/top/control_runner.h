@@ -71,6 +71,7 @@ class ControlRunner : public MemoryObserver {
   hr_unit::Checker &checker() { return checker_; }
   Bench &bench() { return bench_; }
   FramePlan &plan(uint32_t index) { return *plans_[index]; }
+  const hr::Tables &tables() const { return tables_; }
   uint32_t frames() const { return static_cast<uint32_t>(plans_.size()); }
   uint64_t cycle() const { return bench_.cycle(); }
 
