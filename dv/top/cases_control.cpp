@@ -327,29 +327,19 @@ CaseSpec seq_regs() {
     runner.run_for(2);
     checker.check(!bench.top().irq_error && bench.apb_read(kRegIrqStatus) == 0, "W1C left FRAME_SKIPPED set");
 
-    // Two refused descriptors, two frames, and a full ring that refuses a fifth
+    // Four refused descriptors fill the ring, which refuses a fifth
     uint32_t words[16];
-    broken(runner.plan(0).desc, 0, words);
-    runner.push(words);
-    broken(runner.plan(0).desc, 1, words);
-    runner.push(words);
     for (int which = 0; which < 4; ++which) {
       broken(runner.plan(0).desc, which, words);
       checker.check(!hr::descriptor_valid(hr::decode_descriptor(words), hr::Limits{}),
                     "broken descriptor %d passes the model", which);
+      runner.push(words);
     }
-    runner.push(runner.plan(0).desc);
-    runner.push(runner.plan(1).desc);
     runner.push(words, true);
     runner.check_status(0x700, 4u << 8, "with four descriptors in the ring");
 
-    // A bank named by the ring is locked, the other bank is not
-    bench.apb_write(doppler_window_address(0, 3), 7, true);
-    bench.apb_write(doppler_window_address(1, 3), 7);
-    checker.check((bench.apb_read(doppler_window_address(1, 3)) & 0xFFFF) == 7, "bank 1 entry did not take a write");
-
     // Refused descriptors leave the ring with DESC_REFUSED alone
-    for (uint32_t i = 0; i < 2; ++i) {
+    for (uint32_t i = 0; i < 4; ++i) {
       runner.pulse_frame_start(runner.cycle() + 2);
       runner.run_for(40);
       const uint32_t status = bench.apb_read(kRegIrqStatus);
@@ -358,19 +348,26 @@ CaseSpec seq_regs() {
       checker.check(bench.apb_read(kRegRingConsumer) == i + 1, "RING_CONSUMER after refused descriptor %u", i);
       checker.check((bench.apb_read(kRegFrameNumber) & 0xFFFF) == first + 1 + i, "FRAME_NUMBER after a refusal");
     }
-    checker.check(bench.apb_read(kCountFramesSkipped) == 3, "frames-skipped counter differs from 3");
+    checker.check(bench.apb_read(kCountFramesSkipped) == 5, "frames-skipped counter differs from 5");
+
+    // A bank named by the ring is locked, the other bank is not
+    runner.push(runner.plan(0).desc);
+    runner.push(runner.plan(1).desc);
+    bench.apb_write(doppler_window_address(0, 3), 7, true);
+    bench.apb_write(doppler_window_address(1, 3), 7);
+    checker.check((bench.apb_read(doppler_window_address(1, 3)) & 0xFFFF) == 7, "bank 1 entry did not take a write");
     runner.push(runner.plan(2).desc);
     runner.set_irq_enable(kIrqEverything);
     runner.set_auto_irq(true);
 
     // Frame 0 in ingest, then frame 1 in ingest while frame 0 is in post
-    runner.send(0, runner.cycle() + 10, first + 3);
+    runner.send(0, runner.cycle() + 10, first + 5);
     runner.run_for(200);
     runner.check_status(0x07F6, (1u << 1) | (1u << 4) | (2u << 8), "in ingest of frame 0 (buffer A)");
     const uint32_t open = bench.apb_read(kRegStatus) & 0x3000;
     checker.check(open == 0x1000 || open == 0x2000, "STATUS context bits 0x%04x with one frame in ingest", open);
     runner.run_until([&tracker] { return tracker.in_post(0); }, kFrameLimit, "post of frame 0");
-    runner.send(1, runner.cycle() + 10, first + 4);
+    runner.send(1, runner.cycle() + 10, first + 6);
     runner.run_for(200);
     runner.check_status(0x07F6, (1u << 1) | (1u << 2) | (2u << 4) | (1u << 6) | (1u << 8),
                         "with frame 0 in post and frame 1 in ingest");
@@ -378,17 +375,19 @@ CaseSpec seq_regs() {
     // No buffer free: skipped with the ring untouched
     runner.pulse_frame_start(runner.cycle() + 2);
     runner.run_for(40);
-    checker.check(bench.apb_read(kRegRingConsumer) == 4, "RING_CONSUMER moved for a frame skipped without buffer");
-    checker.check(bench.apb_read(kCountFramesSkipped) == 4, "frames-skipped counter differs from 4");
+    checker.check(bench.apb_read(kRegRingConsumer) == 6, "RING_CONSUMER moved for a frame skipped without buffer");
+    checker.check(bench.apb_read(kCountFramesSkipped) == 6, "frames-skipped counter differs from 6");
     runner.wait_done(0, kFrameLimit);
     runner.wait_done(1, kFrameLimit);
 
     // Frame 2 repeats: with the ring empty it runs again as frame 3, then frame 4 without repeat
-    runner.send(2, runner.cycle() + 10, first + 6);
+    runner.send(2, runner.cycle() + 10, first + 8);
     runner.wait_done(2, kFrameLimit);
-    runner.send(3, runner.cycle() + 10, first + 7);
+    runner.send(3, runner.cycle() + 10, first + 9);
     runner.wait_done(3, kFrameLimit);
-    checker.check(bench.apb_read(kRegRingConsumer) == 5, "RING_CONSUMER moved for a repeated descriptor");
+    checker.check(bench.apb_read(kRegRingConsumer) == 7, "RING_CONSUMER moved for a repeated descriptor");
+
+
     // Frame 4 takes its Doppler window from bank 1, a copy of bank 0, so the model's result stands
     const hr::Tables &tables = runner.tables();
     for (uint32_t d = 0; d < runner.plan(4).desc.doppler(); ++d) {
@@ -408,7 +407,7 @@ CaseSpec seq_regs() {
     // FRAME_DONE disabled: the status bit sets and the line stays low until it is enabled
     runner.set_auto_irq(false);
     runner.set_irq_enable(kIrqEverything & ~kIrqFrameDone);
-    runner.send(4, runner.cycle() + 10, first + 8);
+    runner.send(4, runner.cycle() + 10, first + 10);
     runner.run_until([&tracker] { return tracker.done(4); }, kFrameLimit, "header response of frame 4");
     runner.run_for(20);
     checker.check(!bench.top().irq_frame_done && (bench.apb_read(kRegIrqStatus) & kIrqFrameDone) != 0,
@@ -423,12 +422,13 @@ CaseSpec seq_regs() {
     checker.check(!bench.top().irq_frame_done, "irq_frame_done high after the W1C of FRAME_DONE");
     runner.pulse_frame_start(runner.cycle() + 2);
     runner.run_for(40);
-    checker.check(bench.apb_read(kCountFramesSkipped) == 5, "frame after a descriptor without repeat not skipped");
+    checker.check(bench.apb_read(kCountFramesSkipped) == 7, "frame after a descriptor without repeat not skipped");
+    checker.check((bench.apb_read(kRegFrameNumber) & 0xFFFF) == first + 11, "FRAME_NUMBER after the last skip");
 
     // Nothing names a bank now
     bench.apb_write(range_window_address(0, 3), static_cast<uint16_t>(tables.range_window[0][3]));
     bench.apb_write(window1, static_cast<uint16_t>(tables.doppler_window[0][3]));
-    runner.check_counters({0, 1, 2, 3, 4}, 5, false);
+    runner.check_counters({0, 1, 2, 3, 4}, 7, false);
     runner.check_status(0xFFFFFFFF, 0, "after the last frame");
   });
   spec.frames = {small_frame(0), small_frame(1), small_frame(2), small_frame(3), small_frame(4)};
