@@ -380,13 +380,22 @@ CaseSpec seq_regs() {
     runner.wait_done(0, kFrameLimit);
     runner.wait_done(1, kFrameLimit);
 
-    // Frame 2 repeats: with the ring empty it runs again as frame 3, then frame 4 without repeat
+    // Frame 2 runs on with ENABLE cleared, which only stops frame_start from being accepted
     runner.send(2, runner.cycle() + 10, first + 8);
+    runner.run_until([&tracker] { return tracker.started(2); }, kFrameLimit, "start of frame 2");
+    bench.apb_write(kRegCtrl, 0);
+    runner.pulse_frame_start(runner.cycle() + 2);
+    runner.run_for(40);
+    checker.check((bench.apb_read(kRegFrameNumber) & 0xFFFF) == first + 8, "frame_start accepted with ENABLE 0");
+    checker.check(bench.apb_read(kCountFramesSkipped) == 6, "frame_start with ENABLE 0 counted as skipped");
     runner.wait_done(2, kFrameLimit);
+    runner.enable();
+
+    // With the ring empty frame 2's descriptor repeats as frame 3, numbered on from frame 2 whatever EXPECTED_FRAME
+    runner.set_expected_frame(0x1234);
     runner.send(3, runner.cycle() + 10, first + 9);
     runner.wait_done(3, kFrameLimit);
     checker.check(bench.apb_read(kRegRingConsumer) == 7, "RING_CONSUMER moved for a repeated descriptor");
-
 
     // Frame 4 takes its Doppler window from bank 1, a copy of bank 0, so the model's result stands
     const hr::Tables &tables = runner.tables();
@@ -430,6 +439,11 @@ CaseSpec seq_regs() {
     bench.apb_write(window1, static_cast<uint16_t>(tables.doppler_window[0][3]));
     runner.check_counters({0, 1, 2, 3, 4}, 7, false);
     runner.check_status(0xFFFFFFFF, 0, "after the last frame");
+
+    // An abort with nothing in flight completes within the bound of its write
+    runner.allow_irq(kIrqAbortDone);
+    runner.begin_abort();
+    runner.finish_abort(kAbortBound, false, false);
   });
   spec.frames = {small_frame(0), small_frame(1), small_frame(2), small_frame(3), small_frame(4)};
   spec.frames[2].desc.repeat = true;

@@ -437,13 +437,13 @@ uint64_t ControlRunner::finish_abort(uint64_t bound, bool second_write, bool sta
     return 0;
   }
   const uint64_t after = done_cycle - last_response_;
-  checker_.progress("irq_error rose at cycle %llu, %llu cycles after the last response", static_cast<ull>(done_cycle),
-                    static_cast<ull>(after));
+  checker_.progress("irq_error rose at cycle %llu, %llu cycles after the later of the abort write and the last response",
+                    static_cast<ull>(done_cycle), static_cast<ull>(after));
   checker_.check(bench_.memory().outstanding_reads() == 0 && bench_.memory().outstanding_writes() == 0,
                  "ABORT_DONE with %u reads and %u writes outstanding", bench_.memory().outstanding_reads(),
                  bench_.memory().outstanding_writes());
   checker_.check(bench_.memory().idle(), "ABORT_DONE with W beats sent for no issued burst or a burst half sent");
-  checker_.check(after <= bound, "ABORT_DONE %llu cycles after the last response, bound %llu",
+  checker_.check(after <= bound, "ABORT_DONE %llu cycles after the abort write or the last response, bound %llu",
                  static_cast<ull>(after), static_cast<ull>(bound));
 
   // State after the abort
