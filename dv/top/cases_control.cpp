@@ -689,8 +689,9 @@ void abort_flow(ControlRunner &runner, bool overlap, bool in_post) {
     return any;
   };
   const auto ready = [&] {
-    if (overlap) return tracker.in_post(0) && tracker.started(1) && fragment() && bench.memory().outstanding_reads() > 0;
-    if (in_post) return tracker.in_post(0) && bench.memory().outstanding_reads() > 0;
+    const bool reads = bench.memory().outstanding_reads() > 0;
+    if (overlap) return tracker.in_post(0) && tracker.started(1) && fragment() && reads;
+    if (in_post) return tracker.in_post(0) && reads;
     return bench.memory().write_beats() > 200 && fragment() && bench.memory().outstanding_writes() > 0;
   };
   if (!runner.run_until(ready, kFrameLimit, "the abort point")) return;

@@ -128,8 +128,8 @@ bool ControlRunner::prepare(const hr::Limits &limits) {
     // Predict the frame
     plan->predict(tables_);
     const hr::ReportResult &report = plan->report;
-    checker_.progress("frame %zu: N=%u K=%u T=%u D=%u C=%u bank %u; model gives %u detections, %zu records (%u dropped, "
-                      "%u not forwarded), %u missing fragments",
+    checker_.progress("frame %zu: N=%u K=%u T=%u D=%u C=%u bank %u; model gives %u detections, %zu records "
+                      "(%u dropped, %u not forwarded), %u missing fragments",
                       k, desc.samples(), desc.kept_bins, desc.tx_count, desc.doppler(), desc.list_capacity, frame.bank,
                       report.detections, report.records.size(), report.dropped, report.not_forwarded, plan->missing);
     checker_.check(report.detections >= spec_.min_detections, "frame %zu: scene gives %u detections, need %u", k,
@@ -437,8 +437,8 @@ uint64_t ControlRunner::finish_abort(uint64_t bound, bool second_write, bool sta
     return 0;
   }
   const uint64_t after = done_cycle - last_response_;
-  checker_.progress("irq_error rose at cycle %llu, %llu cycles after the later of the abort write and the last response",
-                    static_cast<ull>(done_cycle), static_cast<ull>(after));
+  checker_.progress("irq_error rose at cycle %llu, %llu cycles after the later of the abort write and the last "
+                    "response", static_cast<ull>(done_cycle), static_cast<ull>(after));
   checker_.check(bench_.memory().outstanding_reads() == 0 && bench_.memory().outstanding_writes() == 0,
                  "ABORT_DONE with %u reads and %u writes outstanding", bench_.memory().outstanding_reads(),
                  bench_.memory().outstanding_writes());
@@ -488,9 +488,9 @@ uint64_t ControlRunner::finish_abort(uint64_t bound, bool second_write, bool sta
 }
 
 void ControlRunner::reset_block(uint32_t cycles) {
-  checker_.progress("reset at cycle %llu with %u reads and %u writes outstanding, W burst %s", static_cast<ull>(cycle()),
-                    bench_.memory().outstanding_reads(), bench_.memory().outstanding_writes(),
-                    write_burst_partial() ? "half sent" : "not half sent");
+  checker_.progress("reset at cycle %llu with %u reads and %u writes outstanding, W burst %s",
+                    static_cast<ull>(cycle()), bench_.memory().outstanding_reads(),
+                    bench_.memory().outstanding_writes(), write_burst_partial() ? "half sent" : "not half sent");
   bench_.tracker().drop_in_flight();
   for (Flight &flight : flights_) flight.dropped = flight.dropped || !flight.done;
   bench_.timing().clear();

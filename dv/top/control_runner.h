@@ -89,7 +89,7 @@ class ControlRunner : public MemoryObserver {
   void push(const hr::Descriptor &desc);
   void enable();
 
-  // Schedule frame k with the next frame number, or a frame_start that must not start a frame
+  // Schedule frame k under a frame number, or a frame_start that must not start a frame
   uint64_t send(uint32_t index, uint64_t start, uint32_t number);
   void pulse_frame_start(uint64_t cycle);
 
