@@ -123,13 +123,14 @@ CaseSpec stalled_mmic() {
     finish_frames(runner, {}, true);
   });
 
-  // The stalled fragment reaches the aligner while the next chirp is open, and holds up the next one of its port
+  // A stalled fragment reaches the aligner while the next chirp is open and still lacks that MMIC, and holds up
+  // the next fragment of its port
   FrameSpec frame = small_frame(0);
   frame.trigger_period = 800;
   frame.desc.chirp_timeout = 400;
   frame.desc.frame_timeout = 40000;
   frame.late_delay = 900;
-  frame.faults = {{7, 1, Fault::kLate}, {20, 3, Fault::kLate}};
+  frame.faults = {{7, 1, Fault::kLate}, {20, 3, Fault::kLate}, {21, 3, Fault::kLate}};
   spec.frames = {frame};
   return spec;
 }
