@@ -667,7 +667,7 @@ void abort_flow(ControlRunner &runner, bool overlap, bool in_post) {
   Bench &bench = runner.bench();
   hr_unit::Checker &checker = runner.checker();
   FrameTracker &tracker = bench.tracker();
-  const uint32_t clean = runner.frames() - 1;
+  const uint32_t clean = overlap ? 2 : 1;
   runner.start(0x0700, kIrqEverything);
   runner.allow_irq(kIrqAbortDone | kIrqFrameSkipped | kIrqIngressError);
   runner.write_tables(0);
@@ -729,12 +729,24 @@ void abort_flow(ControlRunner &runner, bool overlap, bool in_post) {
   runner.check_stats(clean, {0, 0, 0, 0});
   checker.check(bench.apb_read(kCountFramesDone) == 1, "frames-done counter differs from 1");
   runner.check_status(0xFFFFFFFF, 0, "after the clean frame");
+  if (clean + 1 == runner.frames()) return;
+
+  // Abort with the next frame's header outstanding, so its response arrives during the abort and finishes nothing
+  const uint32_t last_frame = clean + 1;
+  const uint64_t header = runner.plan(last_frame).desc.list_address;
+  runner.push(runner.plan(last_frame).desc);
+  runner.send(last_frame, runner.cycle() + 10, 0x0802);
+  runner.run_until([&tracker, last_frame] { return tracker.in_post(last_frame); }, kFrameLimit, "post of the frame");
+  runner.snapshot();
+  runner.run_until([&runner, header] { return runner.writes_at(header) > 0; }, kFrameLimit, "the header write");
+  runner.begin_abort();
+  checker.check(bench.memory().outstanding_writes() > 0, "the header was answered before the abort was written");
+  runner.finish_abort(kAbortBound, false, false);
 }
 
-CaseSpec abort_case(const char *name, uint64_t seed, Flow flow, bool overlap) {
+CaseSpec abort_case(const char *name, uint64_t seed, Flow flow, uint32_t frames) {
   CaseSpec spec = control_case(name, seed, 600'000, flow);
-  spec.frames = {small_frame(0), small_frame(1)};
-  if (overlap) spec.frames.push_back(small_frame(2));
+  for (uint32_t k = 0; k < frames; ++k) spec.frames.push_back(small_frame(k));
   spec.memory = busy_memory();
   spec.skew = {0, 20, 40, 60};
   return spec;
@@ -749,11 +761,11 @@ std::vector<std::string> control_case_names() {
 
 bool find_control_case(const std::string &name, CaseSpec *spec) {
   if (name == "abort-ingest") {
-    *spec = abort_case("abort-ingest", 210, [](ControlRunner &runner) { abort_flow(runner, false, false); }, false);
+    *spec = abort_case("abort-ingest", 210, [](ControlRunner &runner) { abort_flow(runner, false, false); }, 2);
   } else if (name == "abort-post") {
-    *spec = abort_case("abort-post", 211, [](ControlRunner &runner) { abort_flow(runner, false, true); }, false);
+    *spec = abort_case("abort-post", 211, [](ControlRunner &runner) { abort_flow(runner, false, true); }, 3);
   } else if (name == "abort-overlap") {
-    *spec = abort_case("abort-overlap", 212, [](ControlRunner &runner) { abort_flow(runner, true, true); }, true);
+    *spec = abort_case("abort-overlap", 212, [](ControlRunner &runner) { abort_flow(runner, true, true); }, 3);
   } else if (name == "reset-traffic") {
     *spec = reset_traffic();
   } else if (name == "chirp-gap") {

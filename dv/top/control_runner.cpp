@@ -518,6 +518,7 @@ bool ControlRunner::write_burst_partial() {
 void ControlRunner::write_issued(const Burst &burst, uint64_t cycle_now) {
   aw_beats_ += burst.beats;
   burst_ends_.push_back(aw_beats_);
+  ++writes_at_[burst.address];
   if (aborting_) {
     const bool held = aw_held_;
     aw_held_ = false;

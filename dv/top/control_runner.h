@@ -4,6 +4,7 @@
 #include <array>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -120,8 +121,12 @@ class ControlRunner : public MemoryObserver {
 
   int finish() { return checker_.finish(); }
 
-  // Traffic state for the reset case
+  // Traffic state for the reset and abort cases
   bool write_burst_partial();
+  uint32_t writes_at(uint64_t address) const {
+    const auto found = writes_at_.find(address);
+    return found == writes_at_.end() ? 0 : found->second;
+  }
 
   void write_issued(const Burst &burst, uint64_t cycle) override;
   void write_completed(const Burst &burst, uint64_t cycle) override;
@@ -170,7 +175,8 @@ class ControlRunner : public MemoryObserver {
   bool snapshot_taken_ = false;
   uint32_t irq_enable_ = 0;
 
-  // W beats against the AW bursts issued
+  // Write bursts issued per start address, and W beats against the AW bursts issued
+  std::map<uint64_t, uint32_t> writes_at_;
   std::deque<uint64_t> burst_ends_;
   uint64_t aw_beats_ = 0;
   uint64_t aw_base_ = 0;

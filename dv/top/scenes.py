@@ -106,7 +106,7 @@ PAIRS = pairs([(5, 2), (11, -4), (17, 5), (23, -1), (28, 3), (14, -6)], 0.125, -
 
 CASES.update({
     "abort-ingest": [small(301), small(302)],
-    "abort-post": [small(303), small(304)],
+    "abort-post": [small(303), small(304), small(333)],
     "abort-overlap": [small(305), small(306), small(307)],
     "reset-traffic": [small(308), small(309), small(310)],
     "chirp-gap": [small(311)],
