@@ -821,12 +821,13 @@ burst never holds samples of two MMICs. The rows of a missing or bad fragment
 and every row of an empty chirp are written as zeros. A lane writes the zero
 rows of a chirp once it has moved past that chirp.
 
-Raw writes have the lowest write priority and a FIFO of their own of 64 beats
-and 16 bursts per lane. A lane starts a burst only when its FIFO has room for
-the whole burst, and queues the zero rows of a chirp only when it has room for
-them. When it has no room, the capture of that chirp ends on both lanes: the
-bursts already queued are written, no later sample or zero row of that chirp
-is written, its bit in ``RAW_STATUS.INCOMPLETE`` is set and
+Raw writes have the lowest write priority and a FIFO of their own, which
+holds per lane 64 beats of samples, 16 bursts and 16 chirps of zero rows. A
+lane starts a burst only when its FIFO has room for the whole burst, and
+queues the zero rows of a chirp only when it has room for them. Queued
+samples are written ahead of zero rows. When it has no room, the capture of that chirp ends on both lanes: the
+bursts already started are completed and written, no later burst or zero row
+of that chirp is written, its bit in ``RAW_STATUS.INCOMPLETE`` is set and
 ``IRQ_STATUS.RAW_INCOMPLETE`` is set. Capture never stalls the lanes.
 ``RAW_STATUS.INCOMPLETE`` is cleared when the first captured chirp of a frame
 reaches the raw writer, and bit 3 of the frame header status is set when any
@@ -997,7 +998,9 @@ in time, so words 0 to 27 and 34 to 58 add up to the frame's own events:
   still count in the registers at 0x0100.
 * Aligner events, fragment-map bits and arrival offsets are charged to the
   chirp's context, and ingest saturation and flag events to the context of
-  the sample that raised them.
+  the sample that raised them. An ingest event is charged only while its
+  context is open, so a late fragment seen after the close of its frame's
+  context is charged to no frame.
 * Doppler saturation, CFAR detections and records belong to the frame in
   post.
 * Memory errors are charged as for header status bit 0 and split by AXI ID.
@@ -1428,8 +1431,10 @@ chirp, which means it passed every ingress check (it was neither a bad header
 nor late or duplicate at the port) and was not late at the aligner. For each
 MMIC ``m`` whose header joined chirp ``c``, ``offset = (s_m - s_0) mod
 2**32``, where ``s_m`` is the stamp of that header beat and ``s_0`` the
-smallest stamp among the headers that joined ``c`` on any port. The earliest
-header therefore has offset 0. A header that was dropped, for whatever
+earliest stamp among the headers that joined ``c`` on any port. Stamp ``a``
+is earlier than stamp ``b`` when ``(a - b) mod 2**32`` is 2**31 or more, so
+the order holds across the wrap of the counter. The earliest header therefore
+has offset 0. A header that was dropped, for whatever
 reason, is not counted and does not set ``s_0``. The offset does not depend on
 skid FIFO occupancy or on the order in which the aligner sees the headers.
 

@@ -39,17 +39,26 @@ Unit tests
      - Every header error alone (including a chirp index at the trigger
        count), late, duplicate and gap fragments, CRC and length faults,
        skid-full behaviour, discard, reset in mid-fragment, a beat in the
-       first cycle after reset
+       first cycle after reset, header stamps, the CRC-error log across its
+       wrap, the frame each event is charged to and the skid high-water mark
    * - ``aligner``
      - ``hr_aligner``
      - Skewed ports, a stalled MMIC past the timeout, a gap, late and
        duplicate fragments, a fragment needing an open slot, back-to-back
        frames with ``frame_start`` before the last trailer, triggers that stop
-       early, one MMIC dead for a frame with the skids never full
+       early, one MMIC dead for a frame with the skids never full, skew
+       histograms and arrival-time logs at seven ``SKEW_SHIFT`` values with
+       offsets across the stamp wrap, at the edge of the last bin and past
+       the 16-bit log field
    * - ``conditioner``
      - ``hr_conditioner``
      - Bit-exact against the model with random tables in both banks, two
-       contexts, table reads through the table port
+       contexts, table reads through the table port, the interference
+       detector at its edges (bursts at the first and last sample, tapers
+       of two bursts overlapping, ratio 0, 1 and 255, tc 0 and 15,
+       ``ADC_LEVEL`` 1 and 32,768, detector off in one context) and with
+       random settings, flagged-sample counts, two samples per cycle with
+       the detector on, a flush in mid-channel
    * - ``range_fft``
      - ``hr_range_fft``
      - Both paths at 16 to 1,024 points, schedules, gaps and output stalls
@@ -57,6 +66,14 @@ Unit tests
      - Conditioner, range FFT and cube writer
      - DRAM image bit-exact over eleven frames of two contexts, skipped
        channels writing nothing, tag close after the last row command
+   * - ``cube_writer``
+     - ``hr_cube_writer`` (raw capture)
+     - Raw region bit-exact against an image built from the samples sent, at
+       N of 16 to 1,024, with zero rows for missing MMICs and empty chirps,
+       16 captures at full lane rate without loss, two frames overlapping,
+       truncation under memory stalls matching ``RAW_STATUS`` and the
+       header bit, the raw tag closed per frame, an abort in mid-capture, a
+       flush with cube rows and cut channels held, idle lanes after it
    * - ``doppler``
      - ``hr_doppler``
      - Doppler output, map and addresses bit-exact at D of 16, 64 and 256
@@ -81,7 +98,8 @@ Unit tests
    * - ``report``
      - ``hr_report``
      - Capacity below the record count with two-peak detections, 4 KB
-       splits, header last and only after every other response
+       splits, header last and only after every other response, statistics
+       block words from the event collector and the writer's own words
    * - ``mem_port``
      - ``hr_mem_port``
      - Random bursts of every requester, tag counts and readable bits,
@@ -89,7 +107,8 @@ Unit tests
    * - ``regs``, ``frame_seq``
      - ``hr_regs``, ``hr_frame_seq``
      - Register access types and ``pslverr`` cases, descriptor limits, ring
-       and repeat rule, buffer ownership, skipped frames, abort
+       and repeat rule, buffer ownership, skipped frames, abort, every log,
+       histogram, pointer and high-water word read through its window
 
 Top-level cases
 ---------------

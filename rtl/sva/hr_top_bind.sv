@@ -30,7 +30,11 @@ bind hr_ingress hr_ingress_chk #(
     .skid_in_ready       (skid_in_ready),
     .insert_pending_q    (insert_pending_q),
     .output_open_q       (output_open_q),
-    .pipe_enable         (pipe_enable)
+    .pipe_enable         (pipe_enable),
+    .event_charged       (event_charged),
+    .crc_log_pointer     (crc_log_pointer),
+    .skid_high_water     (skid_high_water),
+    .cycle_stamp         (cycle_stamp)
 );
 
 // Chirp aligner
@@ -76,13 +80,19 @@ bind hr_aligner hr_aligner_chk #(
     .close_last               (u_builder.ctx_last_q[u_builder.cur_ctx_q]),
     .lane_fill                ({g_lane[1].u_lane.fill_q, g_lane[0].u_lane.fill_q}),
     .lane_reserved            ({g_lane[1].u_lane.reserved_q, g_lane[0].u_lane.reserved_q}),
-    .queue_fill               (u_readout.fill_q)
+    .queue_fill               (u_readout.fill_q),
+    .offset_valid             (offset_valid),
+    .offset_joined            (offset_joined),
+    .close_joined             (builder_skew_joined),
+    .arrival_pointer          (arrival_pointer)
 );
 
 // Conditioner
 bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .flush           (flush),
+    .ctx_info        (ctx_info),
     .lane_in_valid   (lane_in_valid),
     .lane_in_ready   (lane_in_ready),
     .lane_in         (lane_in),
@@ -93,7 +103,15 @@ bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
     .table_req_valid (table_req_valid),
     .table_req_ready (table_req_ready),
     .table_req       (table_req),
-    .table_rsp_valid (table_rsp_valid)
+    .table_rsp_valid (table_rsp_valid),
+    .flag_event      (flag_event),
+    .flag_adc_event  (flag_adc_event),
+    .skid_push       ({g_lane[1].u_lane.u_out_skid.in_valid && g_lane[1].u_lane.enable,
+                       g_lane[0].u_lane.u_out_skid.in_valid && g_lane[0].u_lane.enable}),
+    .skid_item       ({g_lane[1].u_lane.skid_in, g_lane[0].u_lane.skid_in}),
+    .detect_push     ({g_lane[1].u_lane.u_detect.push, g_lane[0].u_lane.u_detect.push}),
+    .detect_pop      ({g_lane[1].u_lane.u_detect.pop, g_lane[0].u_lane.u_detect.pop}),
+    .detect_fill     ({g_lane[1].u_lane.u_detect.fill_q, g_lane[0].u_lane.u_detect.fill_q})
 );
 
 // Range FFT paths
@@ -138,6 +156,31 @@ bind hr_cube_writer hr_cube_writer_chk u_cube_writer_chk (
     .beat_push_ready({g_path[1].u_path.beat_push_ready, g_path[0].u_path.beat_push_ready}),
     .half_free      ({g_path[1].u_path.half_free_q, g_path[0].u_path.half_free_q}),
     .half_full      ({g_path[1].u_path.half_full_q, g_path[0].u_path.half_full_q})
+);
+
+// Raw capture writer
+bind hr_cube_writer_raw hr_cube_writer_raw_chk u_cube_writer_raw_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_cmd_valid   (wr_cmd_valid),
+    .wr_cmd_ready   (wr_cmd_ready),
+    .wr_cmd         (wr_cmd),
+    .wr_beat_valid  (wr_beat_valid),
+    .wr_beat_ready  (wr_beat_ready),
+    .wr_beat        (wr_beat),
+    .tag_close_valid(tag_close_valid),
+    .tag_open       (tag_open),
+    .tag_readable   (tag_readable),
+    .grant          (grant),
+    .waiting        (state_q == IssueWait),
+    .burst_active   (burst_active_q),
+    .buffer_done    (buffer_done),
+    .beat_push      ({g_lane[1].u_lane.beat_push, g_lane[0].u_lane.beat_push}),
+    .beat_push_ready({g_lane[1].u_lane.beat_push_ready, g_lane[0].u_lane.beat_push_ready}),
+    .data_push      ({g_lane[1].u_lane.u_data_fifo.push_valid, g_lane[0].u_lane.u_data_fifo.push_valid}),
+    .data_push_ready({g_lane[1].u_lane.data_push_ready, g_lane[0].u_lane.data_push_ready}),
+    .zero_push      ({g_lane[1].u_lane.u_zero_fifo.push_valid, g_lane[0].u_lane.u_zero_fifo.push_valid}),
+    .zero_push_ready({g_lane[1].u_lane.zero_push_ready, g_lane[0].u_lane.zero_push_ready})
 );
 
 // Memory port
@@ -462,5 +505,7 @@ bind hr_regs hr_regs_chk u_chk (
     .irq_enable     (irq_enable_q),
     .irq_frame_done (irq_frame_done),
     .irq_error      (irq_error),
-    .counter_value  (counter_value)
+    .counter_value  (counter_value),
+    .window_hit     (window_hit),
+    .pwrite         (pwrite)
 );
