@@ -465,8 +465,8 @@ CaseSpec random_case() {
       last = runner.send(k, std::max(runner.cycle() + 10, last + 30 + random.below(3000)), 0x0900 + k);
     }
     for (uint32_t k = 0; k < runner.frames(); ++k) runner.wait_done(k, kFrameLimit);
-    std::vector<std::array<uint32_t, 4>> errors(runner.frames());
-    for (uint32_t k = 0; k < runner.frames(); ++k) errors[k][1] = runner.bench().tracker().memory_error(k) ? 1 : 0;
+    std::vector<std::array<uint32_t, 4>> errors;
+    for (uint32_t k = 0; k < runner.frames(); ++k) errors.push_back(runner.post_errors(k));
     finish_frames(runner, errors, true);
   });
 
@@ -497,7 +497,7 @@ CaseSpec random_case() {
     spec.frames.push_back(frame);
   }
 
-  // An error on the first group-0 output write of the first two frames in post
+  // Errors on the first two group-0 output writes, which return long before the statistics block is built
   ErrorRule rule;
   rule.write = true;
   rule.id = kIdDoppler;

@@ -137,6 +137,7 @@ bool ControlRunner::prepare(const hr::Limits &limits) {
     bench_.tracker().add_frame(plan.get());
     plans_.push_back(std::move(plan));
   }
+  post_errors_.assign(plans_.size(), {0, 0, 0, 0});
   for (uint32_t bank = 0; bank < 2; ++bank) {
     const auto owner = bank_owner.find(bank);
     bank_desc_[bank] = owner == bank_owner.end() ? nullptr : owner->second;
@@ -531,8 +532,18 @@ void ControlRunner::write_issued(const Burst &burst, uint64_t cycle_now) {
   bench_.tracker().write_issued(burst, cycle_now);
 }
 
+void ControlRunner::charge_error(const Burst &burst) {
+  if (burst.response == 0 || aborting_) return;
+  const int requester = burst.id == kIdDoppler ? 1 : burst.id == kIdAngle ? 2 : burst.id == kIdReport ? 3 : -1;
+  if (requester < 0) return;
+  for (const Flight &flight : flights_) {
+    if (bench_.tracker().in_post(flight.index)) ++post_errors_[flight.index][requester];
+  }
+}
+
 void ControlRunner::write_completed(const Burst &burst, uint64_t cycle_now) {
   last_response_ = cycle_now;
+  charge_error(burst);
   bench_.tracker().write_completed(burst, cycle_now);
 }
 
@@ -551,6 +562,7 @@ void ControlRunner::read_issued(const Burst &burst, uint64_t cycle_now) {
 
 void ControlRunner::read_completed(const Burst &burst, uint64_t cycle_now) {
   last_response_ = cycle_now;
+  charge_error(burst);
   bench_.tracker().read_completed(burst, cycle_now);
 }
 

@@ -121,6 +121,9 @@ class ControlRunner : public MemoryObserver {
 
   int finish() { return checker_.finish(); }
 
+  // Error responses of the Doppler, angle and report IDs, charged to the frame in post at their return
+  std::array<uint32_t, 4> post_errors(uint32_t index) const { return post_errors_[index]; }
+
   // Traffic state for the reset and abort cases
   bool write_burst_partial();
   uint32_t writes_at(uint64_t address) const {
@@ -144,6 +147,7 @@ class ControlRunner : public MemoryObserver {
   void handle_frame_done();
   void note_irq(uint32_t status);
   void abort_cycle_checks();
+  void charge_error(const Burst &burst);
 
   const CaseSpec &spec_;
   std::string scenes_;
@@ -153,6 +157,7 @@ class ControlRunner : public MemoryObserver {
   hr::Tables tables_;
   std::vector<std::unique_ptr<FramePlan>> plans_;
   std::vector<Flight> flights_;
+  std::vector<std::array<uint32_t, 4>> post_errors_;
   const hr::Descriptor *bank_desc_[2] = {nullptr, nullptr};
   uint32_t producer_ = 0;
   uint32_t frames_done_ = 0;
