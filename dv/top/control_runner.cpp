@@ -132,6 +132,10 @@ bool ControlRunner::prepare(const hr::Limits &limits) {
                       "(%u dropped, %u not forwarded), %u missing fragments",
                       k, desc.samples(), desc.kept_bins, desc.tx_count, desc.doppler(), desc.list_capacity, frame.bank,
                       report.detections, report.records.size(), report.dropped, report.not_forwarded, plan->missing);
+    for (const FaultSpec &fault : plan->faults) {
+      checker_.progress("frame %zu: %s fragment of chirp %u from MMIC %u", k, fault_name(fault.fault), fault.chirp,
+                        fault.mmic);
+    }
     checker_.check(report.detections >= spec_.min_detections, "frame %zu: scene gives %u detections, need %u", k,
                    report.detections, spec_.min_detections);
     bench_.tracker().add_frame(plan.get());
