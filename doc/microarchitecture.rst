@@ -96,6 +96,28 @@ of the tag's last write has been accepted. The port's readable vector has one
 bit per tag, high when the tag is closed and its count is zero. Opening a
 tag for a new frame is a pulse from the frame sequencer.
 
+Abort
+-----
+
+While the sequencer's abort runs, the Doppler engine, the angle engine and
+the report writer request nothing and take every read beat and detection
+that still arrives. From the cycle after the abort rises, each unit holds its
+frame datapath in reset. The configuration registers and the table RAMs with
+their APB port stay outside that reset, so tables keep their contents and
+table accesses go on. A write fence sits between each writing unit and the
+memory port. It holds the command of the burst in progress, passes that
+burst's beats, and passes a tag close only once the port has taken the
+command before it. During an abort it drops a burst of which the port has
+seen nothing and finishes any other, with its command if the port has not
+taken it yet and zero beats for the rest. A unit's ``busy`` falls once its
+fence holds no burst. Read data still due is dropped by the memory port. The range FFT paths take the abort as a flush.
+They take and drop every lane beat while it is high and hold their core,
+marker queue and output register in reset in the same way. The sequencer
+ends the abort once the port, every post unit (CFAR included) and the range
+FFT paths have been idle in the same cycle, at the earliest three cycles
+after the abort began, and the frame resets follow the abort input out of
+reset.
+
 Memories
 --------
 

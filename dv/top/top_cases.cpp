@@ -265,6 +265,7 @@ std::vector<std::string> case_names() {
   std::vector<std::string> names = {"smoke",    "backpressure",   "review-1",  "review-2", "review-3",
                                     "review-4", "ingress-faults", "mem-error", "latency"};
   for (const std::string &name : control_case_names()) names.push_back(name);
+  for (const std::string &name : full_case_names()) names.push_back(name);
   return names;
 }
 
@@ -279,6 +280,7 @@ bool find_case(const std::string &name, CaseSpec *spec) {
   else if (name == "mem-error") *spec = mem_error();
   else if (name == "latency") *spec = latency();
   else if (find_control_case(name, spec)) return true;
+  else if (find_full_case(name, spec)) return true;
   else return false;
   return true;
 }
