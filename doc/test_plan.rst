@@ -114,9 +114,53 @@ Top-level cases
 ---------------
 
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
-review-4, ingress-faults, mem-error and latency) compare the range cube, the
-Doppler output and the detection list with the model and check ownership of
-every memory access.
+review-4, ingress-faults, mem-error, adc-interference, raw-capture, raw-full,
+raw-stress, raw-frames, skew, skid-full, range-saturation and latency)
+compare the range cube, the Doppler output, the detection list and the
+statistics block with the model, read back the logs and histograms, and
+check ownership of every memory access, the raw capture region included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What must hold
+   * - ``adc-interference``: bursts on several RX of several chirps, at
+       sample 0 and the last sample, some beyond ``ADC_LEVEL``
+     - Flagged samples zeroed and tapered exactly as the model, cube,
+       Doppler output, list and statistics block bit-exact, captured bursts
+       in the raw region as sent
+   * - ``raw-capture``: an empty chirp, chirps with dropped fragments and
+       CRC errors, and the largest capture up to a frame's last chirp
+     - Raw buffer equal to the samples sent, zeros for missing channels,
+       nothing flagged
+   * - ``raw-full``: two consecutive chirps captured at a 25 % grant with the
+       previous frame in post, capture FIFO filling
+     - The capture ends and is flagged in ``RAW_STATUS``, ``IRQ_STATUS`` and
+       the header, a correct prefix and nothing past it, ``tready`` never
+       low, both frames bit-exact
+   * - ``raw-stress``: sixteen short captures at a 25 % grant with the
+       previous frame writing, an empty chirp and missing fragments among
+       them
+     - Every cut capture flagged with a correct prefix, zero rows only after
+       a lane's samples, every other capture exact
+   * - ``skew`` and ``ingress-faults``: link skews, jitter, stalls, CRC
+       faults that wrap the log, a frame starting before the previous one's
+       last trailer
+     - CRC-error and arrival-time logs, pointers, skew histograms, skid
+       high-water marks and statistics blocks as the model of the port
+       events, each event charged to the frame in its header
+   * - ``raw-frames``: captures at the end of one frame and the start of
+       the next, the frames overlapping, long write latency
+     - Each frame's captures in its own region and flagged in its own
+       header
+   * - ``skid-full``: triggers faster than the readout, so ``tready``
+       drops
+     - No sample lost, a high-water mark of 64 on every port held back
+   * - ``range-saturation``: a tone that saturates the range FFT and the
+       cube conversion in every chirp of two frames that meet
+     - Saturation counts of each frame in its header and statistics block
+       as the model
 
 The full-size cases run the same checks at the product's sizes. In
 ``make test`` they run in short forms: ``full-array-short`` (12 TX, 192
@@ -203,18 +247,4 @@ through the design.
 Cases not yet built
 -------------------
 
-These cases are part of the plan and have no test yet. Each stands in the
-known-issues list of the README.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - What must hold
-   * - Raw capture of two consecutive chirps at a 25 % grant with post
-       active, capture FIFO filling
-     - The capture of the chirp ends and is flagged in ``RAW_STATUS``, the
-       lanes never stall, no live sample is lost
-   * - ADC saturation and an interference burst
-     - Flagged samples zeroed and tapered exactly as the model, counts in
-       the statistics block
+Every case of the plan has a test.

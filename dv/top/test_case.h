@@ -75,6 +75,16 @@ struct CaseSpec {
   bool need_second_peaks = false;
 
   bool check_port_counters = false;
+
+  // Statistics block, logs, histograms, skid high-water marks and RAW_STATUS against the model
+  bool check_observe = false;
+  uint32_t skew_shift = 4;
+  bool need_raw_incomplete = false;
+  bool need_raw_complete = false;
+  bool need_raw_during_post = false;
+  bool tready_always_high = false;
+  bool need_range_saturation = false;
+  bool need_tready_low = false;
   uint64_t latency_target = 0;
 
   // A case with a flow of its own, run instead of the frame sequence above
@@ -91,6 +101,9 @@ std::vector<std::string> case_names();
 // Abort, reset, sequencer and corner cases of cases_control.cpp
 bool find_control_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> control_case_names();
+
+// Cases of the detector, raw capture, logs and histograms
+bool find_ingest_case(const std::string &name, CaseSpec *spec);
 
 // Full-size cases and target measurements
 bool find_full_case(const std::string &name, CaseSpec *spec);
