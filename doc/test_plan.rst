@@ -174,6 +174,39 @@ and ``sustained-short``. The long forms have their own targets:
 ``full-steady`` (four frames of 1,024 chirps of 256 samples at D = 256, back
 to back at full duty).
 
+The control cases run the same checks and also read back the statistics
+block of every frame and the counters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - What must hold
+   * - ``abort-ingest``, ``abort-post``, ``abort-overlap``
+     - ``ABORT_DONE`` within the specified bound after the last response, no
+       request issued after the abort begins, both buffers free, ring empty,
+       no frame-done interrupt, a second abort write and a ``frame_start``
+       without effect, an error response during the abort counted but
+       raising no status bit, then a clean frame bit-exact
+   * - ``reset-traffic``
+     - After a reset with reads outstanding, a W burst half sent and
+       fragments in flight, and accesses on every interface in the first
+       cycle after reset: the reset values, the release timing of
+       ``tready`` and ``pready``, and the next frame bit-exact
+   * - ``chirp-gap``, ``stalled-mmic``, ``desc-change``, ``list-overflow``,
+       ``write-error``
+     - The corner cases of the requirements except the ADC saturation and
+       interference burst, against the model
+   * - ``seq-regs``
+     - Skipped and refused frames, the repeat rule, bank locks, ``pslverr``
+       cases, interrupt enables and W1C
+   * - ``random``
+     - Five frames with random link faults, backpressure, reordering, errors
+       and descriptor changes on fixed seeds
+   * - ``reduced``
+     - The reduced build refuses every descriptor past its limits and runs a
+       frame at its largest N, K, T, A and C
+
 Targets
 -------
 
@@ -217,20 +250,4 @@ through the design.
 Cases not yet built
 -------------------
 
-These cases are part of the plan and have no test yet. Each stands in the
-known-issues list of the README.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - What must hold
-   * - Reset of the block in mid-traffic with the memory and link models
-       reset alongside, and an access on every interface in the first cycle
-       after reset
-     - The next frame bit-exact, no stale response accepted
-   * - Abort in mid-ingest and mid-post, then a clean frame
-     - Every buffer free, ring empty, the next frame bit-exact
-   * - A write error in mid-frame followed by a clean frame, statistics
-       block and logs read back
-     - First frame flagged, second clean
+Every case of the plan has a test.

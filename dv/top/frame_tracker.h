@@ -29,6 +29,9 @@ class FrameTracker : public MemoryObserver {
   void add_frame(FramePlan *plan);
   void frame_started(uint32_t index, uint64_t cycle);
 
+  // Forget every frame in flight, as an abort or a reset does, and ignore its later responses
+  void drop_in_flight();
+
   void write_issued(const Burst &burst, uint64_t cycle) override;
   void write_completed(const Burst &burst, uint64_t cycle) override;
   void read_issued(const Burst &burst, uint64_t cycle) override;
@@ -37,6 +40,7 @@ class FrameTracker : public MemoryObserver {
   uint32_t completed() const;
   bool done(uint32_t index) const { return runs_[index].stage == Stage::kDone; }
   bool started(uint32_t index) const { return runs_[index].stage != Stage::kWaiting; }
+  bool in_post(uint32_t index) const { return runs_[index].stage == Stage::kPost; }
   bool memory_error(uint32_t index) const { return runs_[index].memory_error; }
   uint64_t memory_errors(uint32_t index, uint32_t id) const { return runs_[index].errors_by_id[id]; }
   uint64_t header_cycle(uint32_t index) const { return runs_[index].header_cycle; }
@@ -44,7 +48,7 @@ class FrameTracker : public MemoryObserver {
   uint64_t raw_beats_during_post(uint32_t index) const { return runs_[index].raw_beats_during_post; }
 
  private:
-  enum class Stage { kWaiting, kIngest, kPost, kDone };
+  enum class Stage { kWaiting, kIngest, kPost, kDone, kDropped };
 
   struct Run {
     FramePlan *plan = nullptr;

@@ -87,6 +87,9 @@ struct CaseSpec {
   bool need_tready_low = false;
   uint64_t latency_target = 0;
 
+  // A case with a flow of its own, run instead of the frame sequence above
+  std::function<int(const CaseSpec &, const std::string &, hr_unit::Checker &, VerilatedContext *)> control;
+
   // Table contents other than those of make_tables, applied after it
   std::function<void(hr::Tables &, uint32_t, const hr::Descriptor &)> tables;
   std::shared_ptr<Probe> probe;
@@ -94,6 +97,10 @@ struct CaseSpec {
 
 bool find_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> case_names();
+
+// Abort, reset, sequencer and corner cases of cases_control.cpp
+bool find_control_case(const std::string &name, CaseSpec *spec);
+std::vector<std::string> control_case_names();
 
 // Cases of the detector, raw capture, logs and histograms
 bool find_ingest_case(const std::string &name, CaseSpec *spec);
