@@ -101,22 +101,26 @@ Abort
 
 While the sequencer's abort runs, the Doppler engine, the angle engine and
 the report writer request nothing and take every read beat and detection
-that still arrives. From the cycle after the abort rises, each unit holds its
-frame datapath in reset. The configuration registers and the table RAMs with
-their APB port stay outside that reset, so tables keep their contents and
-table accesses go on. A write fence sits between each writing unit and the
+that still arrives. At every clock edge while the abort is high, each unit
+loads its frame datapath with its reset values, so the datapath is clear from
+the cycle after the abort rises. This clear is synchronous, and the block reset
+remains the only asynchronous reset of every flop. The configuration registers
+and the table RAMs with their APB port are not cleared, so tables keep their
+contents and table accesses go on. RAM contents are left as they are. A write fence sits between each writing unit and the
 memory port. It holds the command of the burst in progress, passes that
 burst's beats, and passes a tag close only once the port has taken the
 command before it. During an abort it drops a burst of which the port has
 seen nothing and finishes any other, with its command if the port has not
 taken it yet and zero beats for the rest. A unit's ``busy`` falls once its
 fence holds no burst. Read data still due is dropped by the memory port. The range FFT paths take the abort as a flush.
-They take and drop every lane beat while it is high and hold their core,
-marker queue and output register in reset in the same way. The sequencer
+They take and drop every lane beat while it is high and clear their core,
+marker queue and output register in the same way. The sequencer
 ends the abort once the port, every post unit (CFAR included) and the range
 FFT paths have been idle in the same cycle, at the earliest three cycles
-after the abort began, and the frame resets follow the abort input out of
-reset.
+after the abort began. That minimum comes from the idle flags, which reach the
+sequencer two cycles late and must describe the units after they took the
+abort. The units accept an abort of any length and run normally from the first
+clock edge after it falls.
 
 Memories
 --------

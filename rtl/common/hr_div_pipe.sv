@@ -8,6 +8,7 @@ module hr_div_pipe #(
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
+    input  logic                      clear,
     input  logic                      enable,
     input  logic                      in_valid,
     input  logic [DIVIDEND_WIDTH-1:0] dividend,
@@ -68,6 +69,8 @@ module hr_div_pipe #(
   // Advance valid flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_q <= '0;
+    end else if (clear) begin
       valid_q <= '0;
     end else if (enable) begin
       valid_q <= {valid_q[Steps-1:0], in_valid};

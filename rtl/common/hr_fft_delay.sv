@@ -6,6 +6,7 @@ module hr_fft_delay #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
+    input  logic             clear,
     input  logic             enable,
     input  logic             push,
     input  logic [WIDTH-1:0] push_data,
@@ -49,6 +50,10 @@ module hr_fft_delay #(
         write_pointer_q <= '0;
         read_pointer_q  <= '0;
         store_count_q   <= '0;
+      end else if (clear) begin
+        write_pointer_q <= '0;
+        read_pointer_q  <= '0;
+        store_count_q   <= '0;
       end else if (enable) begin
         if (push_to_store) begin
           write_pointer_q <= (write_pointer_q == PointerLast) ? '0 : write_pointer_q + 1'b1;
@@ -74,6 +79,8 @@ module hr_fft_delay #(
     // Refill the head register
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        head_valid_q <= 1'b0;
+      end else if (clear) begin
         head_valid_q <= 1'b0;
       end else if (enable && head_free) begin
         head_valid_q <= store_to_head || push_to_head;
@@ -121,6 +128,8 @@ module hr_fft_delay #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         push_q <= 1'b0;
+      end else if (clear) begin
+        push_q <= 1'b0;
       end else if (enable) begin
         push_q <= push;
       end
@@ -142,6 +151,11 @@ module hr_fft_delay #(
     // Move RAM pointers and counts
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        write_pointer_q <= '0;
+        read_pointer_q <= '0;
+        stored_q <= '0;
+        read_pending_q <= 1'b0;
+      end else if (clear) begin
         write_pointer_q <= '0;
         read_pointer_q <= '0;
         stored_q <= '0;
@@ -181,6 +195,10 @@ module hr_fft_delay #(
     // Queue read words at the head
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        prefetch_write_q <= '0;
+        prefetch_read_q  <= '0;
+        prefetch_count_q <= '0;
+      end else if (clear) begin
         prefetch_write_q <= '0;
         prefetch_read_q  <= '0;
         prefetch_count_q <= '0;

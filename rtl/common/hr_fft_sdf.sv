@@ -6,6 +6,7 @@ module hr_fft_sdf #(
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
+    input  logic                            clear,
     input  logic                            enable,
     input  logic            [          3:0] cfg_log2_len,
     input  logic            [ LOG2_MAX-1:0] cfg_scale,
@@ -126,6 +127,8 @@ module hr_fft_sdf #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
+    end else if (clear) begin
+      ready_q <= 1'b0;
     end else if (enable) begin
       ready_q <= 1'b1;
     end
@@ -134,6 +137,13 @@ module hr_fft_sdf #(
   // Load the configuration with the first sample
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      length_log2_q   <= 4'(LOG2_MAX);
+      stage_scale_q   <= '0;
+      stage_active_q  <= '1;
+      stage_first_q   <= LOG2_MAX'(1);
+      position_step_q <= LOG2_MAX'(1);
+      position_last_q <= '1;
+    end else if (clear) begin
       length_log2_q   <= 4'(LOG2_MAX);
       stage_scale_q   <= '0;
       stage_active_q  <= '1;
@@ -153,6 +163,10 @@ module hr_fft_sdf #(
   // Count input positions and samples in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      in_position_q <= '0;
+      input_valid_q <= 1'b0;
+      in_flight_q   <= '0;
+    end else if (clear) begin
       in_position_q <= '0;
       input_valid_q <= 1'b0;
       in_flight_q   <= '0;
@@ -184,6 +198,10 @@ module hr_fft_sdf #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tag_write_pointer_q <= '0;
+      tag_read_pointer_q  <= '0;
+      tag_count_q         <= '0;
+    end else if (clear) begin
       tag_write_pointer_q <= '0;
       tag_read_pointer_q  <= '0;
       tag_count_q         <= '0;
@@ -234,6 +252,7 @@ module hr_fft_sdf #(
     ) u_stage (
         .clk          (clk),
         .rst_n        (rst_n),
+        .clear        (clear),
         .enable       (enable),
         .cfg_active   (stage_active_q[stage-1]),
         .cfg_scale    (stage_scale_q[stage-1]),
@@ -251,6 +270,7 @@ module hr_fft_sdf #(
       ) u_twiddle (
           .clk      (clk),
           .rst_n    (rst_n),
+          .clear    (clear),
           .enable   (enable),
           .cfg_lone (LoneStage || stage_first_q[stage-1]),
           .in_valid (stage_out_valid),
@@ -271,6 +291,11 @@ module hr_fft_sdf #(
   // Number and tag the outputs in emission order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_position_q <= '0;
+      out_valid_q    <= 1'b0;
+      out_first_q    <= 1'b0;
+      out_last_q     <= 1'b0;
+    end else if (clear) begin
       out_position_q <= '0;
       out_valid_q    <= 1'b0;
       out_first_q    <= 1'b0;
@@ -310,6 +335,10 @@ module hr_fft_sdf #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sat_sum_q <= '0;
+      sat_residual_q <= '0;
+      sat_event_count_q <= '0;
+    end else if (clear) begin
       sat_sum_q <= '0;
       sat_residual_q <= '0;
       sat_event_count_q <= '0;

@@ -5,6 +5,7 @@ module hr_fft_stage #(
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
+    input  logic                  clear,
     input  logic                  enable,
     input  logic                  cfg_active,
     input  logic                  cfg_scale,
@@ -77,6 +78,9 @@ module hr_fft_stage #(
     if (!rst_n) begin
       count_q   <= '0;
       pending_q <= '0;
+    end else if (clear) begin
+      count_q   <= '0;
+      pending_q <= '0;
     end else if (enable) begin
       if (in_accept) begin
         count_q <= count_q + 1'b1;
@@ -126,6 +130,7 @@ module hr_fft_stage #(
   ) u_delay (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (clear),
       .enable    (enable),
       .push      (in_accept),
       .push_data (delay_push_data),
@@ -137,6 +142,9 @@ module hr_fft_stage #(
   // Register the stage output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_sat_count_q <= '0;
+    end else if (clear) begin
       out_valid_q <= 1'b0;
       out_sat_count_q <= '0;
     end else if (enable) begin

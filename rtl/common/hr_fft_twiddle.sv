@@ -5,6 +5,7 @@ module hr_fft_twiddle #(
 ) (
     input  logic            clk,
     input  logic            rst_n,
+    input  logic            clear,
     input  logic            enable,
     input  logic            cfg_lone,
     input  logic            in_valid,
@@ -104,6 +105,8 @@ module hr_fft_twiddle #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q <= '0;
+    end else if (clear) begin
+      position_q <= '0;
     end else if (enable && in_valid) begin
       position_q <= position_next;
     end
@@ -112,6 +115,10 @@ module hr_fft_twiddle #(
   // Track valid through address, table and multiplier stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_q <= '0;
+      out_valid_q <= 1'b0;
+      out_sat_q <= 1'b0;
+    end else if (clear) begin
       valid_q <= '0;
       out_valid_q <= 1'b0;
       out_sat_q <= 1'b0;

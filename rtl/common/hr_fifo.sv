@@ -7,6 +7,7 @@ module hr_fifo #(
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic                       clear,
     input  logic                       push_valid,
     output logic                       push_ready,
     input  logic [          WIDTH-1:0] push_data,
@@ -23,6 +24,7 @@ module hr_fifo #(
     ) u_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
+        .clear     (clear),
         .push_valid(push_valid),
         .push_ready(push_ready),
         .push_data (push_data),
@@ -38,6 +40,7 @@ module hr_fifo #(
     ) u_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
+        .clear     (clear),
         .push_valid(push_valid),
         .push_ready(push_ready),
         .push_data (push_data),

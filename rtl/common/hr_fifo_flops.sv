@@ -6,6 +6,7 @@ module hr_fifo_flops #(
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic                       clear,
     input  logic                       push_valid,
     output logic                       push_ready,
     input  logic [          WIDTH-1:0] push_data,
@@ -45,6 +46,12 @@ module hr_fifo_flops #(
   // Ready is a flop that resets low, so no push is taken while the FIFO is in reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_pointer_q <= '0;
+      read_pointer_q  <= '0;
+      count_q         <= '0;
+      push_ready_q    <= 1'b0;
+      pop_valid_q     <= 1'b0;
+    end else if (clear) begin
       write_pointer_q <= '0;
       read_pointer_q  <= '0;
       count_q         <= '0;

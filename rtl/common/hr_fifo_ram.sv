@@ -6,6 +6,7 @@ module hr_fifo_ram #(
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic                       clear,
     input  logic                       push_valid,
     output logic                       push_ready,
     input  logic [          WIDTH-1:0] push_data,
@@ -66,6 +67,13 @@ module hr_fifo_ram #(
       stored_q        <= '0;
       push_ready_q    <= 1'b0;
       read_pending_q  <= 1'b0;
+    end else if (clear) begin
+      write_pointer_q <= '0;
+      read_pointer_q  <= '0;
+      count_q         <= '0;
+      stored_q        <= '0;
+      push_ready_q    <= 1'b0;
+      read_pending_q  <= 1'b0;
     end else begin
       if (push_fire) begin
         write_pointer_q <= write_pointer_q + 1'b1;
@@ -107,6 +115,7 @@ module hr_fifo_ram #(
   ) u_prefetch (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (clear),
       .push_valid(read_pending_q),
       .push_ready(prefetch_ready),
       .push_data (ram_read_data),

@@ -5,6 +5,7 @@ module hr_log2
 (
     input  logic                  clk,
     input  logic                  rst_n,
+    input  logic                  clear,
     input  logic                  enable,
     input  logic                  in_valid,
     input  logic [PowerWidth-1:0] in_value,
@@ -77,6 +78,10 @@ module hr_log2
   // Advance valid flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+      valid_s2_q <= 1'b0;
+      valid_s3_q <= 1'b0;
+    end else if (clear) begin
       valid_s1_q <= 1'b0;
       valid_s2_q <= 1'b0;
       valid_s3_q <= 1'b0;

@@ -5,6 +5,7 @@ module hr_skid #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
+    input  logic             clear,
     input  logic             in_valid,
     output logic             in_ready,
     input  logic [WIDTH-1:0] in_data,
@@ -47,6 +48,10 @@ module hr_skid #(
   // Hold control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+      in_ready_q   <= 1'b0;
+    end else if (clear) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
       in_ready_q   <= 1'b0;

@@ -424,6 +424,7 @@ module hr_conditioner_lane #(
   ) u_out_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (valid_s8),
       .in_ready (skid_in_ready),
       .in_data  (skid_in),

@@ -201,6 +201,7 @@ module hr_cube_writer #(
   ) u_issue_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (issue_in_valid),
       .in_ready (issue_in_ready),
       .in_data  (issue_in),
@@ -223,6 +224,7 @@ module hr_cube_writer #(
   ) u_order_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(grant != '0),
       .push_ready(order_push_ready),
       .push_data ({row_drop, grant[1]}),

@@ -356,6 +356,7 @@ module hr_cube_writer_path #(
   ) u_cmd_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(cmd_push_valid),
       .push_ready(cmd_push_ready),
       .push_data (cmd_push),
@@ -398,6 +399,7 @@ module hr_cube_writer_path #(
   ) u_beat_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(read_valid_s2),
       .push_ready(beat_push_ready),
       .push_data (beat_s2),

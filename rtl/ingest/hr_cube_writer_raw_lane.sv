@@ -209,6 +209,7 @@ module hr_cube_writer_raw_lane
   ) u_beat_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(beat_push),
       .push_ready(beat_push_ready),
       .push_data (beat_push_data),
@@ -252,6 +253,7 @@ module hr_cube_writer_raw_lane
   ) u_data_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(data_push || eof_push),
       .push_ready(data_push_ready),
       .push_data (data_push_entry),
@@ -267,6 +269,7 @@ module hr_cube_writer_raw_lane
   ) u_zero_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(zero_push || eof_push),
       .push_ready(zero_push_ready),
       .push_data (zero_push_entry),

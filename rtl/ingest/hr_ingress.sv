@@ -109,6 +109,7 @@ module hr_ingress
   ) u_skid_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(fifo_push_valid),
       .push_ready(fifo_push_ready),
       .push_data (fifo_push_word),
@@ -558,6 +559,7 @@ module hr_ingress
   ) u_out_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (skid_in_valid),
       .in_ready (skid_in_ready),
       .in_data  (emit_beat),

@@ -48,8 +48,6 @@ module hr_range_fft_path #(
 
   localparam int unsigned ChannelTagWidth = $bits(channel_t);
 
-  logic                                   flush_hold_q;
-  logic                                   path_rst_n;
   logic                                   path_in_ready;
   logic                                   path_out_valid;
   logic                                   enable;
@@ -85,22 +83,7 @@ module hr_range_fft_path #(
   logic                                   skid_in_ready;
   range_out_t                             skid_in;
 
-  // Hold the path in reset while a flush runs, and take and drop every beat offered meanwhile
-  // A beat taken in the cycle the flush rises still enters the core, which the reset then clears.
-  // The flush part of the reset comes from a flop and acts a cycle after the flush rises. The
-  // flush input is low in block reset, so the path reset follows rst_n alone in and out of reset.
-  // The sequencer holds a flush for at least three cycles and opens no context within tens of
-  // cycles of its end, so the release, which follows the flush input, may be timed as a
-  // multicycle path.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_hold_q <= 1'b0;
-    end else begin
-      flush_hold_q <= flush;
-    end
-  end
-
-  assign path_rst_n = rst_n && !(flush_hold_q && flush);
+  // Clear the path while a flush runs, and take and drop every beat offered meanwhile
   assign lane_in_ready = path_in_ready || flush;
   assign range_out_valid = path_out_valid && !flush;
 
@@ -126,7 +109,8 @@ module hr_range_fft_path #(
       .TAG_WIDTH(ChannelTagWidth)
   ) u_core (
       .clk            (clk),
-      .rst_n          (path_rst_n),
+      .rst_n          (rst_n),
+      .clear          (flush),
       .enable         (enable),
       .cfg_log2_len   (ctx_log2_samples[lane_in.ctx]),
       .cfg_scale      (ctx_range_scale[lane_in.ctx]),
@@ -148,8 +132,11 @@ module hr_range_fft_path #(
   assign sat_event_count = enable ? core_sat_count : 4'd0;
 
   // Count transforms in and out to place markers between them
-  always_ff @(posedge clk or negedge path_rst_n) begin
-    if (!path_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q  <= '0;
+      finished_q <= '0;
+    end else if (flush) begin
       started_q  <= '0;
       finished_q <= '0;
     end else begin
@@ -171,7 +158,8 @@ module hr_range_fft_path #(
       .DEPTH(MarkerDepth)
   ) u_marker_fifo (
       .clk       (clk),
-      .rst_n     (path_rst_n),
+      .rst_n     (rst_n),
+      .clear     (flush),
       .push_valid(lane_in_valid && !in_is_sample),
       .push_ready(marker_push_ready),
       .push_data (marker_push),
@@ -215,7 +203,8 @@ module hr_range_fft_path #(
       .WIDTH($bits(range_out_t))
   ) u_out_skid (
       .clk      (clk),
-      .rst_n    (path_rst_n),
+      .rst_n    (rst_n),
+      .clear    (flush),
       .in_valid (skid_in_valid),
       .in_ready (skid_in_ready),
       .in_data  (skid_in),

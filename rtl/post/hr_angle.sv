@@ -53,8 +53,6 @@ module hr_angle
   end
 
   // Frame configuration
-  logic                               abort_hold_q;
-  logic                               frame_rst_n;
   logic                               busy_q;
   logic                               done_seen_q;
   logic                               end_q;
@@ -190,22 +188,6 @@ module hr_angle
     end
   end
 
-  // Hold the frame pipeline in reset while an abort runs
-  // The abort part of the reset comes from a flop and acts a cycle after the abort rises. The
-  // sequencer keeps the abort for at least three cycles and starts no frame within tens of cycles
-  // of its end, so the release, which follows the abort input, may be timed as a multicycle path.
-  // The abort input is low in block reset, so the frame reset follows rst_n alone in and out of
-  // reset, even in a simulator that starts the flop at 1.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_hold_q <= 1'b0;
-    end else begin
-      abort_hold_q <= abort_active;
-    end
-  end
-
-  assign frame_rst_n = rst_n && !(abort_hold_q && abort_active);
-
   // Request nothing, take every beat and detection, and pass nothing on while an abort runs
   assign rd_cmd_valid = gather_rd_cmd_valid && !abort_active;
   assign rd_beat_ready = gather_rd_beat_ready || abort_active;
@@ -214,8 +196,13 @@ module hr_angle
 
   // Count detections until their last record leaves
   // The end of detections follows CFAR's done once nothing is left inside.
-  always_ff @(posedge clk or negedge frame_rst_n) begin
-    if (!frame_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q      <= 1'b0;
+      done_seen_q <= 1'b0;
+      end_q       <= 1'b0;
+      in_flight_q <= '0;
+    end else if (abort_active) begin
       busy_q      <= 1'b0;
       done_seen_q <= 1'b0;
       end_q       <= 1'b0;
@@ -244,7 +231,8 @@ module hr_angle
 
   hr_angle_gather u_gather (
       .clk             (clk),
-      .rst_n           (frame_rst_n),
+      .rst_n           (rst_n),
+      .clear           (abort_active),
       .cfg_tx_count    (cfg_tx_count_q),
       .cfg_log2_doppler(cfg_log2_doppler_q),
       .cfg_reciprocal  (cfg_reciprocal_q),
@@ -295,7 +283,8 @@ module hr_angle
       .TX_MAX         (TX_MAX)
   ) u_correct (
       .clk                  (clk),
-      .rst_n                (frame_rst_n),
+      .rst_n                (rst_n),
+      .clear                (abort_active),
       .cfg_tx_count         (cfg_tx_count_q),
       .cfg_log2_azimuth     (cfg_log2_azimuth_q),
       .info_valid           (gather_correct_info_valid),
@@ -329,7 +318,8 @@ module hr_angle
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_grid (
       .clk              (clk),
-      .rst_n            (frame_rst_n),
+      .rst_n            (rst_n),
+      .clear            (abort_active),
       .claim_valid      (correct_grid_claim_valid),
       .claim_buffer     (correct_grid_claim_buffer),
       .claim_detection  (correct_grid_claim_detection),
@@ -360,7 +350,8 @@ module hr_angle
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_azimuth (
       .clk                    (clk),
-      .rst_n                  (frame_rst_n),
+      .rst_n                  (rst_n),
+      .clear                  (abort_active),
       .cfg_log2_azimuth       (cfg_log2_azimuth_q),
       .cfg_az_scale           (cfg_az_scale_q),
       .cfg_az_shift           (cfg_az_shift_q),
@@ -404,7 +395,8 @@ module hr_angle
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_profile (
       .clk           (clk),
-      .rst_n         (frame_rst_n),
+      .rst_n         (rst_n),
+      .clear         (abort_active),
       .z_valid       (azimuth_profile_z_valid),
       .z_first       (azimuth_profile_z_first),
       .z_last        (azimuth_profile_z_last),
@@ -424,7 +416,8 @@ module hr_angle
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_search (
       .clk                 (clk),
-      .rst_n               (frame_rst_n),
+      .rst_n               (rst_n),
+      .clear               (abort_active),
       .cfg_log2_azimuth    (cfg_log2_azimuth_q),
       .cfg_second_threshold(cfg_second_threshold_q),
       .profile_valid       (profile_search_valid),
@@ -443,7 +436,8 @@ module hr_angle
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_elevation (
       .clk                    (clk),
-      .rst_n                  (frame_rst_n),
+      .rst_n                  (rst_n),
+      .clear                  (abort_active),
       .cfg_el_scale           (cfg_el_scale_q),
       .cfg_el_shift           (cfg_el_shift_q),
       .job_valid              (search_elevation_job_valid),
@@ -462,7 +456,8 @@ module hr_angle
 
   hr_angle_record u_record (
       .clk             (clk),
-      .rst_n           (frame_rst_n),
+      .rst_n           (rst_n),
+      .clear           (abort_active),
       .cfg_log2_azimuth(cfg_log2_azimuth_q),
       .item_valid      (elevation_record_item_valid),
       .item_ready      (elevation_record_item_ready),

@@ -11,6 +11,7 @@ module hr_angle_azimuth
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  logic                               clear,
     input  logic       [     Log2LenWidth-1:0] cfg_log2_azimuth,
     input  logic       [   Log2AzimuthMax-1:0] cfg_az_scale,
     input  logic       [                  3:0] cfg_az_shift,
@@ -108,6 +109,12 @@ module hr_angle_azimuth
       half_q          <= 1'b0;
       column_q        <= '0;
       spectrum_free_q <= '1;
+    end else if (clear) begin
+      feeding_q       <= 1'b0;
+      read_buffer_q   <= 1'b0;
+      half_q          <= 1'b0;
+      column_q        <= '0;
+      spectrum_free_q <= '1;
     end else begin
       if (issue) begin
         column_q <= column_q + 1'b1;
@@ -151,6 +158,9 @@ module hr_angle_azimuth
     if (!rst_n) begin
       valid_f1_q <= 1'b0;
       valid_f2_q <= 1'b0;
+    end else if (clear) begin
+      valid_f1_q <= 1'b0;
+      valid_f2_q <= 1'b0;
     end else if (advance) begin
       valid_f1_q <= issue;
       valid_f2_q <= valid_f1_q;
@@ -185,6 +195,7 @@ module hr_angle_azimuth
     ) u_fft (
         .clk            (clk),
         .rst_n          (rst_n),
+        .clear          (clear),
         .enable         (1'b1),
         .cfg_log2_len   (cfg_log2_azimuth),
         .cfg_scale      (cfg_az_scale),
@@ -207,6 +218,8 @@ module hr_angle_azimuth
   // The paths run in lockstep, so path 0 gives the framing of all eight.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_z_q <= 1'b0;
+    end else if (clear) begin
       valid_z_q <= 1'b0;
     end else begin
       valid_z_q <= path_out_valid[0];

@@ -11,6 +11,7 @@ module hr_angle_correct
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
+    input  logic                            clear,
     input  logic       [       TxWidth-1:0] cfg_tx_count,
     input  logic       [  Log2LenWidth-1:0] cfg_log2_azimuth,
     input  logic                            info_valid,
@@ -108,6 +109,10 @@ module hr_angle_correct
       fill_buffer_q <= 1'b0;
       channel_q     <= '0;
       phase_q       <= '0;
+    end else if (clear) begin
+      fill_buffer_q <= 1'b0;
+      channel_q     <= '0;
+      phase_q       <= '0;
     end else if (issue) begin
       if (last_channel) begin
         fill_buffer_q <= !fill_buffer_q;
@@ -139,6 +144,9 @@ module hr_angle_correct
   // Advance the stage flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_q <= '0;
+      last_q  <= '0;
+    end else if (clear) begin
       valid_q <= '0;
       last_q  <= '0;
     end else begin

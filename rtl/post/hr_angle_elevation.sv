@@ -10,6 +10,7 @@ module hr_angle_elevation
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  logic                               clear,
     input  logic       [                  3:0] cfg_el_scale,
     input  logic       [                  3:0] cfg_el_shift,
     input  logic                               job_valid,
@@ -112,6 +113,14 @@ module hr_angle_elevation
       item_valid_q  <= 1'b0;
       item_peak_q   <= 1'b0;
       last_peak_q   <= 1'b0;
+    end else if (clear) begin
+      phase_q       <= PhaseIdle;
+      read_step_q   <= '0;
+      feed_peak_q   <= 1'b0;
+      feed_sample_q <= '0;
+      item_valid_q  <= 1'b0;
+      item_peak_q   <= 1'b0;
+      last_peak_q   <= 1'b0;
     end else begin
       unique case (phase_q)
         PhaseIdle: begin
@@ -179,6 +188,8 @@ module hr_angle_elevation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pending_q <= 1'b0;
+    end else if (clear) begin
+      read_pending_q <= 1'b0;
     end else begin
       read_pending_q <= spectrum_read_enable;
     end
@@ -211,6 +222,7 @@ module hr_angle_elevation
   ) u_fft (
       .clk            (clk),
       .rst_n          (rst_n),
+      .clear          (clear),
       .enable         (1'b1),
       .cfg_log2_len   (4'(ElevationLog2)),
       .cfg_scale      (cfg_el_scale),
@@ -260,6 +272,8 @@ module hr_angle_elevation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+    end else if (clear) begin
+      valid_q <= '0;
     end else begin
       valid_q <= {valid_q[2:1], out_valid};
     end
@@ -268,6 +282,8 @@ module hr_angle_elevation
   // Mark the cycle after the last row power is stored
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      drained_q <= 1'b0;
+    end else if (clear) begin
       drained_q <= 1'b0;
     end else begin
       drained_q <= valid_q[3] && last_q[3] && peak_q[3] == last_peak_q && phase_q == PhaseDrain;

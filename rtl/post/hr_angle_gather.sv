@@ -6,6 +6,7 @@ module hr_angle_gather
 (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  logic                           clear,
     input  logic       [      TxWidth-1:0] cfg_tx_count,
     input  logic       [ Log2LenWidth-1:0] cfg_log2_doppler,
     input  logic       [             31:0] cfg_reciprocal,
@@ -128,6 +129,8 @@ module hr_angle_gather
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awake_q <= 1'b0;
+    end else if (clear) begin
+      awake_q <= 1'b0;
     end else begin
       awake_q <= 1'b1;
     end
@@ -146,6 +149,11 @@ module hr_angle_gather
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+      valid_s2_q <= 1'b0;
+      valid_s3_q <= 1'b0;
+      valid_s4_q <= 1'b0;
+    end else if (clear) begin
       valid_s1_q <= 1'b0;
       valid_s2_q <= 1'b0;
       valid_s3_q <= 1'b0;
@@ -251,6 +259,9 @@ module hr_angle_gather
     if (!rst_n) begin
       valid_s5_q <= 1'b0;
       issue_q    <= IssueWait;
+    end else if (clear) begin
+      valid_s5_q <= 1'b0;
+      issue_q    <= IssueWait;
     end else begin
       if (accept_s5) begin
         valid_s5_q <= valid_s4_q;
@@ -281,6 +292,8 @@ module hr_angle_gather
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= BeatCreditWidth'(BeatFifoDepth);
+    end else if (clear) begin
+      credit_q <= BeatCreditWidth'(BeatFifoDepth);
     end else begin
       credit_q <= credit_q - (reserve ? BeatCreditWidth'(beats_s5_q) : '0) +
           BeatCreditWidth'(beat_pop);
@@ -294,6 +307,7 @@ module hr_angle_gather
   ) u_info_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (clear),
       .push_valid(reserve),
       .push_ready(info_push_ready),
       .push_data ({detection_s5_q, step_s5_q}),
@@ -318,6 +332,7 @@ module hr_angle_gather
   ) u_beat_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (clear),
       .push_valid(rd_beat_valid),
       .push_ready(beat_push_ready),
       .push_data (rd_beat.data),

@@ -10,6 +10,7 @@ module hr_angle_grid
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
+    input  logic                            clear,
     input  logic                            claim_valid,
     input  logic                            claim_buffer,
     input  detection_t                      claim_detection,
@@ -102,6 +103,11 @@ module hr_angle_grid
       full_q          <= '0;
       sweep_active_q  <= 1'b1;
       sweep_address_q <= '0;
+    end else if (clear) begin
+      free_q          <= '0;
+      full_q          <= '0;
+      sweep_active_q  <= 1'b1;
+      sweep_address_q <= '0;
     end else begin
       if (sweep_active_q) begin
         sweep_address_q <= sweep_address_q + 1'b1;
@@ -142,6 +148,13 @@ module hr_angle_grid
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_d_q  <= 1'b0;
+      last_d_q   <= 1'b0;
+      write_w_q  <= 1'b0;
+      last_w_q   <= 1'b0;
+      write_w1_q <= 1'b0;
+      write_w2_q <= 1'b0;
+    end else if (clear) begin
       write_d_q  <= 1'b0;
       last_d_q   <= 1'b0;
       write_w_q  <= 1'b0;
@@ -189,6 +202,8 @@ module hr_angle_grid
   // Clear each word one cycle after the feed has read it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else if (clear) begin
       clear_q <= 1'b0;
     end else begin
       clear_q <= feed_read_enable;

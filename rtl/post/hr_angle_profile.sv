@@ -9,6 +9,7 @@ module hr_angle_profile
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic                       clear,
     input  logic                       z_valid,
     input  logic                       z_first,
     input  logic                       z_last,
@@ -54,6 +55,8 @@ module hr_angle_profile
   // Advance the framing with the data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_q <= '0;
+    end else if (clear) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[Stages-1:1], z_valid};

@@ -6,6 +6,7 @@ module hr_angle_record
 (
     input  logic                          clk,
     input  logic                          rst_n,
+    input  logic                          clear,
     input  logic       [Log2LenWidth-1:0] cfg_log2_azimuth,
     input  logic                          item_valid,
     output logic                          item_ready,
@@ -114,6 +115,8 @@ module hr_angle_record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awake_q <= 1'b0;
+    end else if (clear) begin
+      awake_q <= 1'b0;
     end else begin
       awake_q <= 1'b1;
     end
@@ -124,6 +127,11 @@ module hr_angle_record
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      in_flight_q <= '0;
+      valid_r1_q  <= 1'b0;
+      valid_r2_q  <= 1'b0;
+      valid_r3_q  <= 1'b0;
+    end else if (clear) begin
       in_flight_q <= '0;
       valid_r1_q  <= 1'b0;
       valid_r2_q  <= 1'b0;
@@ -183,6 +191,7 @@ module hr_angle_record
   ) u_azimuth_divider (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear),
       .enable   (1'b1),
       .in_valid (valid_r3_q),
       .dividend (azimuth_dividend_r3_q),
@@ -201,6 +210,7 @@ module hr_angle_record
   ) u_elevation_divider (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear),
       .enable   (1'b1),
       .in_valid (valid_r3_q),
       .dividend (elevation_dividend_r3_q),
@@ -231,6 +241,7 @@ module hr_angle_record
   ) u_out_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (clear),
       .push_valid(divided_valid),
       .push_ready(push_ready),
       .push_data ({record_out, divided.last}),

@@ -9,6 +9,7 @@ module hr_angle_search
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  logic                           clear,
     input  logic      [  Log2LenWidth-1:0] cfg_log2_azimuth,
     input  logic      [               7:0] cfg_second_threshold,
     input  logic                           profile_valid,
@@ -76,6 +77,9 @@ module hr_angle_search
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      evaluate_q <= 1'b0;
+      step_q     <= '0;
+    end else if (clear) begin
       evaluate_q <= 1'b0;
       step_q     <= '0;
     end else begin
@@ -211,6 +215,8 @@ module hr_angle_search
   // The second peak is kept when 256 P[a2] >= SECOND_THRESHOLD P[a1].
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      job_valid_q <= 1'b0;
+    end else if (clear) begin
       job_valid_q <= 1'b0;
     end else if (job_load) begin
       job_valid_q <= 1'b1;

@@ -227,6 +227,7 @@ module hr_cfar
     ) u_lane (
         .clk       (clk),
         .rst_n     (rst_n),
+        .clear     (1'b0),
         .push_valid(bundle_push[lane]),
         .push_ready(bundle_push_ready[lane]),
         .push_data (push_data),
@@ -244,6 +245,7 @@ module hr_cfar
   ) u_pre_low (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(pre_push[0]),
       .push_ready(pre_push_ready[0]),
       .push_data (push_data[GroupBins-1]),
@@ -259,6 +261,7 @@ module hr_cfar
   ) u_pre_mid (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(pre_push[1]),
       .push_ready(pre_push_ready[1]),
       .push_data (push_data),
@@ -274,6 +277,7 @@ module hr_cfar
   ) u_pre_high (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(pre_push[2]),
       .push_ready(pre_push_ready[2]),
       .push_data (push_data[0]),
@@ -304,6 +308,7 @@ module hr_cfar
   ) u_ca (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(ca_push),
       .push_ready(ca_push_ready),
       .push_data (ca_push_data),

@@ -313,6 +313,7 @@ module hr_cfar_emit
     ) u_out (
         .clk       (clk),
         .rst_n     (rst_n),
+        .clear     (1'b0),
         .push_valid(lane_push[lane]),
         .push_ready(lane_push_ready[lane]),
         .push_data (lane_push_det[lane]),

@@ -102,8 +102,6 @@ module hr_doppler
   localparam octet_table_t OctetTable = build_octet_table();
 
   // Frame control
-  logic                                 abort_hold_q;
-  logic                                 frame_rst_n;
   frame_state_e                         frame_state_q;
   logic                                 reader_rd_cmd_valid;
   logic                                 reader_rd_beat_ready;
@@ -181,22 +179,6 @@ module hr_doppler
   wr_beat_t                             writer_fence_beat;
   logic                                 writer_tag_close_valid;
   logic           [       TagWidth-1:0] writer_tag_close_tag;
-
-  // Hold the frame datapath in reset while an abort runs
-  // The abort part of the reset comes from a flop and acts a cycle after the abort rises. The
-  // sequencer keeps the abort for at least three cycles and starts no frame within tens of cycles
-  // of its end, so the release, which follows the abort input, may be timed as a multicycle path.
-  // The abort input is low in block reset, so the frame reset follows rst_n alone in and out of
-  // reset, even in a simulator that starts the flop at 1.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_hold_q <= 1'b0;
-    end else begin
-      abort_hold_q <= abort_active;
-    end
-  end
-
-  assign frame_rst_n = rst_n && !(abort_hold_q && abort_active);
 
   // Latch the frame and wait for a readable buffer
   assign octets = OctetTable[cfg_tx_count_q][cfg_log2_doppler_q];
@@ -298,7 +280,8 @@ module hr_doppler
       .DOPPLER_LEN_MAX(DOPPLER_LEN_MAX)
   ) u_reader (
       .clk                       (clk),
-      .rst_n                     (frame_rst_n),
+      .rst_n                     (rst_n),
+      .clear                     (abort_active),
       .run_start                 (run_start),
       .cfg_log2_doppler          (cfg_log2_doppler_q),
       .cfg_tx_count              (cfg_tx_count_q),
@@ -357,7 +340,8 @@ module hr_doppler
       .DOPPLER_LEN_MAX(DOPPLER_LEN_MAX)
   ) u_feeder (
       .clk                       (clk),
-      .rst_n                     (frame_rst_n),
+      .rst_n                     (rst_n),
+      .clear                     (abort_active),
       .run_start                 (run_start),
       .cfg_log2_doppler          (cfg_log2_doppler_q),
       .cfg_last_channel          (cfg_last_channel_q),
@@ -386,7 +370,8 @@ module hr_doppler
       .LOG2_MAX(Log2DopplerMax)
   ) u_transform (
       .clk             (clk),
-      .rst_n           (frame_rst_n),
+      .rst_n           (rst_n),
+      .clear           (abort_active),
       .enable          (pipe_enable),
       .cfg_log2_doppler(cfg_log2_doppler_q),
       .cfg_scale       (cfg_scale_q),
@@ -407,7 +392,8 @@ module hr_doppler
       .DOPPLER_LEN_MAX(DOPPLER_LEN_MAX)
   ) u_accumulate (
       .clk             (clk),
-      .rst_n           (frame_rst_n),
+      .rst_n           (rst_n),
+      .clear           (abort_active),
       .enable          (pipe_enable),
       .cfg_log2_doppler(cfg_log2_doppler_q),
       .cfg_shift       (cfg_shift_q),
@@ -434,7 +420,8 @@ module hr_doppler
       .CORNER_HALF_BYTES(CORNER_HALF_BYTES)
   ) u_corner_out (
       .clk                 (clk),
-      .rst_n               (frame_rst_n),
+      .rst_n               (rst_n),
+      .clear               (abort_active),
       .run_start           (run_start),
       .cfg_log2_doppler    (cfg_log2_doppler_q),
       .enable              (pipe_enable),
@@ -457,7 +444,8 @@ module hr_doppler
       .CORNER_HALF_BYTES(CORNER_HALF_BYTES)
   ) u_writer (
       .clk                      (clk),
-      .rst_n                    (frame_rst_n),
+      .rst_n                    (rst_n),
+      .clear                    (abort_active),
       .run_start                (run_start),
       .cfg_log2_doppler         (cfg_log2_doppler_q),
       .cfg_tx_count             (cfg_tx_count_q),

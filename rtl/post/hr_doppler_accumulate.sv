@@ -9,6 +9,7 @@ module hr_doppler_accumulate
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
+    input  logic                                clear,
     input  logic                                enable,
     input  logic           [  Log2LenWidth-1:0] cfg_log2_doppler,
     input  logic           [               3:0] cfg_shift,
@@ -123,6 +124,11 @@ module hr_doppler_accumulate
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+      valid_s2_q <= 1'b0;
+      valid_s3_q <= 1'b0;
+      valid_s4_q <= 1'b0;
+    end else if (clear) begin
       valid_s1_q <= 1'b0;
       valid_s2_q <= 1'b0;
       valid_s3_q <= 1'b0;
@@ -249,6 +255,7 @@ module hr_doppler_accumulate
   hr_log2 u_log2 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear),
       .enable   (enable),
       .in_valid (valid_s4_q && map_s4_q),
       .in_value (map_value_s4_q),
@@ -258,6 +265,8 @@ module hr_doppler_accumulate
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      group_last_q <= '0;
+    end else if (clear) begin
       group_last_q <= '0;
     end else if (enable) begin
       group_last_q <= {
@@ -280,6 +289,10 @@ module hr_doppler_accumulate
   // Send one map write per finished cell
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      map_valid_q  <= 1'b0;
+      group_done_q <= 1'b0;
+      sat_count_q  <= '0;
+    end else if (clear) begin
       map_valid_q  <= 1'b0;
       group_done_q <= 1'b0;
       sat_count_q  <= '0;

@@ -12,6 +12,7 @@ module hr_doppler_corner_out
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
+    input  logic                              clear,
     input  logic                              run_start,
     input  logic        [   Log2LenWidth-1:0] cfg_log2_doppler,
     input  logic                              enable,
@@ -102,6 +103,9 @@ module hr_doppler_corner_out
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      full_q <= '0;
+      info_q <= '0;
+    end else if (clear) begin
       full_q <= '0;
       info_q <= '0;
     end else if (run_start) begin

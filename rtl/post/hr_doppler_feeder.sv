@@ -12,6 +12,7 @@ module hr_doppler_feeder
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
+    input  logic                        clear,
     input  logic                        run_start,
     input  logic  [   Log2LenWidth-1:0] cfg_log2_doppler,
     input  logic  [  VirtChanWidth-1:0] cfg_last_channel,
@@ -118,6 +119,16 @@ module hr_doppler_feeder
       octet_q       <= '0;
       half_q        <= 1'b0;
       freed_count_q <= '0;
+    end else if (clear) begin
+      running_q     <= 1'b0;
+      flush_q       <= 1'b0;
+      doppler_q     <= '0;
+      pair_q        <= '0;
+      channel_q     <= '0;
+      group_q       <= '0;
+      octet_q       <= '0;
+      half_q        <= 1'b0;
+      freed_count_q <= '0;
     end else if (run_start) begin
       running_q     <= 1'b1;
       flush_q       <= 1'b0;
@@ -172,6 +183,11 @@ module hr_doppler_feeder
   // Advance the pipeline as one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+      valid_s2_q <= 1'b0;
+      valid_s3_q <= 1'b0;
+      valid_s4_q <= 1'b0;
+    end else if (clear) begin
       valid_s1_q <= 1'b0;
       valid_s2_q <= 1'b0;
       valid_s3_q <= 1'b0;

@@ -12,6 +12,7 @@ module hr_doppler_reader
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  logic                           clear,
     input  logic                           run_start,
     input  logic     [   Log2LenWidth-1:0] cfg_log2_doppler,
     input  logic     [        TxWidth-1:0] cfg_tx_count,
@@ -111,6 +112,13 @@ module hr_doppler_reader
       issue_group_q   <= '0;
       started_count_q <= '0;
       cmd_valid_q     <= 1'b0;
+    end else if (clear) begin
+      issue_active_q  <= 1'b0;
+      issue_burst_q   <= '0;
+      issue_channel_q <= '0;
+      issue_group_q   <= '0;
+      started_count_q <= '0;
+      cmd_valid_q     <= 1'b0;
     end else if (run_start) begin
       issue_active_q  <= 1'b1;
       issue_burst_q   <= '0;
@@ -163,6 +171,8 @@ module hr_doppler_reader
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_ready_q <= 1'b0;
+    end else if (clear) begin
+      beat_ready_q <= 1'b0;
     end else begin
       beat_ready_q <= 1'b1;
     end
@@ -191,6 +201,11 @@ module hr_doppler_reader
       return_channel_q <= '0;
       return_chirp_q   <= '0;
       return_count_q   <= '0;
+    end else if (clear) begin
+      return_beat_q    <= '0;
+      return_channel_q <= '0;
+      return_chirp_q   <= '0;
+      return_count_q   <= '0;
     end else if (run_start) begin
       return_beat_q    <= '0;
       return_channel_q <= '0;
@@ -215,6 +230,9 @@ module hr_doppler_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+      valid_s2_q <= 1'b0;
+    end else if (clear) begin
       valid_s1_q <= 1'b0;
       valid_s2_q <= 1'b0;
     end else begin
@@ -248,6 +266,9 @@ module hr_doppler_reader
   // Count filled channels and groups
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      filled_count_q <= '0;
+      groups_done_q  <= '0;
+    end else if (clear) begin
       filled_count_q <= '0;
       groups_done_q  <= '0;
     end else if (run_start) begin

@@ -8,6 +8,7 @@ module hr_doppler_transform
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  logic                           clear,
     input  logic                           enable,
     input  logic           [          3:0] cfg_log2_doppler,
     input  logic           [ LOG2_MAX-1:0] cfg_scale,
@@ -45,6 +46,7 @@ module hr_doppler_transform
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear),
       .in_valid (feed_valid),
       .in_ready (feed_ready),
       .in_data  (feed_data),
@@ -68,6 +70,7 @@ module hr_doppler_transform
     ) u_fft (
         .clk            (clk),
         .rst_n          (rst_n),
+        .clear          (clear),
         .enable         (enable),
         .cfg_log2_len   (cfg_log2_doppler),
         .cfg_scale      (cfg_scale),

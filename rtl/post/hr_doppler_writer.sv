@@ -12,6 +12,7 @@ module hr_doppler_writer
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
+    input  logic                              clear,
     input  logic                              run_start,
     input  logic        [   Log2LenWidth-1:0] cfg_log2_doppler,
     input  logic        [        TxWidth-1:0] cfg_tx_count,
@@ -152,6 +153,11 @@ module hr_doppler_writer
       half_q         <= 1'b0;
       burst_left_q   <= '0;
       last_written_q <= 1'b0;
+    end else if (clear) begin
+      walk_state_q   <= WalkIdle;
+      half_q         <= 1'b0;
+      burst_left_q   <= '0;
+      last_written_q <= 1'b0;
     end else if (run_start) begin
       walk_state_q   <= WalkIdle;
       half_q         <= 1'b0;
@@ -189,6 +195,12 @@ module hr_doppler_writer
   // Count cells and octets of the block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      info_q      <= '0;
+      half_left_q <= '0;
+      bin_q       <= '0;
+      doppler_q   <= '0;
+      octet_q     <= '0;
+    end else if (clear) begin
       info_q      <= '0;
       half_left_q <= '0;
       bin_q       <= '0;
@@ -273,6 +285,9 @@ module hr_doppler_writer
     if (!rst_n) begin
       valid_r1_q <= 1'b0;
       valid_r2_q <= 1'b0;
+    end else if (clear) begin
+      valid_r1_q <= 1'b0;
+      valid_r2_q <= 1'b0;
     end else begin
       valid_r1_q <= issue;
       valid_r2_q <= valid_r1_q;
@@ -296,6 +311,7 @@ module hr_doppler_writer
   ) u_cmd_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (clear),
       .push_valid(issue && burst_start),
       .push_ready(cmd_push_ready),
       .push_data (cmd_push),
@@ -311,6 +327,7 @@ module hr_doppler_writer
   ) u_beat_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (clear),
       .push_valid(valid_r2_q),
       .push_ready(beat_push_ready),
       .push_data (beat_r2_q),
@@ -326,6 +343,8 @@ module hr_doppler_writer
   // Close the group tag once its last command is taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tag_close_q <= 1'b0;
+    end else if (clear) begin
       tag_close_q <= 1'b0;
     end else begin
       tag_close_q <= cmd_pop_valid && wr_cmd_ready && cmd_pop.final_burst;

@@ -67,8 +67,6 @@ module hr_report
   } phase_e;
 
   // Frame configuration
-  logic                                     abort_hold_q;
-  logic                                     frame_rst_n;
   logic     [            BeatAddrWidth-1:0] list_beat_q;
   logic     [           ListCountWidth-1:0] capacity_q;
   logic     [                  TxWidth-1:0] tx_count_q;
@@ -129,22 +127,6 @@ module hr_report
   wr_beat_t                                 report_fence_beat;
   logic                                     fence_busy;
 
-  // Hold the frame logic in reset while an abort runs
-  // The abort part of the reset comes from a flop and acts a cycle after the abort rises. The
-  // sequencer keeps the abort for at least three cycles and starts no frame within tens of cycles
-  // of its end, so the release, which follows the abort input, may be timed as a multicycle path.
-  // The abort input is low in block reset, so the frame reset follows rst_n alone in and out of
-  // reset, even in a simulator that starts the flop at 1.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_hold_q <= 1'b0;
-    end else begin
-      abort_hold_q <= abort_active;
-    end
-  end
-
-  assign frame_rst_n = rst_n && !(abort_hold_q && abort_active);
-
   // Latch the frame configuration
   always_ff @(posedge clk) begin
     if (start) begin
@@ -168,7 +150,8 @@ module hr_report
       .BEAT_COUNT_WIDTH(BeatCountWidth)
   ) u_source (
       .clk               (clk),
-      .rst_n             (frame_rst_n),
+      .rst_n             (rst_n),
+      .clear             (abort_active),
       .start             (start),
       .cfg_capacity      (capacity_q),
       .cfg_tx_count      (tx_count_q),
@@ -205,7 +188,8 @@ module hr_report
       .DEPTH(BeatFifoDepth)
   ) u_beats (
       .clk       (clk),
-      .rst_n     (frame_rst_n),
+      .rst_n     (rst_n),
+      .clear     (abort_active),
       .push_valid(push_valid),
       .push_ready(push_ready),
       .push_data (push_data),
@@ -247,8 +231,16 @@ module hr_report
   assign drained = !cmd_valid_q && !beat_pop_valid && length_fill == '0 && !fence_busy;
 
   // Step through records, tail, tag close, wait and header
-  always_ff @(posedge clk or negedge frame_rst_n) begin
-    if (!frame_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q          <= PhaseIdle;
+      cursor_q         <= '0;
+      segment_issued_q <= '0;
+      issued_total_q   <= '0;
+      cmd_valid_q      <= 1'b0;
+      close_q          <= 1'b0;
+      done_q           <= 1'b0;
+    end else if (abort_active) begin
       phase_q          <= PhaseIdle;
       cursor_q         <= '0;
       segment_issued_q <= '0;
@@ -344,7 +336,8 @@ module hr_report
       .DEPTH(LengthFifoDepth)
   ) u_lengths (
       .clk       (clk),
-      .rst_n     (frame_rst_n),
+      .rst_n     (rst_n),
+      .clear     (abort_active),
       .push_valid(issue),
       .push_ready(length_push_ready),
       .push_data ((BurstWidth - 1)'(burst - 1'b1)),
@@ -361,8 +354,10 @@ module hr_report
   assign beat_pop_ready = fence_report_beat_ready && length_valid;
   assign length_pop = beat_fire && report_fence_beat.last;
 
-  always_ff @(posedge clk or negedge frame_rst_n) begin
-    if (!frame_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_index_q <= '0;
+    end else if (abort_active) begin
       beat_index_q <= '0;
     end else if (length_pop) begin
       beat_index_q <= '0;

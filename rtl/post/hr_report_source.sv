@@ -8,6 +8,7 @@ module hr_report_source
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  logic                           clear,
     input  logic                           start,
     input  logic    [  ListCountWidth-1:0] cfg_capacity,
     input  logic    [         TxWidth-1:0] cfg_tx_count,
@@ -111,6 +112,18 @@ module hr_report_source
       stats_beat_q    <= '0;
       frag_beat_q     <= '0;
       header_beat_q   <= 1'b0;
+    end else if (clear) begin
+      state_q         <= SourceIdle;
+      end_q           <= 1'b0;
+      low_valid_q     <= 1'b0;
+      received_q      <= '0;
+      dropped_q       <= '0;
+      pushed_q        <= '0;
+      record_beats_q  <= '0;
+      records_final_q <= 1'b0;
+      stats_beat_q    <= '0;
+      frag_beat_q     <= '0;
+      header_beat_q   <= 1'b0;
     end else if (start) begin
       state_q         <= SourceRecords;
       end_q           <= 1'b0;
@@ -197,6 +210,10 @@ module hr_report_source
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      frag_slot_q     <= '0;
+      frag_return_q   <= 1'b0;
+      assembly_full_q <= 1'b0;
+    end else if (clear) begin
       frag_slot_q     <= '0;
       frag_return_q   <= 1'b0;
       assembly_full_q <= 1'b0;

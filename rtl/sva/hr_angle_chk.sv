@@ -117,19 +117,6 @@ module hr_angle_chk
     end
   end
 
-  // Expect every abort to last at least three cycles, which the frame reset needs
-  property p_abort_length;
-    @(posedge clk) disable iff (!rst_n) $fell(
-        abort_active
-    ) |-> $past(
-        abort_active, 2
-    ) && $past(
-        abort_active, 3
-    );
-  endproperty
-  a_abort_length :
-  assert property (p_abort_length);
-
   // Keep every port closed in reset, while an abort takes every beat and detection
   property p_reset_closed;
     @(posedge clk) !rst_n && !abort_active |-> !det_ready && !rd_cmd_valid && !rd_beat_ready && !table_req_ready &&

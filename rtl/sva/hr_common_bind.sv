@@ -5,7 +5,7 @@ bind hr_fifo hr_fifo_chk #(
     .DEPTH(DEPTH)
 ) u_fifo_chk (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (rst_n && !clear),
     .push_valid(push_valid),
     .push_ready(push_ready),
     .pop_valid (pop_valid),
@@ -16,7 +16,7 @@ bind hr_fifo hr_fifo_chk #(
 
 bind hr_fifo_ram hr_fifo_ram_chk u_fifo_ram_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (rst_n && !clear),
     .read_pending_q(read_pending_q),
     .prefetch_ready(prefetch_ready)
 );
@@ -25,7 +25,7 @@ bind hr_skid hr_skid_chk #(
     .WIDTH(WIDTH)
 ) u_skid_chk (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (rst_n && !clear),
     .in_ready (in_ready),
     .out_valid(out_valid),
     .out_ready(out_ready),

@@ -5,7 +5,7 @@ bind hr_fft_sdf hr_fft_sdf_chk #(
     .TAG_WIDTH(TAG_WIDTH)
 ) u_fft_sdf_chk (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (rst_n && !clear),
     .enable           (enable),
     .cfg_log2_len     (cfg_log2_len),
     .cfg_scale        (cfg_scale),
@@ -36,7 +36,7 @@ bind hr_fft_stage hr_fft_stage_chk #(
     .DELAY(DELAY)
 ) u_fft_stage_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n && !clear),
     .cfg_active      (cfg_active),
     .butterfly_phase (butterfly_phase),
     .butterfly_accept(butterfly_accept),
@@ -49,7 +49,7 @@ bind hr_fft_delay hr_fft_delay_chk #(
     .DEPTH(DEPTH)
 ) u_fft_delay_chk (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (rst_n && !clear),
     .enable    (enable),
     .push      (push),
     .pop       (pop),

@@ -142,9 +142,11 @@ module hr_fft_sdf_chk #(
   a_position_on_handshake :
   assert property (p_position_on_handshake);
 
-  // Refuse input during reset
+  // Refuse input from the second cycle of a reset or a clear, which takes effect at a clock edge
   property p_reset_closed;
-    @(posedge clk) !rst_n |-> !in_ready && !out_valid;
+    @(posedge clk) !rst_n && $past(
+        !rst_n
+    ) |-> !in_ready && !out_valid;
   endproperty
   a_reset_closed :
   assert property (p_reset_closed);

@@ -58,9 +58,11 @@ module hr_fifo_chk #(
   a_count_step :
   assert property (p_count_step);
 
-  // Stay closed in reset
+  // Stay closed from the second cycle of a reset or a clear, which takes effect at a clock edge
   property p_reset_closed;
-    @(posedge clk) !rst_n |-> !push_ready && !pop_valid && fill_count == '0;
+    @(posedge clk) !rst_n && $past(
+        !rst_n
+    ) |-> !push_ready && !pop_valid && fill_count == '0;
   endproperty
   a_reset_closed :
   assert property (p_reset_closed);

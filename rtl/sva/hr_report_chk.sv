@@ -125,16 +125,6 @@ module hr_report_chk
       wr_beat
   ));
 
-  // Expect every abort to last at least three cycles, which the frame reset needs
-  a_abort_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      abort_active
-  ) |-> $past(
-      abort_active, 2
-  ) && $past(
-      abort_active, 3
-  ));
-
   // Issue no command during an abort except that of a burst whose beats have begun
   a_abort_no_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,9 +20,11 @@ module hr_skid_chk #(
   a_out_stable :
   assert property (p_out_stable);
 
-  // Stay closed in reset
+  // Stay closed from the second cycle of a reset or a clear, which takes effect at a clock edge
   property p_reset_closed;
-    @(posedge clk) !rst_n |-> !in_ready && !out_valid;
+    @(posedge clk) !rst_n && $past(
+        !rst_n
+    ) |-> !in_ready && !out_valid;
   endproperty
   a_reset_closed :
   assert property (p_reset_closed);

@@ -119,7 +119,7 @@ bind hr_range_fft_path hr_range_fft_chk #(
     .COUNT_WIDTH($bits(started_q))
 ) u_range_fft_chk (
     .clk            (clk),
-    .rst_n          (path_rst_n && !flush),
+    .rst_n          (rst_n && !flush),
     .flush          (flush),
     .lane_in_valid  (lane_in_valid),
     .lane_in_ready  (lane_in_ready),
@@ -263,7 +263,7 @@ bind hr_doppler hr_doppler_chk #(
     .ACC_ADDR_WIDTH(Log2DopplerMax + 3)
 ) u_doppler_chk (
     .clk               (clk),
-    .rst_n             (frame_rst_n && !abort_active),
+    .rst_n             (rst_n && !abort_active),
     .start             (start),
     .busy              (busy),
     .frame_done        (frame_done),
@@ -360,7 +360,7 @@ bind hr_angle hr_angle_chk #(
     .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
 ) u_angle_chk (
     .clk                    (clk),
-    .rst_n                  (frame_rst_n && !abort_active),
+    .rst_n                  (rst_n && !abort_active),
     .start                  (start),
     .abort_active           (abort_active),
     .busy                   (busy),

@@ -56,6 +56,7 @@ module hr_mem_port_rarb
     ) u_cmd_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
+        .clear     (1'b0),
         .push_valid(rd_cmd_valid[reader]),
         .push_ready(rd_cmd_ready[reader]),
         .push_data (rd_cmd[reader]),
@@ -124,6 +125,7 @@ module hr_mem_port_rarb
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (issue),
       .in_ready (ar_in_ready),
       .in_data  (ar_in),

@@ -111,6 +111,7 @@ module hr_mem_port_resp
     ) u_tag_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
+        .clear     (1'b0),
         .push_valid(tag_push_valid && tag_push_writer == WriterWidth'(writer)),
         .push_ready(tag_push_ready[writer]),
         .push_data (tag_push_tag),
@@ -182,6 +183,7 @@ module hr_mem_port_resp
   ) u_r_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (m_axi_rvalid),
       .in_ready (m_axi_rready),
       .in_data  (r_in),
@@ -225,6 +227,7 @@ module hr_mem_port_resp
     ) u_beat_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
+        .clear     (1'b0),
         .push_valid(r_valid && r_deliver && r_reader == ReaderWidth'(reader)),
         .push_ready(push_ready[reader]),
         .push_data (fifo_in),

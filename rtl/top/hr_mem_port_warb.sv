@@ -232,6 +232,7 @@ module hr_mem_port_warb
   ) u_aw_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (issue),
       .in_ready (aw_in_ready),
       .in_data  (aw_in),

@@ -41,6 +41,7 @@ module hr_mem_port_wbuf
   ) u_cmd_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(wr_cmd_valid),
       .push_ready(wr_cmd_ready),
       .push_data (wr_cmd),
@@ -57,6 +58,7 @@ module hr_mem_port_wbuf
   ) u_beat_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(wr_beat_valid),
       .push_ready(beat_push_ready),
       .push_data (wr_beat.data),

@@ -43,6 +43,7 @@ module hr_mem_port_wdata
   ) u_order_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (1'b0),
       .push_valid(order_valid),
       .push_ready(order_ready),
       .push_data (order),
@@ -80,6 +81,7 @@ module hr_mem_port_wdata
   ) u_w_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (move && !head.drop),
       .in_ready (w_in_ready),
       .in_data  (w_in),

@@ -112,6 +112,7 @@ int main(int argc, char **argv) {
 
   // Reset, then check the pipeline is empty
   top->rst_n = 0;
+  top->clear = 0;
   top->clk = 0;
   top->eval();
   for (int cycle = 0; cycle < 4; cycle++) {

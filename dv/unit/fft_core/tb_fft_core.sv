@@ -36,6 +36,7 @@ module tb_fft_core #(
     ) u_core (
         .clk            (clk),
         .rst_n          (rst_n[core]),
+        .clear          (1'b0),
         .enable         (enable[core]),
         .cfg_log2_len   (cfg_log2_len[core]),
         .cfg_scale      (cfg_scale[core][Log2Max-1:0]),

@@ -139,7 +139,30 @@ int main(int argc, char **argv) {
     first_after_reset = true;
   };
 
+  // Hold the synchronous clear for a few cycles, which empties the FIFO at the first clock edge
+  auto clear = [&](int cycles) {
+    for (int cycle = 0; cycle < cycles; cycle++) {
+      top->clear = 1;
+      top->push_valid = random.chance(0.5);
+      write_port(top->push_data, random_word(random));
+      top->pop_ready = random.chance(0.5);
+      top->clk = 0;
+      top->eval();
+      top->clk = 1;
+      top->eval();
+      check_closed("after a clear edge");
+      checker.count_cycle();
+    }
+    top->clk = 0;
+    top->clear = 0;
+    top->eval();
+    model.clear();
+    starved_cycles = 0;
+    first_after_reset = true;
+  };
+
   top->clk = 0;
+  top->clear = 0;
   reset(3);
 
   // Push in the first cycle after reset
@@ -168,7 +191,7 @@ int main(int argc, char **argv) {
                 static_cast<unsigned long long>(pops - pops_before), stream_cycles);
 
   // Run random traffic with resets in mid-stream
-  checker.progress("random traffic with resets");
+  checker.progress("random traffic with resets and clears");
   for (int phase = 0; phase < 200; phase++) {
     double push_rate = 0.1 + 0.8 * random.below(5) / 4.0;
     double pop_rate = 0.1 + 0.8 * random.below(5) / 4.0;
@@ -176,6 +199,10 @@ int main(int argc, char **argv) {
     for (int cycle = 0; cycle < length; cycle++) tick(random.chance(push_rate), random.chance(pop_rate));
     if (phase % 10 == 9) {
       reset(1 + static_cast<int>(random.below(3)));
+      tick(true, random.chance(0.5));
+    }
+    if (phase % 10 == 4) {
+      clear(1 + static_cast<int>(random.below(3)));
       tick(true, random.chance(0.5));
     }
   }

@@ -89,7 +89,27 @@ int main(int argc, char **argv) {
     model.clear();
   };
 
+  // Hold the synchronous clear for a few cycles, which empties the buffer at the first clock edge
+  auto clear = [&](int cycles) {
+    for (int cycle = 0; cycle < cycles; cycle++) {
+      top->clear = 1;
+      top->in_valid = random.chance(0.5);
+      top->out_ready = random.chance(0.5);
+      top->clk = 0;
+      top->eval();
+      top->clk = 1;
+      top->eval();
+      checker.count_cycle();
+      checker.check(!top->in_ready && !top->out_valid, "port open after a clear edge");
+    }
+    top->clk = 0;
+    top->clear = 0;
+    top->eval();
+    model.clear();
+  };
+
   top->clk = 0;
+  top->clear = 0;
   reset(3);
 
   // Offer a beat in the first cycle after reset
@@ -106,7 +126,7 @@ int main(int argc, char **argv) {
                 static_cast<unsigned long long>(transfers_out - before), stream_cycles);
 
   // Run random traffic with resets in mid-stream
-  checker.progress("random traffic with resets");
+  checker.progress("random traffic with resets and clears");
   for (int phase = 0; phase < 300; phase++) {
     double in_rate = 0.1 + 0.9 * random.below(4) / 3.0;
     double out_rate = 0.1 + 0.9 * random.below(4) / 3.0;
@@ -114,6 +134,10 @@ int main(int argc, char **argv) {
     for (int cycle = 0; cycle < length; cycle++) tick(random.chance(in_rate), random.chance(out_rate));
     if (phase % 15 == 14) {
       reset(1 + static_cast<int>(random.below(3)));
+      tick(true, random.chance(0.5));
+    }
+    if (phase % 15 == 7) {
+      clear(1 + static_cast<int>(random.below(3)));
       tick(true, random.chance(0.5));
     }
   }
