@@ -106,8 +106,8 @@ loads its frame datapath with its reset values, so the datapath is clear from
 the cycle after the abort rises. This clear is synchronous, and the block reset
 remains the only asynchronous reset of every flop. The configuration registers
 and the table RAMs with their APB port are not cleared, so tables keep their
-contents and table accesses go on. RAM contents are left as they are. A write fence sits between each writing unit and the
-memory port. It holds the command of the burst in progress, passes that
+contents and table accesses go on. No RAM is cleared. A write fence sits
+between each writing unit and the memory port. It holds the command of the burst in progress, passes that
 burst's beats, and passes a tag close only once the port has taken the
 command before it. During an abort it drops a burst of which the port has
 seen nothing and finishes any other, with its command if the port has not
@@ -119,8 +119,9 @@ ends the abort once the port, every post unit (CFAR included) and the range
 FFT paths have been idle in the same cycle, at the earliest three cycles
 after the abort began. That minimum comes from the idle flags, which reach the
 sequencer two cycles late and must describe the units after they took the
-abort. The units accept an abort of any length and run normally from the first
-clock edge after it falls.
+abort. The units themselves need no minimum length, because they are cleared
+at every clock edge of the abort and run normally from the first edge after
+it falls.
 
 Memories
 --------
