@@ -69,6 +69,7 @@ class Bench {
     reset_mid_traffic(phases[7]);
     flush_mid_traffic(phases[5]);
     flush_mid_traffic(phases[10]);
+    flush_mid_traffic(phases[3], 1);
     measure_rate();
     check_quiet();
     check_saturation();
@@ -128,16 +129,16 @@ class Bench {
 
   // Flush with transforms and markers in flight and beats still offered, then run the phase again
   // The lanes must take and drop every beat, pass nothing on, go idle and leave no trace in the
-  // transforms that follow.
-  void flush_mid_traffic(const Phase &phase) {
+  // transforms that follow. A flush of one cycle must clear the paths at its single clock edge.
+  void flush_mid_traffic(const Phase &phase, int flush_cycles = 40) {
     queue_phase(phase);
     for (int cycle = 0; cycle < 1500; ++cycle) tick();
-    checker_.progress("flush in mid-traffic with %zu and %zu beats left", drivers_[0].pending(),
-                      drivers_[1].pending());
+    checker_.progress("flush of %d cycles in mid-traffic with %zu and %zu beats left", flush_cycles,
+                      drivers_[0].pending(), drivers_[1].pending());
     top_->flush = 1;
     flushing_ = true;
     int idle_after = -1;
-    for (int cycle = 0; cycle < 40; ++cycle) {
+    for (int cycle = 0; cycle < flush_cycles; ++cycle) {
       tick();
       if (idle_after < 0 && top_->idle) idle_after = cycle + 1;
     }
