@@ -145,13 +145,14 @@ module tb_ingest_chain (
       .table_rsp_valid(table_rsp_valid),
       .table_rsp_data (table_rsp_data)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   hr_range_fft #(
       .LOG2_MAX(10)
   ) u_range_fft (
       .clk            (clk),
       .rst_n          (rst_n),
+      .flush          (1'b0),
+      .idle           (),
       .ctx_info       (ctx_info),
       .lane_in_valid  (conditioned_valid),
       .lane_in_ready  (conditioned_ready),
@@ -161,6 +162,7 @@ module tb_ingest_chain (
       .range_out      (spectrum),
       .sat_event_count(fft_saturation)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Raw capture has its own test, so its tap stays idle here
   /* verilator lint_off PINCONNECTEMPTY */
