@@ -244,6 +244,48 @@ mutants:
 	@python3 scripts/mutants.py run -j $(JOBS)
 
 # ---------------------------------------------------------------------------
+# Formal proofs
+#
+# Every task of every formal/*.sby is one proof. A task that does not end in PASS fails the
+# target, so a counterexample, an error, a time-out or an undecided proof never counts as passed.
+
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_FILES := $(wildcard formal/*.sby)
+FORMAL_TIMEOUT ?= 600
+SBY ?= sby
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@failed=0; proofs=0; \
+	for file in $(FORMAL_FILES); do \
+	  name=$$(basename $$file .sby); \
+	  tasks=$$(awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $$1}' $$file); \
+	  for task in $$tasks; do \
+	    proofs=$$((proofs + 1)); \
+	    dir=$(FORMAL_DIR)/$${name}_$$task; \
+	    mode=$$(awk -v task=$$task '$$1 == task ":" && $$2 == "mode" {print $$3}' $$file); \
+	    depth=$$(awk -v task=$$task '$$1 == task ":" && $$2 == "depth" {print $$3}' $$file); \
+	    start=$$(date +%s); \
+	    TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$file $$task > $(FORMAL_DIR)/$${name}_$$task.log 2>&1; \
+	    seconds=$$(( $$(date +%s) - start )); \
+	    status=$$(cat $$dir/status 2> /dev/null | awk '{print $$1}'); \
+	    engine=$$(sed -n 's/.*summary: engine_0 (\(.*\)) returned.*/\1/p' $$dir/logfile.txt 2> /dev/null | head -1); \
+	    case $$mode in \
+	      prove) reach="proved by induction";; \
+	      cover) reach="covered within depth $$depth";; \
+	      *) reach="depth $$depth";; \
+	    esac; \
+	    if [ "$$status" = PASS ]; then result=pass; else result="FAILED ($${status:-no status})"; failed=$$((failed + 1)); fi; \
+	    echo "formal: $$name/$$task, $${engine:-no engine}, $$reach, $${seconds} s, $$result"; \
+	  done; \
+	done; \
+	if [ $$proofs -eq 0 ]; then echo "formal: no proofs found"; exit 1; fi; \
+	if [ $$failed -ne 0 ]; then echo "formal: $$failed of $$proofs proofs failed, logs in $(FORMAL_DIR)"; exit 1; fi; \
+	echo "formal: all $$proofs proofs passed"
+
+# ---------------------------------------------------------------------------
 # Formatting and cleanup
 
 format-check:
