@@ -18,4 +18,6 @@ rtl/sva/hr_report_chk.sv
 rtl/sva/hr_mem_port_chk.sv
 rtl/sva/hr_regs_chk.sv
 rtl/sva/hr_frame_seq_chk.sv
+rtl/sva/hr_aligner_map_chk.sv
+rtl/sva/hr_frame_seq_owner_chk.sv
 rtl/sva/hr_top_bind.sv

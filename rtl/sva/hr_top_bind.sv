@@ -464,3 +464,46 @@ bind hr_regs hr_regs_chk u_chk (
     .irq_error      (irq_error),
     .counter_value  (counter_value)
 );
+
+// Aligner fragment map
+bind hr_aligner hr_aligner_map_chk #(
+    .NUM_MMIC(NUM_MMIC)
+) u_map_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .discard         (discard),
+    .ctx_info        (ctx_info),
+    .ctx_open_pulse  (ctx_open_pulse),
+    .frag_valid      (frag_valid),
+    .frag_ready      (frag_ready),
+    .frag_beat       (frag_beat),
+    .map_write_valid (map_write_valid),
+    .map_write_buffer(map_write_buffer),
+    .map_write_chirp (map_write_chirp),
+    .map_write_bits  (map_write_bits),
+    .chirp_ctx       (chirp_ctx),
+    .ctx_end         (ctx_end),
+    .ctx_end_ctx     (ctx_end_ctx)
+);
+
+// Cube buffer ownership
+bind hr_frame_seq hr_frame_seq_owner_chk u_owner_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .frame_start     (frame_start),
+    .ctrl_enable     (ctrl_enable),
+    .tag_readable    (tag_readable),
+    .mem_idle        (mem_idle),
+    .doppler_done    (doppler_done),
+    .report_done     (report_done),
+    .owner           (owner_q),
+    .abort_active    (abort_q),
+    .ctx_info        (ctx_info),
+    .ctx_open_pulse  (ctx_open_pulse),
+    .post_busy       (post_valid_q),
+    .post_cube_tag   (post_cube_tag),
+    .post_groups     (post_desc.kept_bins[KeptWidth-1:4]),
+    .post_start      (post_start),
+    .frame_done_pulse(frame_done_pulse),
+    .abort_done_pulse(abort_done_pulse)
+);
