@@ -118,6 +118,110 @@ review-4, ingress-faults, mem-error and latency) compare the range cube, the
 Doppler output and the detection list with the model and check ownership of
 every memory access.
 
+Formal proofs
+-------------
+
+``make formal`` runs every task of every ``formal/*.sby`` file with
+SymbiYosys and prints one line per proof with its engine, its depth or
+"proved by induction", and its run time. A counterexample, an error, a
+time-out or an undecided proof fails the target. Each harness in
+``formal/`` drives the unit from free inputs under assumptions and keeps
+shadow state of its own, and a cover task shows that the events the
+assertions talk about are reached. The same properties run in Verilator as
+concurrent assertions in ``rtl/sva/hr_aligner_map_chk.sv`` and
+``rtl/sva/hr_frame_seq_owner_chk.sv``, which every unit test and top-level
+case that contains the unit compiles.
+
+The aligner harness (``formal/hr_aligner_formal.sv``) builds ``hr_aligner``
+with ``NUM_MMIC`` = 2 and ``RANGE_LEN_MAX`` = 16, the shortest chirps the
+descriptor allows. It models the ingest contexts of the sequencer: frame
+starts, trigger counts, a free buffer choice, chirp timeouts of 0 to 31
+cycles and frame-end timeouts of 0 to 63 cycles, and a context closes only
+after its end-of-frame marker has left both lanes. The fragment streams are
+those the ingress checkers deliver: a header, at most ``N`` payload beats
+and a trailer, a good trailer only after exactly ``N`` beats, beats held
+until taken, and a header offered only for an open context, below its
+trigger count and above the last chirp of the same port and context. Skew
+between the MMICs and lane back-pressure are unbounded. One (chirp, MMIC)
+is watched through free inputs held constant, so the shadow counters cover
+every (chirp, MMIC) at once. Every payload sample carries the MMIC, context,
+frame parity and chirp of its fragment in its low bits. No abort is
+applied.
+
+The sequencer harness (``formal/hr_frame_seq_formal.sv``) leaves every input
+of ``hr_frame_seq`` free, including the descriptor words, the tag readable
+bits, the end-of-frame pulses and the completions of post, except that the
+ring producer stays within four entries of the consumer. Its shadow owner of
+each buffer is stepped only by the sequencer's event pulses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Module
+     - Size
+     - Method
+     - Depth
+     - Result
+   * - Every chirp of a frame is recorded once, in order, into the
+       frame's buffer and only while its context is open; the end-of-frame
+       marker comes once, after the last chirp is recorded; the watched
+       (chirp, MMIC) is recorded exactly once by the end of its frame, as
+       received only if its fragment was delivered whole and good, and as
+       received if it was delivered at least 9 cycles before the close
+     - ``hr_aligner`` (task ``map``)
+     - 2 MMICs, N = 16, frames of 2, 4 or 6 chirps
+     - BMC, ``abc bmc3``
+     - 22 cycles
+     - Pass
+   * - Each fragment's samples are written into the ring slot of its own
+       chirp (sequence number modulo 3), for its own frame and MMIC, and
+       never after that chirp is recorded
+     - ``hr_aligner`` (task ``ring``)
+     - as above
+     - BMC, ``abc bmc3``
+     - 21 cycles
+     - Pass
+   * - Reachability of a frame end, a received fragment and a ring write
+       of MMIC 1
+     - ``hr_aligner`` (task ``cover``)
+     - as above
+     - Cover, ``smtbmc yices``
+     - up to 40 cycles
+     - All reached
+   * - Each cube buffer has exactly one owner, the one its events name;
+       ingest and post never hold the same buffer; a buffer is taken only at
+       an accepted ``frame_start``, passes to post only with its tag closed
+       with a zero count, its frame ended and post free, and leaves post
+       only after the Doppler completion, the header response and every
+       group tag of its frame, or at the end of an abort
+     - ``hr_frame_seq`` (task ``prove``)
+     - Full build
+     - IC3, ``abc pdr``
+     - Unbounded
+     - Proved by induction
+   * - Reachability of a frame done, a clean abort with both buffers
+       free, and one buffer in post with the other in ingest
+     - ``hr_frame_seq`` (task ``cover``)
+     - Full build
+     - Cover, ``smtbmc boolector``
+     - up to 24 cycles
+     - All reached
+
+The aligner proofs are bounded, and the bound leaves much out. A fragment
+takes 18 cycles at the aligner, so within 22 cycles no good fragment reaches
+its close: the received side of the map property is not exercised by the
+bound, only the missing side, the order and the frame ends (the first frame
+end is reached at cycle 10). The cover task reaches a received fragment at
+cycle 29. The readout side, that the lanes carry each sample under the chirp
+of its fragment, is not proved: no sample reaches a lane within a depth that
+runs in five minutes. Frames of 2, 4 and 6 chirps are shorter than the
+descriptor allows (``D`` of at least 16) so that frame ends fall inside the
+bound. The aligner does not depend on the chirp count beyond the frame's
+last index and the slot of its first chirp, and 2, 4 and 6 chirps start the
+next frame in each of the three slots. An unbounded proof of the map
+property with ``abc pdr`` did not finish in 15 minutes.
+
 Cases not yet built
 -------------------
 
