@@ -172,7 +172,7 @@ each buffer is stepped only by the sequencer's event pulses.
      - ``hr_aligner`` (task ``map``)
      - 2 MMICs, N = 16, frames of 2, 4 or 6 chirps
      - BMC, ``abc bmc3``
-     - 22 cycles
+     - 24 cycles
      - Pass
    * - Each fragment's samples are written into the ring slot of its own
        chirp (sequence number modulo 3), for its own frame and MMIC, and
@@ -209,7 +209,7 @@ each buffer is stepped only by the sequencer's event pulses.
      - All reached
 
 The aligner proofs are bounded, and the bound leaves much out. A fragment
-takes 18 cycles at the aligner, so within 22 cycles no good fragment reaches
+takes 18 cycles at the aligner, so within 24 cycles no good fragment reaches
 its close: the received side of the map property is not exercised by the
 bound, only the missing side, the order and the frame ends (the first frame
 end is reached at cycle 10). The cover task reaches a received fragment at
@@ -220,7 +220,7 @@ descriptor allows (``D`` of at least 16) so that frame ends fall inside the
 bound. The aligner does not depend on the chirp count beyond the frame's
 last index and the slot of its first chirp, and 2, 4 and 6 chirps start the
 next frame in each of the three slots. An unbounded proof of the map
-property with ``abc pdr`` did not finish in 15 minutes.
+property with ``abc pdr`` was stopped after 11 minutes without a result.
 
 Cases not yet built
 -------------------

@@ -5,7 +5,7 @@ cover
 
 [options]
 map: mode bmc
-map: depth 22
+map: depth 24
 ring: mode bmc
 ring: depth 21
 cover: mode cover

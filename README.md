@@ -112,6 +112,6 @@ these need and runs the same command. Other targets:
 | Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
 | Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
 | Mutants M06 and M25 survive | Both change a reset value that is reloaded before use; their equivalence proofs did not finish. Of the other 28 rows, 24 are killed, M07 and M28 are proved equivalent and M20 and M30 are waived with reasons (`dv/mutants/mutants.csv`). `make mutants` therefore fails and is not run by `.ci/run` yet, so the units' share of the mutants has not joined CI |
-| `make coverage` not provided; aligner proofs bounded | No coverage run. `make formal` proves buffer ownership of `hr_frame_seq` unbounded, but the aligner's fragment-map and ring-slot properties only to 22 and 21 cycles, which no good fragment outlasts, and the lane readout not at all (`doc/test_plan.rst`) |
+| `make coverage` not provided; aligner proofs bounded | No coverage run. `make formal` proves buffer ownership of `hr_frame_seq` unbounded, but the aligner's fragment-map and ring-slot properties only to 24 and 21 cycles, which no good fragment outlasts, and the lane readout not at all (`doc/test_plan.rst`) |
 | `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
 | Design-review findings 5, 7, 8, 9, 10 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
