@@ -19,6 +19,7 @@ module hr_frame_seq_formal
     input logic [ContextWidth-1:0] eof_ctx,
     input logic [     NumTags-1:0] tag_readable,
     input logic                    mem_idle,
+    input logic                    units_idle,
     input logic                    doppler_done,
     input logic                    report_done
 );
@@ -94,6 +95,7 @@ module hr_frame_seq_formal
       .eof_ctx            (eof_ctx),
       .tag_readable       (tag_readable),
       .mem_idle           (mem_idle),
+      .units_idle         (units_idle),
       .tag_open           (tag_open),
       .post_start         (post_start),
       .post_busy          (post_busy),
@@ -124,6 +126,9 @@ module hr_frame_seq_formal
   logic [KeptWidth-1:0]  kept_prev_q;
   logic                  mem_idle_q;
   logic                  mem_idle_prev_q;
+  logic                   units_idle_q;
+  logic                   units_idle_s2_q;
+  logic                   units_idle_prev_q;
 
   // Completion seen since the frame in post started
   logic                  doppler_seen_q;
@@ -147,6 +152,9 @@ module hr_frame_seq_formal
       kept_prev_q          <= '0;
       mem_idle_q           <= 1'b0;
       mem_idle_prev_q      <= 1'b0;
+      units_idle_q         <= 1'b0;
+      units_idle_s2_q      <= 1'b0;
+      units_idle_prev_q    <= 1'b0;
       doppler_seen_q       <= 1'b0;
       report_seen_q        <= 1'b0;
       doppler_seen_prev_q  <= 1'b0;
@@ -163,6 +171,9 @@ module hr_frame_seq_formal
       kept_prev_q          <= post_desc.kept_bins;
       mem_idle_q           <= mem_idle;
       mem_idle_prev_q      <= mem_idle_q;
+      units_idle_q         <= units_idle;
+      units_idle_s2_q      <= units_idle_q;
+      units_idle_prev_q    <= units_idle_s2_q;
       for (int buffer = 0; buffer < Buffers; buffer++) begin
         ingest_ctx_prev_q[buffer] <= 1'b0;
         for (int ctx = 0; ctx < NumContexts; ctx++) begin
@@ -245,7 +256,7 @@ module hr_frame_seq_formal
                   !ingest_ctx_prev_q[buffer] && !abort_prev_q);
         end
         if (owner_prev_q[buffer] == OwnerPost && buffer_owner[buffer] == OwnerFree) begin
-          assert (abort_prev_q ? mem_idle_prev_q : (doppler_seen_prev_q && report_seen_prev_q));
+          assert (abort_prev_q ? (mem_idle_prev_q && units_idle_prev_q) : (doppler_seen_prev_q && report_seen_prev_q));
           if (!abort_prev_q) begin
             for (int group = 0; group < int'(GroupsMax); group++) begin
               if (group < int'(kept_prev_q[KeptWidth-1:4])) begin
@@ -255,7 +266,7 @@ module hr_frame_seq_formal
           end
         end
         if (owner_prev_q[buffer] == OwnerIngest && buffer_owner[buffer] == OwnerFree) begin
-          assert (abort_prev_q && mem_idle_prev_q);
+          assert (abort_prev_q && mem_idle_prev_q && units_idle_prev_q);
         end
         assert (!(owner_prev_q[buffer] == OwnerFree && buffer_owner[buffer] == OwnerPost));
         assert (!(owner_prev_q[buffer] == OwnerPost && buffer_owner[buffer] == OwnerIngest));
@@ -273,3 +284,29 @@ module hr_frame_seq_formal
   end
 
 endmodule
+
+// Abort bound of the sequencer checker, which keeps only that property for the prover
+bind hr_frame_seq hr_frame_seq_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .owner         (owner_q),
+    .ctx_open      (ctx_open_q),
+    .ctx_buffer    (ctx_buffer_q),
+    .ctx_open_pulse(ctx_open_pulse),
+    .ctx_info      (ctx_info),
+    .post_valid    (post_valid_q),
+    .post_buffer   (post_buffer_q),
+    .post_start    (post_start),
+    .frame_done    (frame_done_pulse),
+    .abort_active  (abort_q),
+    .abort_finish  (abort_finish),
+    .abort_done    (abort_done_q),
+    .mem_idle      (mem_idle),
+    .units_idle    (units_idle),
+    .load          (load),
+    .skip          (skip),
+    .refuse        (refuse),
+    .ring_producer (ring_producer),
+    .ring_consumer (consumer_q),
+    .tag_open      (tag_open)
+);

@@ -37,6 +37,7 @@ rtl/ingest/hr_cube_writer_raw_lane.sv
 rtl/ingest/hr_cube_writer_raw.sv
 rtl/ingest/hr_cube_writer_path.sv
 rtl/ingest/hr_cube_writer.sv
+rtl/post/hr_write_fence.sv
 rtl/post/hr_doppler_pkg.sv
 rtl/post/hr_doppler_reader.sv
 rtl/post/hr_doppler_window.sv

@@ -13,6 +13,7 @@ module hr_frame_seq_owner_chk
     input logic               ctrl_enable,
     input logic [NumTags-1:0] tag_readable,
     input logic               mem_idle,
+    input logic               units_idle,
     input logic               doppler_done,
     input logic               report_done,
 
@@ -46,6 +47,9 @@ module hr_frame_seq_owner_chk
   logic   [KeptWidth-5:0] groups_prev_q;
   logic                   mem_idle_q;
   logic                   mem_idle_prev_q;
+  logic                   units_idle_q;
+  logic                   units_idle_s2_q;
+  logic                   units_idle_prev_q;
   logic                   doppler_seen_q;
   logic                   report_seen_q;
   logic                   doppler_seen_prev_q;
@@ -64,6 +68,9 @@ module hr_frame_seq_owner_chk
       groups_prev_q        <= '0;
       mem_idle_q           <= 1'b0;
       mem_idle_prev_q      <= 1'b0;
+      units_idle_q         <= 1'b0;
+      units_idle_s2_q      <= 1'b0;
+      units_idle_prev_q    <= 1'b0;
       doppler_seen_q       <= 1'b0;
       report_seen_q        <= 1'b0;
       doppler_seen_prev_q  <= 1'b0;
@@ -78,6 +85,9 @@ module hr_frame_seq_owner_chk
       groups_prev_q        <= post_groups;
       mem_idle_q           <= mem_idle;
       mem_idle_prev_q      <= mem_idle_q;
+      units_idle_q         <= units_idle;
+      units_idle_s2_q      <= units_idle_q;
+      units_idle_prev_q    <= units_idle_s2_q;
 
       for (int buffer = 0; buffer < Buffers; buffer++) begin
         ingest_ctx_prev_q[buffer] <= 1'b0;
@@ -161,14 +171,14 @@ module hr_frame_seq_owner_chk
     a_release_post :
     assert property (@(posedge clk) disable iff (!rst_n)
                      owner_prev_q[buffer] == OwnerPost && owner[buffer] == OwnerFree |->
-                     (abort_prev_q && mem_idle_prev_q) ||
+                     (abort_prev_q && mem_idle_prev_q && units_idle_prev_q) ||
                      (!abort_prev_q && doppler_seen_prev_q && report_seen_prev_q &&
                       groups_ready_prev));
 
     a_release_ingest :
     assert property (@(posedge clk) disable iff (!rst_n)
                      owner_prev_q[buffer] == OwnerIngest && owner[buffer] == OwnerFree |->
-                     abort_prev_q && mem_idle_prev_q);
+                     abort_prev_q && mem_idle_prev_q && units_idle_prev_q);
 
     a_no_skip :
     assert property (@(posedge clk) disable iff (!rst_n)

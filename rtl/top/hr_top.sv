@@ -255,10 +255,7 @@ module hr_top
   logic [TagWidth-1:0] writer_tag_close_tag;
   logic [ContextWidth-1:0] writer_tag_close_ctx;
   logic [NumLanes-1:0] writer_raw_tap_valid;
-  // Leave the lane idle open, because the sequencer does not wait for the ingest lanes yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic writer_lanes_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic writer_raw_tag_open;
   logic [15:0] writer_raw_incomplete;
   logic writer_raw_incomplete_event;
@@ -322,6 +319,10 @@ module hr_top
   logic [31:0] report_records_dropped;
   logic report_frame_done;
   logic [GroupsMax-1:0] post_groups_readable;
+  logic post_units_idle;
+  logic fft_idle;
+  logic units_idle;
+
   // Leave busy flags and the record count open, because frame ownership comes from the sequencer
   // and the report writer fills its own words of the statistics block
   /* verilator lint_off UNUSEDSIGNAL */
@@ -329,6 +330,8 @@ module hr_top
   logic cfar_busy;
   logic angle_busy;
   logic report_busy;
+  // Leave the record count open, because the statistics block is not built
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] report_records_written;
   logic seq_post_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -481,6 +484,7 @@ module hr_top
   ) u_range_fft (
       .clk            (clk),
       .rst_n          (rst_sync_n),
+      .flush          (seq_abort_active),
       .ctx_info       (seq_ctx_info),
       .lane_in_valid  (conditioner_fft_valid),
       .lane_in_ready  (fft_conditioner_ready),
@@ -488,7 +492,8 @@ module hr_top
       .range_out_valid(fft_writer_valid),
       .range_out_ready(writer_fft_ready),
       .range_out      (fft_writer_range),
-      .sat_event_count(fft_sat_event_count)
+      .sat_event_count(fft_sat_event_count),
+      .idle           (fft_idle)
   );
 
   // Write range rows into the cube buffer, and the raw capture tapped at the readout
@@ -619,6 +624,7 @@ module hr_top
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .start           (seq_post_start),
+      .abort_active    (seq_abort_active),
       .desc            (seq_post_desc),
       .cube_base       (seq_post_cube_base),
       .cube_tag        (seq_post_cube_tag),
@@ -689,6 +695,7 @@ module hr_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .start          (seq_post_start),
+      .abort_active   (seq_abort_active),
       .cfg            (seq_post_desc),
       .cube_base      (seq_post_cube_base),
       .spare_base     (seq_post_spare_base),
@@ -753,6 +760,7 @@ module hr_top
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .start              (seq_post_start),
+      .abort_active       (seq_abort_active),
       .cfg_list_address   (seq_post_desc.list_address),
       .cfg_capacity       (seq_post_desc.list_capacity),
       .cfg_tx_count       (seq_post_desc.tx_count),
@@ -788,6 +796,10 @@ module hr_top
       .frame_done         (report_frame_done),
       .busy               (report_busy)
   );
+
+  // Let an abort end only once every post unit and the ingest lanes have gone idle
+  assign post_units_idle = !doppler_busy && !cfar_busy && !angle_busy && !report_busy;
+  assign units_idle = post_units_idle && fft_idle && writer_lanes_idle;
 
   // Sequence frames, buffers and the post stage
   hr_frame_seq #(
@@ -828,6 +840,7 @@ module hr_top
       .eof_ctx            (writer_tag_close_ctx),
       .tag_readable       (port_tag_readable),
       .mem_idle           (port_idle),
+      .units_idle         (units_idle),
       .tag_open           (seq_tag_open),
       .post_start         (seq_post_start),
       .post_busy          (seq_post_busy),
