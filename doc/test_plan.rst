@@ -170,8 +170,8 @@ through the design.
 Formal proofs
 -------------
 
-``make formal`` runs every task of every ``formal/*.sby`` file with
-SymbiYosys and prints one line per proof with its engine, its depth or
+``make formal`` runs every task of every ``formal/*.sby`` and
+``dv/formal/*.sby`` file with SymbiYosys and prints one line per proof with its engine, its depth or
 "proved by induction", and its run time. A counterexample, an error, a
 time-out or an undecided proof fails the target. Each harness in
 ``formal/`` drives the unit from free inputs under assumptions and keeps
@@ -199,9 +199,11 @@ applied.
 
 The sequencer harness (``formal/hr_frame_seq_formal.sv``) leaves every input
 of ``hr_frame_seq`` free, including the descriptor words, the tag readable
-bits, the end-of-frame pulses and the completions of post, except that the
-ring producer stays within four entries of the consumer. Its shadow owner of
-each buffer is stepped only by the sequencer's event pulses.
+bits, the end-of-frame pulses, the idle flags and the completions of post,
+except that the ring producer stays within four entries of the consumer. Its
+shadow owner of each buffer is stepped only by the sequencer's event pulses.
+The proof also carries the abort bound of ``rtl/sva/hr_frame_seq_chk.sv``,
+which ``dv/formal/abort_bound.sby`` proves on ``hr_frame_seq`` alone.
 
 .. list-table::
    :header-rows: 1
@@ -244,6 +246,13 @@ each buffer is stepped only by the sequencer's event pulses.
        with a zero count, its frame ended and post free, and leaves post
        only after the Doppler completion, the header response and every
        group tag of its frame, or at the end of an abort
+     - ``hr_frame_seq`` (task ``prove``)
+     - Full build
+     - IC3, ``abc pdr``
+     - Unbounded
+     - Proved by induction
+   * - An abort never runs on for more than 3 consecutive cycles in which
+       the memory port and the units are idle (``a_abort_bound``)
      - ``hr_frame_seq`` (task ``prove``)
      - Full build
      - IC3, ``abc pdr``

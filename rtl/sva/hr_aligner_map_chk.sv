@@ -141,23 +141,25 @@ module hr_aligner_map_chk
   // Record every chirp of a frame once, in order, into its own buffer
   a_map_order :
   assert property (@(posedge clk) disable iff (!rst_n || discard)
-                   map_write_valid |-> ctx_info[chirp_ctx].open &&
+                   !(map_write_valid) || (ctx_info[chirp_ctx].open &&
                    (ChirpWidth + 1)'(map_write_chirp) == next_write_q[chirp_ctx] &&
                    (ChirpWidth + 1)'(map_write_chirp) < chirps_q[chirp_ctx] &&
-                   map_write_buffer == buffer_q[chirp_ctx]);
+                   map_write_buffer == buffer_q[chirp_ctx]));
 
   // End a frame once, after its last chirp is recorded
   a_frame_end :
   assert property (@(posedge clk) disable iff (!rst_n || discard)
-                   ctx_end |-> !ended_q[ctx_end_ctx] &&
-                   next_write_q[ctx_end_ctx] == chirps_q[ctx_end_ctx]);
+                   !(ctx_end) || (!ended_q[ctx_end_ctx] &&
+                   next_write_q[ctx_end_ctx] == chirps_q[ctx_end_ctx]));
 
   // Mark a fragment received only when it was delivered whole and good
   a_map_received :
-  assert property (@(posedge clk) disable iff (!rst_n || discard) map_write_valid |-> received_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || discard)
+                   !(map_write_valid) || (received_ok));
 
   // Mark a fragment delivered well before its chirp closed as received
   a_map_missing :
-  assert property (@(posedge clk) disable iff (!rst_n || discard) map_write_valid |-> missing_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || discard)
+                   !(map_write_valid) || (missing_ok));
 
 endmodule

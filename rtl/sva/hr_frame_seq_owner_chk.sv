@@ -157,28 +157,27 @@ module hr_frame_seq_owner_chk
     // Take a free buffer only at an accepted frame start
     a_take_ingest :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     owner_prev_q[buffer] == OwnerFree && owner[buffer] == OwnerIngest |->
-                     frame_start_accept_q);
+                     !(owner_prev_q[buffer] == OwnerFree && owner[buffer] == OwnerIngest) ||
+                     (frame_start_accept_q));
 
     // Pass to post only a complete buffer, and only when post is free
     a_pass_post :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     owner_prev_q[buffer] == OwnerIngest && owner[buffer] == OwnerPost |->
-                     tag_readable_prev_q[buffer ? TagCubeB : TagCubeA] && !post_busy_prev_q &&
-                     !ingest_ctx_prev_q[buffer] && !abort_prev_q);
+                     !(owner_prev_q[buffer] == OwnerIngest && owner[buffer] == OwnerPost) ||
+                     (tag_readable_prev_q[buffer ? TagCubeB : TagCubeA] && !post_busy_prev_q &&
+                     !ingest_ctx_prev_q[buffer] && !abort_prev_q));
 
     // Release from post after every group, read and the header, or at the end of an abort
     a_release_post :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     owner_prev_q[buffer] == OwnerPost && owner[buffer] == OwnerFree |->
-                     (abort_prev_q && mem_idle_prev_q && units_idle_prev_q) ||
-                     (!abort_prev_q && doppler_seen_prev_q && report_seen_prev_q &&
-                      groups_ready_prev));
+                     !(owner_prev_q[buffer] == OwnerPost && owner[buffer] == OwnerFree) ||
+                     ((abort_prev_q && mem_idle_prev_q && units_idle_prev_q) || (!abort_prev_q &&
+                     doppler_seen_prev_q && report_seen_prev_q && groups_ready_prev)));
 
     a_release_ingest :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     owner_prev_q[buffer] == OwnerIngest && owner[buffer] == OwnerFree |->
-                     abort_prev_q && mem_idle_prev_q && units_idle_prev_q);
+                     !(owner_prev_q[buffer] == OwnerIngest && owner[buffer] == OwnerFree) ||
+                     (abort_prev_q && mem_idle_prev_q && units_idle_prev_q));
 
     a_no_skip :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -189,18 +188,19 @@ module hr_frame_seq_owner_chk
   // Keep ingest and post on different buffers
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_ctx
     a_ctx_ingest :
-    assert property (@(posedge clk) disable iff (!rst_n) ctx_info[ctx].open |-> owner[tag_buffer(
+    assert property (@(posedge clk) disable iff (!rst_n) !(ctx_info[ctx].open) || (owner[tag_buffer(
         ctx_info[ctx].cube_tag
     )] == OwnerIngest && !(post_busy && tag_buffer(
         ctx_info[ctx].cube_tag
     ) == tag_buffer(
         post_cube_tag
-    )));
+    ))));
   end
 
   a_ctx_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ctx_info[0].open && ctx_info[1].open |-> ctx_info[0].cube_tag != ctx_info[1].cube_tag);
+                   !(ctx_info[0].open && ctx_info[1].open) ||
+                   (ctx_info[0].cube_tag != ctx_info[1].cube_tag));
 
   a_post_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
