@@ -203,7 +203,10 @@ bits, the end-of-frame pulses, the idle flags and the completions of post,
 except that the ring producer stays within four entries of the consumer. Its
 shadow owner of each buffer is stepped only by the sequencer's event pulses.
 The proof also carries the abort bound of ``rtl/sva/hr_frame_seq_chk.sv``,
-which ``dv/formal/abort_bound.sby`` proves on ``hr_frame_seq`` alone.
+which ``dv/formal/abort_bound.sby`` proves on ``hr_frame_seq`` alone. That
+proof reads the whole checker list, so it also proves the concurrent
+ownership properties of ``rtl/sva/hr_frame_seq_owner_chk.sv`` with every
+input of the sequencer free.
 
 .. list-table::
    :header-rows: 1
@@ -258,6 +261,13 @@ which ``dv/formal/abort_bound.sby`` proves on ``hr_frame_seq`` alone.
      - IC3, ``abc pdr``
      - Unbounded
      - Proved by induction
+   * - The abort bound and the ownership properties of
+       ``hr_frame_seq_owner_chk``
+     - ``hr_frame_seq`` (``dv/formal/abort_bound.sby``)
+     - Full build
+     - IC3, ``abc pdr``
+     - Unbounded
+     - Proved by induction
    * - Reachability of a frame done, a clean abort with both buffers
        free, and one buffer in post with the other in ingest
      - ``hr_frame_seq`` (task ``cover``)
@@ -267,18 +277,19 @@ which ``dv/formal/abort_bound.sby`` proves on ``hr_frame_seq`` alone.
      - All reached
 
 The aligner proofs are bounded, and the bound leaves much out. A fragment
-takes 18 cycles at the aligner, so within 24 cycles no good fragment reaches
-its close: the received side of the map property is not exercised by the
-bound, only the missing side, the order and the frame ends (the first frame
-end is reached at cycle 10). The cover task reaches a received fragment at
-cycle 29. The readout side, that the lanes carry each sample under the chirp
-of its fragment, is not proved: no sample reaches a lane within a depth that
-runs in five minutes. Frames of 2, 4 and 6 chirps are shorter than the
-descriptor allows (``D`` of at least 16) so that frame ends fall inside the
-bound. The aligner does not depend on the chirp count beyond the frame's
-last index and the slot of its first chirp, and 2, 4 and 6 chirps start the
-next frame in each of the three slots. An unbounded proof of the map
-property with ``abc pdr`` was stopped after 11 minutes without a result.
+takes 18 cycles at the aligner, so no good fragment reaches the close of its
+chirp within 24 cycles. The bound therefore checks the order of the map
+writes, the frame ends (the first is reached at cycle 10) and the missing
+side of the watched fragment, but not its received side, which the cover
+task first reaches at cycle 29. The readout side, that the lanes carry each
+sample under the chirp of its fragment, is not proved, because no sample
+reaches a lane within a depth that runs in five minutes. Frames of 2, 4 and
+6 chirps are shorter than the descriptor allows (``D`` of at least 16), so
+that frame ends fall inside the bound. The event builder uses the chirp
+count only to find the frame's last chirp and the place of the next frame's
+chirps in the sequence, and frames of 2, 4 and 6 chirps start the next frame
+in each of the three ring slots. An unbounded proof of the map properties with
+``abc pdr`` was stopped after 11 minutes without a result.
 
 Cases not yet built
 -------------------
