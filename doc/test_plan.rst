@@ -114,9 +114,53 @@ Top-level cases
 ---------------
 
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
-review-4, ingress-faults, mem-error and latency) compare the range cube, the
-Doppler output and the detection list with the model and check ownership of
-every memory access.
+review-4, ingress-faults, mem-error, adc-interference, raw-capture, raw-full,
+raw-stress, raw-frames, skew, skid-full, range-saturation and latency)
+compare the range cube, the Doppler output, the detection list and the
+statistics block with the model, read back the logs and histograms, and
+check ownership of every memory access, the raw capture region included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What must hold
+   * - ``adc-interference``: bursts on several RX of several chirps, at
+       sample 0 and the last sample, some beyond ``ADC_LEVEL``
+     - Flagged samples zeroed and tapered exactly as the model, cube,
+       Doppler output, list and statistics block bit-exact, captured bursts
+       in the raw region as sent
+   * - ``raw-capture``: an empty chirp, chirps with dropped fragments and
+       CRC errors, and the largest capture up to a frame's last chirp
+     - Raw buffer equal to the samples sent, zeros for missing channels,
+       nothing flagged
+   * - ``raw-full``: two consecutive chirps captured at a 25 % grant with the
+       previous frame in post, capture FIFO filling
+     - The capture ends and is flagged in ``RAW_STATUS``, ``IRQ_STATUS`` and
+       the header, a correct prefix and nothing past it, ``tready`` never
+       low, both frames bit-exact
+   * - ``raw-stress``: sixteen short captures at a 25 % grant with the
+       previous frame writing, an empty chirp and missing fragments among
+       them
+     - Every cut capture flagged with a correct prefix, zero rows only after
+       a lane's samples, every other capture exact
+   * - ``skew`` and ``ingress-faults``: link skews, jitter, stalls, CRC
+       faults that wrap the log, a frame starting before the previous one's
+       last trailer
+     - CRC-error and arrival-time logs, pointers, skew histograms, skid
+       high-water marks and statistics blocks as the model of the port
+       events, each event charged to the frame in its header
+   * - ``raw-frames``: captures at the end of one frame and the start of
+       the next, the frames overlapping, long write latency
+     - Each frame's captures in its own region and flagged in its own
+       header
+   * - ``skid-full``: triggers faster than the readout, so ``tready``
+       drops
+     - No sample lost, a high-water mark of 64 on every port held back
+   * - ``range-saturation``: a tone that saturates the range FFT and the
+       cube conversion in every chirp of two frames that meet
+     - Saturation counts of each frame in its header and statistics block
+       as the model
 
 The full-size cases run the same checks at the product's sizes. In
 ``make test`` they run in short forms: ``full-array-short`` (12 TX, 192
@@ -129,6 +173,39 @@ and ``sustained-short``. The long forms have their own targets:
 ``make full`` runs ``full-array`` (N = K = 512, D = 64, a 25 MB cube) and
 ``full-steady`` (four frames of 1,024 chirps of 256 samples at D = 256, back
 to back at full duty).
+
+The control cases run the same checks and also read back the statistics
+block of every frame and the counters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - What must hold
+   * - ``abort-ingest``, ``abort-post``, ``abort-overlap``
+     - ``ABORT_DONE`` within the specified bound after the last response, no
+       request issued after the abort begins, both buffers free, ring empty,
+       no frame-done interrupt, a second abort write and a ``frame_start``
+       without effect, an error response during the abort counted but
+       raising no status bit, then a clean frame bit-exact
+   * - ``reset-traffic``
+     - After a reset with reads outstanding, a W burst half sent and
+       fragments in flight, and accesses on every interface in the first
+       cycle after reset: the reset values, the release timing of
+       ``tready`` and ``pready``, and the next frame bit-exact
+   * - ``chirp-gap``, ``stalled-mmic``, ``desc-change``, ``list-overflow``,
+       ``write-error``
+     - The corner cases of the requirements except the ADC saturation and
+       interference burst, against the model
+   * - ``seq-regs``
+     - Skipped and refused frames, the repeat rule, bank locks, ``pslverr``
+       cases, interrupt enables and W1C
+   * - ``random``
+     - Five frames with random link faults, backpressure, reordering, errors
+       and descriptor changes on fixed seeds
+   * - ``reduced``
+     - The reduced build refuses every descriptor past its limits and runs a
+       frame at its largest N, K, T, A and C
 
 Targets
 -------
@@ -161,7 +238,10 @@ through the design.
      - ``make accuracy``
      - 48 targets from 10 to 60 dB in eight scenes of three noise
        realizations, the bit-exact model against a float64 chain written
-       from the processing steps, and one scene through the design
+       from the processing steps, and one scene through the design. The
+       descriptor's shifts bring the 60 dB target near full scale in the
+       Doppler output and the angle engine (``DOPPLER_SHIFT`` 0,
+       ``AZ_SHIFT`` 3, ``EL_SHIFT`` 2)
    * - Detection
      - ``make detection``
      - 750 targets at 15 dB range-Doppler SNR per channel in 25 scenes
@@ -294,27 +374,4 @@ in each of the three ring slots. An unbounded proof of the map properties with
 Cases not yet built
 -------------------
 
-These cases are part of the plan and have no test yet. Each stands in the
-known-issues list of the README.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - What must hold
-   * - Raw capture of two consecutive chirps at a 25 % grant with post
-       active, capture FIFO filling
-     - The capture of the chirp ends and is flagged in ``RAW_STATUS``, the
-       lanes never stall, no live sample is lost
-   * - ADC saturation and an interference burst
-     - Flagged samples zeroed and tapered exactly as the model, counts in
-       the statistics block
-   * - Reset of the block in mid-traffic with the memory and link models
-       reset alongside, and an access on every interface in the first cycle
-       after reset
-     - The next frame bit-exact, no stale response accepted
-   * - Abort in mid-ingest and mid-post, then a clean frame
-     - Every buffer free, ring empty, the next frame bit-exact
-   * - A write error in mid-frame followed by a clean frame, statistics
-       block and logs read back
-     - First frame flagged, second clean
+Every case of the plan has a test.

@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <map>
 
+#include "observe_check.h"
 #include "tables.h"
 
 namespace top_tb {
@@ -129,6 +130,10 @@ bool CaseRunner::plan() {
                    report.detections, spec_.min_detections);
     if (spec_.need_dropped) checker_.check(report.dropped > 0, "frame %zu: scene drops no record", k);
     if (spec_.need_second_peaks) checker_.check(second_peaks > 0, "frame %zu: scene has no second peak", k);
+    if (spec_.need_range_saturation) {
+      checker_.check(plan->ingest_counts.range_fft_saturation > 0 && plan->ingest_counts.cube_saturation > 0,
+                     "frame %zu: scene saturates neither the range FFT nor the cube conversion", k);
+    }
 
     bench_.tracker().add_frame(plan.get());
     plans_.push_back(std::move(plan));
@@ -173,6 +178,7 @@ void CaseRunner::configure() {
   }
   bench_.apb_write(kRegExpectedFrame, kFirstFrame);
   bench_.apb_write(kRegIrqEnable, kIrqAll);
+  if (spec_.skew_shift != kSkewShiftReset) bench_.apb_write(kRegSkewShift, spec_.skew_shift);
 
   // Tables of every bank in use, each read back once
   std::vector<uint32_t> banks;
@@ -273,6 +279,7 @@ void CaseRunner::note_status(uint32_t status) {
     if (!bench_.tracker().started(k) || irq_checked_[k]) continue;
     seen_irq_[k] |= status;
     allowed |= plans_[k]->expected_irq(bench_.memory().error_responses() > 0);
+    if (plans_[k]->desc.raw_count > 0) allowed |= kIrqRawIncomplete;
   }
   checker_.check((status & ~allowed) == 0, "IRQ_STATUS 0x%03x has bits 0x%03x that no frame in flight explains",
                  status, status & ~allowed);
@@ -500,7 +507,17 @@ int CaseRunner::run() {
   wait_frames();
   drain();
   check_counters();
+
+  // RAW_INCOMPLETE only where the memory saw a capture end early
+  uint32_t seen = 0;
+  bool cut = false;
+  for (size_t k = 0; k < plans_.size(); ++k) {
+    seen |= seen_irq_[k];
+    cut = cut || plans_[k]->raw_incomplete != 0;
+  }
+  checker_.check(cut || !(seen & kIrqRawIncomplete), "RAW_INCOMPLETE raised, but the memory saw every capture whole");
   if (spec_.latency_target > 0) check_latency();
+  if (spec_.check_observe) check_observe(bench_, plans_, spec_, checker_);
   if (spec_.probe) spec_.probe->finish(bench_, checker_);
   return checker_.finish();
 }

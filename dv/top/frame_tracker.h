@@ -1,6 +1,7 @@
 // Frame ownership and DRAM checks
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <unordered_map>
 #include <unordered_set>
@@ -14,6 +15,8 @@ namespace top_tb {
 
 // AXI IDs of the requesters
 constexpr uint32_t kIdCubeWriter = 0;
+constexpr uint32_t kIdRaw = 1;
+constexpr uint32_t kRawBurstBeats = 8;
 constexpr uint32_t kIdDoppler = 2;
 constexpr uint32_t kIdAngle = 3;
 constexpr uint32_t kIdReport = 4;
@@ -26,6 +29,9 @@ class FrameTracker : public MemoryObserver {
   void add_frame(FramePlan *plan);
   void frame_started(uint32_t index, uint64_t cycle);
 
+  // Forget every frame in flight, as an abort or a reset does, and ignore its later responses
+  void drop_in_flight();
+
   void write_issued(const Burst &burst, uint64_t cycle) override;
   void write_completed(const Burst &burst, uint64_t cycle) override;
   void read_issued(const Burst &burst, uint64_t cycle) override;
@@ -34,12 +40,15 @@ class FrameTracker : public MemoryObserver {
   uint32_t completed() const;
   bool done(uint32_t index) const { return runs_[index].stage == Stage::kDone; }
   bool started(uint32_t index) const { return runs_[index].stage != Stage::kWaiting; }
+  bool in_post(uint32_t index) const { return runs_[index].stage == Stage::kPost; }
   bool memory_error(uint32_t index) const { return runs_[index].memory_error; }
+  uint64_t memory_errors(uint32_t index, uint32_t id) const { return runs_[index].errors_by_id[id]; }
   uint64_t header_cycle(uint32_t index) const { return runs_[index].header_cycle; }
   uint64_t last_record_cycle(uint32_t index) const { return runs_[index].last_record_cycle; }
+  uint64_t raw_beats_during_post(uint32_t index) const { return runs_[index].raw_beats_during_post; }
 
  private:
-  enum class Stage { kWaiting, kIngest, kPost, kDone };
+  enum class Stage { kWaiting, kIngest, kPost, kDone, kDropped };
 
   struct Run {
     FramePlan *plan = nullptr;
@@ -62,6 +71,11 @@ class FrameTracker : public MemoryObserver {
     uint64_t header_cycle = 0;
     uint64_t last_record_cycle = 0;
     bool memory_error = false;
+    std::vector<uint8_t> raw_state;
+    std::vector<uint8_t> raw_data;
+    uint32_t raw_pending = 0;
+    uint64_t raw_beats_during_post = 0;
+    std::array<uint64_t, 8> errors_by_id{};
   };
 
   struct Row {
@@ -82,6 +96,9 @@ class FrameTracker : public MemoryObserver {
   void compare_cube(uint32_t index);
   void compare_doppler(uint32_t index);
   void compare_list(uint32_t index);
+  int raw_frame_at(uint64_t address, uint64_t end) const;
+  uint32_t raw_incomplete(const Run &run) const;
+  void compare_raw(uint32_t index);
 
   hr_unit::Checker &checker_;
   const AxiMemory &memory_;

@@ -27,6 +27,17 @@ class Target:
 
 
 @dataclass
+class Burst:
+    # Interference tone on some RX of one chirp, clipped to the ADC range when it exceeds it
+    chirp: int
+    rx: tuple
+    first: int
+    length: int
+    level: float
+    cycles: float = 0.2
+
+
+@dataclass
 class Frame:
     log2_samples: int
     tx_sequence: tuple
@@ -34,6 +45,7 @@ class Frame:
     targets: list
     noise: float = 4.0
     seed: int = 1
+    bursts: tuple = ()
 
 
 def lattice(count_range, count_doppler, first_range, range_step, first_doppler, doppler_step,
@@ -85,10 +97,91 @@ CASES = {
         Frame(**SMALL, targets=[Target(25.3, -5.2, 0.22, 0.08, 2000.0)], seed=71),
         Frame(**SMALL, targets=[Target(10.6, 2.7, -0.12, 0.02, 1900.0)], seed=72),
     ],
+    "adc-interference": [Frame(**SMALL, targets=[Target(12.3, -3.4, 0.11, 0.07, 2000.0)], seed=91,
+                               bursts=(Burst(0, (0, 1, 2, 3), 0, 4, 40000.0),
+                                       Burst(3, (5, 9), 20, 9, 14000.0, 0.35),
+                                       Burst(8, (12, 13, 14, 15), 60, 4, 45000.0),
+                                       Burst(13, (1, 8, 15), 0, 2, 20000.0),
+                                       Burst(13, (1, 8, 15), 62, 2, 38000.0),
+                                       Burst(20, (6,), 31, 1, 26000.0),
+                                       Burst(26, (10, 11), 40, 12, 9000.0, 0.05),
+                                       Burst(31, (0, 7, 8, 15), 63, 1, 33000.0))),
+                         Frame(**SMALL, targets=[Target(22.8, 5.3, -0.18, 0.02, 1900.0)], seed=92,
+                               bursts=(Burst(0, (2, 3, 4, 11), 0, 3, 47000.0, 0.3),
+                                       Burst(6, (8, 9, 10, 11, 12), 30, 5, 16000.0),
+                                       Burst(19, (15,), 63, 1, 50000.0),
+                                       Burst(31, (0, 5, 10), 61, 3, 46000.0, 0.45)))],
+    "raw-capture": [Frame(**SMALL, targets=[Target(18.7, 2.2, -0.09, 0.04, 2000.0)], seed=93),
+                    Frame(log2_samples=4, tx_sequence=(0, 1), log2_doppler=4,
+                          targets=[Target(5.2, -4.3, 0.18, 0.06, 2000.0)], seed=94)],
+    "raw-full": [
+        Frame(log2_samples=6, tx_sequence=(0, 1), log2_doppler=6,
+              targets=[Target(21.4, 9.6, 0.16, -0.08, 2000.0)], seed=95),
+        Frame(log2_samples=9, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(11.2, -2.3, -0.14, 0.0, 2000.0)], seed=96),
+        Frame(log2_samples=9, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(27.5, 4.6, 0.23, 0.0, 2000.0)], seed=99),
+    ],
+    "raw-stress": [
+        Frame(log2_samples=6, tx_sequence=(0, 1), log2_doppler=6,
+              targets=[Target(17.3, -11.2, 0.09, 0.12, 2000.0)], seed=103),
+        Frame(**SMALL, targets=[Target(8.6, 5.5, -0.31, -0.04, 2000.0)], seed=104),
+    ],
+    "raw-frames": [
+        Frame(**SMALL, targets=[Target(10.1, 3.9, 0.26, 0.0, 2000.0)], seed=106),
+        Frame(**SMALL, targets=[Target(23.9, -6.6, -0.11, 0.08, 2000.0)], seed=107),
+    ],
+    "skid-full": [Frame(**SMALL, targets=[Target(13.8, -1.7, 0.05, -0.15, 2000.0)], seed=105)],
+    "range-saturation": [
+        Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(9.0, 2.6, 0.12, 0.0, 22000.0), Target(20.4, -5.1, -0.2, 0.0, 900.0)], seed=101),
+        Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(9.0, -3.4, -0.07, 0.0, 22000.0), Target(25.7, 4.2, 0.15, 0.0, 900.0)], seed=102),
+    ],
+    "skew": [
+        Frame(**SMALL, targets=[Target(14.6, 4.4, 0.21, -0.11, 2000.0)], seed=97),
+        Frame(**SMALL, targets=[Target(26.1, -6.2, -0.28, 0.09, 1800.0)], seed=98),
+    ],
     "latency": [Frame(log2_samples=9, tx_sequence=(0, 1, 2, 3), log2_doppler=6,
                       targets=lattice(60, 10, 10.0, 4.0, -30.0, 6.0, 160.0, 81),
                       noise=3.0, seed=82)],
 }
+
+
+# Abort, reset, sequencer and corner cases
+def small(seed, count=1):
+    # Point targets in the kept bins of N = 64, K = 32, one per frame unless asked
+    rng = np.random.default_rng(seed)
+    targets = [Target(float(rng.uniform(4.0, 27.0)), float(rng.uniform(-7.0, 7.0)),
+                      float(rng.uniform(-0.3, 0.3)), float(rng.uniform(-0.2, 0.2)),
+                      float(rng.uniform(1500.0, 2000.0))) for _ in range(count)]
+    return Frame(**SMALL, targets=targets, seed=seed)
+
+
+WIDE = dict(log2_samples=7, tx_sequence=(2, 0, 1), log2_doppler=4)
+PAIRS = pairs([(5, 2), (11, -4), (17, 5), (23, -1), (28, 3), (14, -6)], 0.125, -0.25, 2000.0, 1500.0)
+
+CASES.update({
+    "abort-ingest": [small(301), small(302)],
+    "abort-post": [small(303), small(304), small(333)],
+    "abort-overlap": [small(305), small(306), small(307)],
+    "reset-traffic": [small(308), small(309), small(310)],
+    "chirp-gap": [small(311)],
+    "stalled-mmic": [small(312)],
+    "desc-change": [small(313),
+                    Frame(**WIDE, targets=[Target(30.3, 5.1, -0.17, 0.06, 1500.0),
+                                           Target(40.7, -3.2, 0.27, -0.09, 1200.0)], seed=314)],
+    "list-overflow": [Frame(**SMALL, targets=PAIRS, seed=315), Frame(**SMALL, targets=PAIRS, seed=316)],
+    "write-error": [small(317 + k, 2) for k in range(5)],
+    "seq-regs": [small(322 + k) for k in range(5)],
+    "random": [small(327, 2), Frame(**WIDE, targets=[Target(21.6, 4.2, 0.2, -0.1, 1600.0)], seed=328),
+               small(329, 3), Frame(**WIDE, targets=[Target(35.1, -6.3, -0.1, 0.05, 1800.0),
+                                                     Target(9.7, 1.6, 0.3, 0.0, 1400.0)], seed=330),
+               small(331, 2)],
+    "reduced": [Frame(log2_samples=8, tx_sequence=(0, 1, 2, 3), log2_doppler=4,
+                      targets=[Target(37.4, 3.3, 0.11, 0.07, 1500.0),
+                               Target(101.2, -5.6, -0.23, -0.04, 1300.0)], seed=332)],
+})
 
 
 def synthesize(frame):
@@ -128,6 +221,15 @@ def synthesize(frame):
 
     parts = np.stack([signal.real, signal.imag], axis=-1)
     clipped = int(np.count_nonzero(np.abs(parts) > 32767))
+
+    # Add the interference bursts, which may drive the ADC into its limits
+    for burst in frame.bursts:
+        span = np.arange(burst.length)
+        tone = burst.level * np.exp(2j * math.pi * burst.cycles * span)
+        for rx_index in burst.rx:
+            first = burst.first
+            parts[burst.chirp, rx_index, first:first + burst.length, 0] += tone.real
+            parts[burst.chirp, rx_index, first:first + burst.length, 1] += tone.imag
     quantized = np.clip(np.rint(parts), -32768, 32767).astype("<i2")
     return quantized, clipped
 
@@ -175,7 +277,9 @@ def main():
             peak = int(np.abs(quantized.astype(np.int32)).max())
             print(f"scenes: {name} frame {index}: N={1 << frame.log2_samples} "
                   f"T={len(frame.tx_sequence)} D={1 << frame.log2_doppler} "
-                  f"{len(frame.targets)} targets, peak {peak}, written to {path}")
+                  f"{len(frame.targets)} targets, {len(frame.bursts)} bursts, peak {peak}, "
+                  f"{int(np.count_nonzero(np.abs(quantized.astype(np.int32)) >= 32767))} parts at the "
+                  f"ADC limits, written to {path}")
             if clipped:
                 print(f"scenes: {name} frame {index}: {clipped} parts clipped", file=sys.stderr)
                 return 1
