@@ -246,15 +246,49 @@ mutants:
 	@python3 scripts/mutants.py run -j $(JOBS)
 
 # ---------------------------------------------------------------------------
-# Proofs
+# Formal proofs
+#
+# Every task of every .sby file is one proof, run from the file's own folder. A task that does
+# not end in PASS fails the target, so a counterexample, an error, a time-out or an undecided
+# proof never counts as passed.
 
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_FILES := $(wildcard formal/*.sby dv/formal/*.sby)
+FORMAL_TIMEOUT ?= 600
 SBY ?= sby
 
 .PHONY: formal
 
-# Prove that the frame sequencer ends every abort within its bound
 formal:
-	cd dv/formal && $(SBY) -f -d ../../build/formal/abort_bound abort_bound.sby
+	@mkdir -p $(FORMAL_DIR)
+	@failed=0; proofs=0; \
+	for file in $(FORMAL_FILES); do \
+	  name=$$(basename $$file .sby); \
+	  tasks=$$(awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $$1}' $$file); \
+	  for task in $${tasks:-default}; do \
+	    proofs=$$((proofs + 1)); \
+	    dir=$(FORMAL_DIR)/$${name}_$$task; \
+	    mode=$$(awk -v task=$$task '($$1 == task ":" && $$2 == "mode") || $$1 == "mode" {print $$NF}' $$file); \
+	    depth=$$(awk -v task=$$task '($$1 == task ":" && $$2 == "depth") || $$1 == "depth" {print $$NF}' $$file); \
+	    [ -n "$$tasks" ] || task=; \
+	    start=$$(date +%s); \
+	    (cd $$(dirname $$file) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(CURDIR)/$$dir \
+	      $$(basename $$file) $$task) > $$dir.log 2>&1; \
+	    seconds=$$(( $$(date +%s) - start )); \
+	    status=$$(cat $$dir/status 2> /dev/null | awk '{print $$1}'); \
+	    engine=$$(sed -n 's/.*summary: engine_0 (\(.*\)) returned.*/\1/p' $$dir/logfile.txt 2> /dev/null | head -1); \
+	    case $$mode in \
+	      prove) reach="proved by induction";; \
+	      cover) reach="covered within depth $$depth";; \
+	      *) reach="depth $$depth";; \
+	    esac; \
+	    if [ "$$status" = PASS ]; then result=pass; else result="FAILED ($${status:-no status})"; failed=$$((failed + 1)); fi; \
+	    echo "formal: $$name$${task:+/$$task}, $${engine:-no engine}, $$reach, $${seconds} s, $$result"; \
+	  done; \
+	done; \
+	if [ $$proofs -eq 0 ]; then echo "formal: no proofs found"; exit 1; fi; \
+	if [ $$failed -ne 0 ]; then echo "formal: $$failed of $$proofs proofs failed, logs in $(FORMAL_DIR)"; exit 1; fi; \
+	echo "formal: all $$proofs proofs passed"
 
 # ---------------------------------------------------------------------------
 # Formatting and cleanup

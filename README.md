@@ -65,7 +65,7 @@ these need and runs the same command. Other targets:
 | `make detection` | The detection target through the model |
 | `make mutants` | Every row of the mutant table, each on a copy of the tree |
 | `make format-check` | Verible formatting of `rtl/` |
-| `make formal` | SymbiYosys proof that the frame sequencer ends every abort within its bound |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` and `dv/formal/*.sby` (about seven minutes) |
 
 ## Features
 
@@ -121,6 +121,6 @@ these need and runs the same command. Other targets:
 | Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
 | Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
 | Mutants M06 and M25 survive | Both change a reset value that is reloaded before use; their equivalence proofs did not finish. Of the other 28 rows, 24 are killed, M07 and M28 are proved equivalent and M20 and M30 are waived with reasons (`dv/mutants/mutants.csv`). `make mutants` therefore fails and is not run by `.ci/run` yet, so the units' share of the mutants has not joined CI |
-| `make coverage` not provided, `make formal` covers one property | No coverage run. The only proof is the sequencer's abort bound, which is not part of `make ci` |
+| `make coverage` not provided; aligner proofs bounded | No coverage run. `make formal` proves buffer ownership of `hr_frame_seq` unbounded, but the aligner's fragment-map and ring-slot properties only to 24 and 21 cycles, which no good fragment outlasts, and the lane readout not at all (`doc/test_plan.rst`) |
 | `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
 | Design-review findings 7, 8 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
