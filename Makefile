@@ -133,6 +133,9 @@ VERILATOR_TEST_FLAGS := --cc --exe --build --assert --x-assign unique --x-initia
 	--prefix Vtb --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/unit/common
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
+# Options added to every test build, called with the build's top module as the argument
+EXTRA_VERILATOR_FLAGS ?=
+
 # Cache compiled objects when ccache is present
 # Every build compiles the same Verilator runtime, which is most of its compile time.
 ifneq ($(shell command -v ccache 2> /dev/null),)
@@ -165,7 +168,7 @@ $(TEST_DIR)/$(1)/$(2)/obj/Vtb: $(RTL_SOURCES) $$($(1)_CPP) $$($(1)_SOURCES) dv/u
 	@mkdir -p $(TEST_DIR)/$(1)/$(2)
 	@echo "build: $(1)/$(2)"
 	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TEST_DIR)/$(1)/$(2)/obj -o Vtb \
-		--top-module $$($(1)_TOP) $$($(1)_FLAGS) $$($(1)_FLAGS_$(2)) \
+		--top-module $$($(1)_TOP) $$($(1)_FLAGS) $$($(1)_FLAGS_$(2)) $$(call EXTRA_VERILATOR_FLAGS,$$($(1)_TOP)) \
 		-f $(RTL_LIST) -f $(SVA_LIST) $$($(1)_SOURCES) $$(abspath $$($(1)_CPP)) \
 		> $(TEST_DIR)/$(1)/$(2)/build.log 2>&1 \
 		|| { echo "build: $(1)/$(2) FAILED, see $(TEST_DIR)/$(1)/$(2)/build.log"; \
@@ -242,6 +245,31 @@ FORCE:
 # Run every row of dv/mutants/mutants.csv on its own copy under build/mutants
 mutants:
 	@python3 scripts/mutants.py run -j $(JOBS)
+
+# ---------------------------------------------------------------------------
+# Coverage
+
+.PHONY: coverage
+
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# Line, branch and cover-point counters, written by a final block bound into the top of each build
+COVERAGE_VERILATOR_FLAGS = --coverage-line --coverage-user +define+HR_COVERAGE_TOP=$$(1) \
+	dv/coverage/hr_coverage_dump.sv $(CURDIR)/dv/coverage/hr_coverage_dump.cpp
+
+# Every Verilator run of make test writes one file; the model self-tests write none
+COVERAGE_DATS = $(patsubst $(BUILD_DIR)/%/status,$(COVERAGE_DIR)/%/coverage.dat,\
+	$(filter-out $(TEST_DIR)/model/%,$(TEST_STATUS)))
+
+# Run make test in its own build folder, then merge and check the counts even when a test failed
+coverage:
+	@rm -f $(COVERAGE_DATS)
+	@$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) JOBS=$(JOBS) \
+	  EXTRA_VERILATOR_FLAGS='$(COVERAGE_VERILATOR_FLAGS)'; tests=$$?; \
+	$(PYTHON) scripts/coverage.py --merged $(COVERAGE_DIR)/merged.dat \
+	  --exclusions dv/coverage_exclusions.txt $(COVERAGE_DATS) || exit 1; \
+	[ $$tests -eq 0 ] || { echo "coverage: figures above are complete, but make test failed"; exit 1; }
 
 # ---------------------------------------------------------------------------
 # Formatting and cleanup

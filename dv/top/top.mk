@@ -31,7 +31,7 @@ $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 	@mkdir -p $(TOP_BUILD_DIR)
 	@echo "build: top"
 	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_BUILD_DIR)/obj -o Vtb \
-		--top-module hr_top -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
+		--top-module hr_top $(call EXTRA_VERILATOR_FLAGS,hr_top) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
 		$(TOP_DESIGN) $(abspath $(TOP_CPP)) > $(TOP_BUILD_DIR)/build.log 2>&1 \
 		|| { echo "build: top FAILED, see $(TOP_BUILD_DIR)/build.log"; \
 		     grep -E '%(Error|Warning)|error:' $(TOP_BUILD_DIR)/build.log | head -20; exit 1; }

@@ -19,3 +19,8 @@ rtl/sva/hr_mem_port_chk.sv
 rtl/sva/hr_regs_chk.sv
 rtl/sva/hr_frame_seq_chk.sv
 rtl/sva/hr_top_bind.sv
+rtl/sva/hr_frame_seq_cover.sv
+rtl/sva/hr_aligner_builder_cover.sv
+rtl/sva/hr_mem_port_cover.sv
+rtl/sva/hr_report_source_cover.sv
+rtl/sva/hr_cover_bind.sv

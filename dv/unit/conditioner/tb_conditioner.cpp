@@ -40,6 +40,8 @@ class Bench {
         checker_("conditioner", kCycleLimit),
         random_(ingest::stimulus_seed(0x434f4e44)) {}
 
+  ~Bench() { top_->final(); }
+
   int run() {
     reset();
 

@@ -74,6 +74,8 @@ class Bench {
         checker_("ingest_chain", kCycleLimit),
         random_(ingest::stimulus_seed(0x494e4743)) {}
 
+  ~Bench() { top_->final(); }
+
   int run() {
     reset();
     checker_.progress("load both banks of both tables");

@@ -40,6 +40,8 @@ class Bench {
         checker_("range_fft", kCycleLimit),
         random_(ingest::stimulus_seed(0x52414e47)) {}
 
+  ~Bench() { top_->final(); }
+
   int run() {
     reset();
     const Phase phases[] = {

@@ -1,0 +1,29 @@
+// Aligner close cover points
+
+module hr_aligner_builder_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic close_fire,
+    input logic close_opened,
+    input logic close_ended,
+    input logic close_timer_expired,
+    input logic force_close,
+    input logic frame_expired
+);
+
+  logic close_by_header;
+
+  assign close_by_header = close_opened && close_ended || force_close;
+
+  // An opened chirp closed by its chirp timer
+  c_chirp_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  close_fire && close_opened && close_timer_expired && !close_by_header &&
+                  !frame_expired);
+
+  // A chirp closed by the frame-end timer
+  c_frame_end_close :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  close_fire && frame_expired && !close_by_header);
+
+endmodule
