@@ -105,6 +105,68 @@ review-4, ingress-faults, mem-error and latency) compare the range cube, the
 Doppler output and the detection list with the model and check ownership of
 every memory access.
 
+Coverage
+--------
+
+``make coverage`` builds every unit test variant and the top-level cases of
+``make test`` again in ``build/coverage`` with Verilator line and user
+coverage, runs them, merges their counts with ``verilator_coverage`` and
+prints the line and branch figures of every file and folder under ``rtl/``.
+A branch is an ``if`` or ``else`` arm, an ``else if`` arm or a ``case`` item.
+Counts from every build and instance of a module add up, so a line counts as
+hit when any test reaches it. The target fails when either total is below
+90 %, when a cover point below is missed, when a run wrote no counts, when an
+exclusion matches nothing or when a file of ``rtl/hr.f`` has no counts and no
+exclusion.
+
+The exclusions, each with its reason, are listed in
+``dv/coverage_exclusions.txt``. The bound checkers in ``rtl/sva/`` are
+verification code and are left out of the figures. Their cover points are
+counted on their own.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in the cover checkers of
+``rtl/sva/``, bound by ``rtl/sva/hr_cover_bind.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Event
+   * - ``c_both_contexts_open``
+     - ``hr_frame_seq_cover``
+     - Both ingest contexts open at once
+   * - ``c_chirp_timeout``
+     - ``hr_aligner_builder_cover``
+     - An opened chirp closed by its chirp timer, with fragments missing
+   * - ``c_frame_end_close``
+     - ``hr_aligner_builder_cover``
+     - A chirp closed by the frame-end timer
+   * - ``c_tag_readable_at_close``
+     - ``hr_mem_port_cover``
+     - A tag whose write responses all returned before its close, so that it
+       becomes readable at the close
+   * - ``c_tag_readable_at_response``
+     - ``hr_mem_port_cover``
+     - A closed tag that becomes readable at its last write response
+   * - ``c_abort_reads_outstanding``
+     - ``hr_mem_port_cover``
+     - Abort while reads are outstanding
+   * - ``c_write_error``
+     - ``hr_mem_port_cover``
+     - An error response to a write
+   * - ``c_list_overflow``
+     - ``hr_report_source_cover``
+     - A detection record past the list capacity
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+Not measured yet.
+
 Cases not yet built
 -------------------
 

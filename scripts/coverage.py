@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+# Coverage figures of the RTL
+
+import argparse
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+
+TARGET = 90.0
+BRANCH_LINE_KINDS = ("case", "elsif")
+FILE_LIST = "rtl/hr.f"
+
+
+def fail(message):
+    print(f"coverage: FAIL {message}")
+    sys.exit(1)
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path) as file:
+        for number, text in enumerate(file, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            match = re.fullmatch(r"(\S+?)(?::(\d+)(?:-(\d+))?)?\s+(\S.*)", text.strip())
+            if not match:
+                fail(f"{path}:{number}: expected a file or line range and a reason")
+            first, last = (int(match[2]), int(match[3] or match[2])) if match[2] else (0, sys.maxsize)
+            exclusions.append({"pattern": match[1], "first": first, "last": last, "used": False})
+    return exclusions
+
+
+def excluded(exclusions, name, line):
+    for exclusion in exclusions:
+        if fnmatch.fnmatch(name, exclusion["pattern"]) and exclusion["first"] <= line <= exclusion["last"]:
+            exclusion["used"] = True
+            return True
+    return False
+
+
+def span_lines(point):
+    lines = {int(point["l"])}
+    for part in filter(None, point.get("S", "").split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--merged", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("dats", nargs="+")
+    args = parser.parse_args()
+
+    # Merge the runs, each of which must have written its counts
+    missing = [dat for dat in args.dats if not os.path.isfile(dat)]
+    if missing:
+        print("\n".join(f"coverage: missing {dat}" for dat in missing))
+        fail(f"{len(missing)} of {len(args.dats)} runs wrote no counts")
+    print(f"coverage: merging {len(args.dats)} runs into {args.merged}")
+    tool = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
+    if subprocess.run([tool, "--write", args.merged] + args.dats).returncode != 0:
+        fail("verilator_coverage could not merge the runs")
+
+    # Read every point, keyed without its instance so that all builds and instances add up
+    lines, branches, covers = defaultdict(int), defaultdict(int), defaultdict(int)
+    with open(args.merged, encoding="utf-8", errors="replace") as file:
+        for number, text in enumerate(file, 1):
+            match = re.fullmatch(r"C '(.*)' (\d+)\n?", text)
+            if number == 1 and text.startswith("# SystemC::Coverage-3"):
+                continue
+            if not match:
+                fail(f"{args.merged}:{number}: unparsed line")
+            point = dict(item.split("\x02", 1) for item in match[1].split("\x01") if item)
+            if not {"f", "l", "t"} <= point.keys() or point["t"] not in ("line", "branch", "user"):
+                fail(f"{args.merged}:{number}: unexpected point {point}")
+            name = os.path.relpath(point["f"]).replace(os.sep, "/")
+            count = int(match[2])
+            if not name.startswith("rtl/"):
+                continue
+            if point["t"] == "user":
+                covers[(name, point.get("o", ""))] += count
+                continue
+            for line in span_lines(point):
+                lines[(name, line)] += count
+            if point["t"] == "branch" or point.get("o") in BRANCH_LINE_KINDS:
+                branches[(name, int(point["l"]), point.get("n"), point.get("o"))] += count
+
+    # Drop the excluded lines and branches, and require counts in every other listed file
+    exclusions = read_exclusions(args.exclusions)
+    lines = {key: count for key, count in lines.items() if not excluded(exclusions, *key[:2])}
+    branches = {key: count for key, count in branches.items() if not excluded(exclusions, *key[:2])}
+    with open(FILE_LIST) as file:
+        listed = [text.strip() for text in file if text.strip().endswith(".sv")]
+    measured = {key[0] for key in list(lines) + list(branches)}
+    unmeasured = [name for name in listed if name not in measured and not excluded(exclusions, name, 0)]
+
+    # Print the figures per unit folder and per file
+    figures = defaultdict(lambda: [0, 0, 0, 0])
+    for column, points in ((0, lines), (2, branches)):
+        for key, count in points.items():
+            for scope in (key[0], os.path.dirname(key[0]) + "/", "total"):
+                figures[scope][column] += count > 0
+                figures[scope][column + 1] += 1
+    print(f"{'':40} {'lines':>20} {'branches':>20}")
+    order = lambda scope: (scope == "total", os.path.dirname(scope.rstrip("/")), not scope.endswith("/"), scope)
+    for scope in sorted(figures, key=order):
+        line_hit, line_total, branch_hit, branch_total = figures[scope]
+        label = scope if scope.endswith("/") or scope == "total" else "  " + os.path.basename(scope)
+        print(f"{label:40} {line_hit:6} /{line_total:6} {percent(line_hit, line_total):5.1f}%"
+              f" {branch_hit:6} /{branch_total:6} {percent(branch_hit, branch_total):5.1f}%")
+
+    # List the cover points
+    print("cover points:")
+    for (name, label), count in sorted(covers.items()):
+        print(f"  {label:32} {os.path.basename(name):32} {count:10} {'hit' if count else 'MISSED'}")
+
+    # Judge the totals, the cover points and the exclusion list
+    errors = [f"exclusion {item['pattern']} matches nothing" for item in exclusions if not item["used"]]
+    errors += [f"no counts in {name}" for name in unmeasured]
+    errors += [f"cover point {label} missed" for (_, label), count in sorted(covers.items()) if not count]
+    if not covers:
+        errors.append("no cover points found")
+    line_hit, line_total, branch_hit, branch_total = figures["total"]
+    for kind, hit, total in (("lines", line_hit, line_total), ("branches", branch_hit, branch_total)):
+        if percent(hit, total) < TARGET:
+            errors.append(f"{kind} {percent(hit, total):.1f}% below {TARGET:.0f}%")
+    for error in errors:
+        print(f"coverage: {error}")
+    if errors:
+        fail(f"{len(errors)} shortfalls")
+    print("coverage: PASS")
+
+
+if __name__ == "__main__":
+    main()
