@@ -255,7 +255,10 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # Line, branch and cover-point counters, written by a final block bound into the top of each build
+# The hr_top build compiles without optimization, because gcc spends over 20 minutes at -O1 on
+# its coverage registration, a single function of about 33,000 calls.
 COVERAGE_VERILATOR_FLAGS = --coverage-line --coverage-user +define+HR_COVERAGE_TOP=$$(1) \
+	$$(if $$(filter hr_top,$$(1)),-CFLAGS -O0) \
 	dv/coverage/hr_coverage_dump.sv $(CURDIR)/dv/coverage/hr_coverage_dump.cpp
 
 # Every Verilator run of make test writes one file; the model self-tests write none

@@ -10,7 +10,7 @@ import sys
 from collections import defaultdict
 
 TARGET = 90.0
-BRANCH_LINE_KINDS = ("case", "elsif")
+BRANCH_KINDS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
 FILE_LIST = "rtl/hr.f"
 
 
@@ -80,19 +80,20 @@ def main():
             if not match:
                 fail(f"{args.merged}:{number}: unparsed line")
             point = dict(item.split("\x02", 1) for item in match[1].split("\x01") if item)
-            if not {"f", "l", "t"} <= point.keys() or point["t"] not in ("line", "branch", "user"):
+            if not {"f", "l", "t", "o"} <= point.keys() or point["t"] not in ("line", "branch", "user") or \
+                    point["t"] != "user" and point["o"] not in BRANCH_KINDS + ("block",):
                 fail(f"{args.merged}:{number}: unexpected point {point}")
             name = os.path.relpath(point["f"]).replace(os.sep, "/")
             count = int(match[2])
             if not name.startswith("rtl/"):
                 continue
             if point["t"] == "user":
-                covers[(name, point.get("o", ""))] += count
+                covers[(name, point["o"])] += count
                 continue
             for line in span_lines(point):
                 lines[(name, line)] += count
-            if point["t"] == "branch" or point.get("o") in BRANCH_LINE_KINDS:
-                branches[(name, int(point["l"]), point.get("n"), point.get("o"))] += count
+            if point["o"] in BRANCH_KINDS:
+                branches[(name, int(point["l"]), point.get("n"), point["o"])] += count
 
     # Drop the excluded lines and branches, and require counts in every other listed file
     exclusions = read_exclusions(args.exclusions)
@@ -111,8 +112,8 @@ def main():
                 figures[scope][column] += count > 0
                 figures[scope][column + 1] += 1
     print(f"{'':40} {'lines':>20} {'branches':>20}")
-    order = lambda scope: (scope == "total", os.path.dirname(scope.rstrip("/")), not scope.endswith("/"), scope)
-    for scope in sorted(figures, key=order):
+    folder = lambda scope: scope if scope.endswith("/") else os.path.dirname(scope) + "/"
+    for scope in sorted(figures, key=lambda scope: (scope == "total", folder(scope), scope != folder(scope), scope)):
         line_hit, line_total, branch_hit, branch_total = figures[scope]
         label = scope if scope.endswith("/") or scope == "total" else "  " + os.path.basename(scope)
         print(f"{label:40} {line_hit:6} /{line_total:6} {percent(line_hit, line_total):5.1f}%"
