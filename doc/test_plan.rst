@@ -53,7 +53,12 @@ Unit tests
    * - ``conditioner``
      - ``hr_conditioner``
      - Bit-exact against the model with random tables in both banks, two
-       contexts, table reads through the table port
+       contexts, table reads through the table port, the interference
+       detector at its edges (bursts at the first and last sample, tapers
+       of two bursts overlapping, ratio 0, 1 and 255, tc 0 and 15,
+       ``ADC_LEVEL`` 1 and 32,768, detector off in one context) and with
+       random settings, flagged-sample counts, two samples per cycle with
+       the detector on, a flush in mid-channel
    * - ``range_fft``
      - ``hr_range_fft``
      - Both paths at 16 to 1,024 points, schedules, gaps and output stalls
@@ -61,6 +66,14 @@ Unit tests
      - Conditioner, range FFT and cube writer
      - DRAM image bit-exact over eleven frames of two contexts, skipped
        channels writing nothing, tag close after the last row command
+   * - ``cube_writer``
+     - ``hr_cube_writer`` (raw capture)
+     - Raw region bit-exact against an image built from the samples sent, at
+       N of 16 to 1,024, with zero rows for missing MMICs and empty chirps,
+       16 captures at full lane rate without loss, two frames overlapping,
+       truncation under memory stalls matching ``RAW_STATUS`` and the
+       header bit, the raw tag closed per frame, an abort in mid-capture, a
+       flush with cube rows and cut channels held, idle lanes after it
    * - ``doppler``
      - ``hr_doppler``
      - Doppler output, map and addresses bit-exact at D of 16, 64 and 256
@@ -104,6 +117,55 @@ The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, ingress-faults, mem-error and latency) compare the range cube, the
 Doppler output and the detection list with the model and check ownership of
 every memory access.
+
+The full-size cases run the same checks at the product's sizes. In
+``make test`` they run in short forms: ``full-array-short`` (12 TX, 192
+channels, a 128-point azimuth grid, a 16-row antenna table with two channels
+on one grid point and a detection in every range group), ``full-range``
+(1,024-sample chirps, 512 kept bins), ``full-doppler`` (D = 256),
+``full-list`` (a list filled to its 4,096 records with records dropped),
+``full-steady-short`` (three frames back to back at full duty, none skipped)
+and ``sustained-short``. The long forms have their own targets:
+``make full`` runs ``full-array`` (N = K = 512, D = 64, a 25 MB cube) and
+``full-steady`` (four frames of 1,024 chirps of 256 samples at D = 256, back
+to back at full duty).
+
+Targets
+-------
+
+Each target of the requirements has its own make target, which prints its
+figures as it runs. ``dv/top/README.rst`` gives the method of each. The
+fixed-point side of the accuracy and detection runs is the bit-exact C++
+model, not the design. The top-level cases check that the design matches
+the model bit for bit, and ``accuracy-rtl`` runs the first accuracy scene
+through the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Make target
+     - Run
+   * - Sustained ingest
+     - ``make sustained``
+     - 64 chirps of 512 samples at K = 512 and 25 Msample/s at full duty,
+       25 % grant, 144-cycle latency, the previous frame's post stage
+       running throughout. ``tready`` must never be low, no chirp may be
+       missing, and the run prints the worst ``SKID_HIGH_WATER`` and the
+       W-beat share of each requester
+   * - Frame latency
+     - ``make latency``
+     - ``latency`` and ``latency-rows`` (a 16-row antenna table and the
+       512 detections in the last three range groups)
+   * - Accuracy
+     - ``make accuracy``
+     - 48 targets from 10 to 60 dB in eight scenes of three noise
+       realizations, the bit-exact model against a float64 chain written
+       from the processing steps, and one scene through the design
+   * - Detection
+     - ``make detection``
+     - 750 targets at 15 dB range-Doppler SNR per channel in 25 scenes
+       through the model, every miss printed
 
 Coverage
 --------
@@ -191,14 +253,6 @@ known-issues list of the README.
      - The next frame bit-exact, no stale response accepted
    * - Abort in mid-ingest and mid-post, then a clean frame
      - Every buffer free, ring empty, the next frame bit-exact
-   * - Sustained ingest: 64 chirps of 512 samples at full duty, K = 512,
-       25 % grant, previous frame's post stage running
-     - No dropped chirp, no skid FIFO full
-   * - Frame latency with a 16-row antenna table and the detections in the
-       last three range groups
-     - At most 750,000 cycles
-   * - Steady-state frames of 1,024 chirps of 256 samples at D = 256
-     - No frame skipped
    * - A write error in mid-frame followed by a clean frame, statistics
        block and logs read back
      - First frame flagged, second clean

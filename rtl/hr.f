@@ -27,12 +27,17 @@ rtl/ingest/hr_aligner_readout.sv
 rtl/ingest/hr_aligner_skew.sv
 rtl/ingest/hr_aligner.sv
 rtl/ingest/hr_frag_map.sv
+rtl/ingest/hr_conditioner_detect.sv
 rtl/ingest/hr_conditioner_lane.sv
 rtl/ingest/hr_conditioner.sv
 rtl/ingest/hr_range_fft_path.sv
 rtl/ingest/hr_range_fft.sv
+rtl/ingest/hr_cube_writer_raw_pkg.sv
+rtl/ingest/hr_cube_writer_raw_lane.sv
+rtl/ingest/hr_cube_writer_raw.sv
 rtl/ingest/hr_cube_writer_path.sv
 rtl/ingest/hr_cube_writer.sv
+rtl/post/hr_write_fence.sv
 rtl/post/hr_doppler_pkg.sv
 rtl/post/hr_doppler_reader.sv
 rtl/post/hr_doppler_window.sv

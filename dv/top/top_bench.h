@@ -34,12 +34,16 @@ class Bench {
   uint32_t apb_read(uint16_t address, bool expect_error = false);
   void apb_write(uint16_t address, uint32_t data, bool expect_error = false, uint8_t strobe = 0xF);
 
+  // Register read that returns PSLVERR to the caller instead of checking it
+  uint32_t apb_read_response(uint16_t address, bool *error);
+
   AxiMemory &memory() { return memory_; }
   FrameTracker &tracker() { return tracker_; }
   TimingDriver &timing() { return timing_; }
   MmicDriver &mmic(uint32_t port) { return *mmics_[port]; }
 
   void on_pulse(std::function<void(const PulseEvent &, uint64_t)> handler) { pulse_handler_ = std::move(handler); }
+  void on_cycle(std::function<void(uint64_t)> handler) { cycle_handler_ = std::move(handler); }
 
  private:
   static constexpr uint64_t kApbTimeout = 1000;
@@ -56,6 +60,7 @@ class Bench {
   std::array<std::unique_ptr<MmicDriver>, 4> mmics_;
   std::array<StreamPins, 4> pins_;
   std::function<void(const PulseEvent &, uint64_t)> pulse_handler_;
+  std::function<void(uint64_t)> cycle_handler_;
   uint64_t cycle_ = 0;
   uint64_t release_cycle_ = 0;
   uint64_t ready_delay_ = 0;

@@ -91,6 +91,8 @@ bind hr_aligner hr_aligner_chk #(
 bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .flush           (flush),
+    .ctx_info        (ctx_info),
     .lane_in_valid   (lane_in_valid),
     .lane_in_ready   (lane_in_ready),
     .lane_in         (lane_in),
@@ -101,7 +103,15 @@ bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
     .table_req_valid (table_req_valid),
     .table_req_ready (table_req_ready),
     .table_req       (table_req),
-    .table_rsp_valid (table_rsp_valid)
+    .table_rsp_valid (table_rsp_valid),
+    .flag_event      (flag_event),
+    .flag_adc_event  (flag_adc_event),
+    .skid_push       ({g_lane[1].u_lane.u_out_skid.in_valid && g_lane[1].u_lane.enable,
+                       g_lane[0].u_lane.u_out_skid.in_valid && g_lane[0].u_lane.enable}),
+    .skid_item       ({g_lane[1].u_lane.skid_in, g_lane[0].u_lane.skid_in}),
+    .detect_push     ({g_lane[1].u_lane.u_detect.push, g_lane[0].u_lane.u_detect.push}),
+    .detect_pop      ({g_lane[1].u_lane.u_detect.pop, g_lane[0].u_lane.u_detect.pop}),
+    .detect_fill     ({g_lane[1].u_lane.u_detect.fill_q, g_lane[0].u_lane.u_detect.fill_q})
 );
 
 // Range FFT paths
@@ -109,7 +119,8 @@ bind hr_range_fft_path hr_range_fft_chk #(
     .COUNT_WIDTH($bits(started_q))
 ) u_range_fft_chk (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (path_rst_n && !flush),
+    .flush          (flush),
     .lane_in_valid  (lane_in_valid),
     .lane_in_ready  (lane_in_ready),
     .lane_in        (lane_in),
@@ -146,6 +157,31 @@ bind hr_cube_writer hr_cube_writer_chk u_cube_writer_chk (
     .beat_push_ready({g_path[1].u_path.beat_push_ready, g_path[0].u_path.beat_push_ready}),
     .half_free      ({g_path[1].u_path.half_free_q, g_path[0].u_path.half_free_q}),
     .half_full      ({g_path[1].u_path.half_full_q, g_path[0].u_path.half_full_q})
+);
+
+// Raw capture writer
+bind hr_cube_writer_raw hr_cube_writer_raw_chk u_cube_writer_raw_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_cmd_valid   (wr_cmd_valid),
+    .wr_cmd_ready   (wr_cmd_ready),
+    .wr_cmd         (wr_cmd),
+    .wr_beat_valid  (wr_beat_valid),
+    .wr_beat_ready  (wr_beat_ready),
+    .wr_beat        (wr_beat),
+    .tag_close_valid(tag_close_valid),
+    .tag_open       (tag_open),
+    .tag_readable   (tag_readable),
+    .grant          (grant),
+    .waiting        (state_q == IssueWait),
+    .burst_active   (burst_active_q),
+    .buffer_done    (buffer_done),
+    .beat_push      ({g_lane[1].u_lane.beat_push, g_lane[0].u_lane.beat_push}),
+    .beat_push_ready({g_lane[1].u_lane.beat_push_ready, g_lane[0].u_lane.beat_push_ready}),
+    .data_push      ({g_lane[1].u_lane.u_data_fifo.push_valid, g_lane[0].u_lane.u_data_fifo.push_valid}),
+    .data_push_ready({g_lane[1].u_lane.data_push_ready, g_lane[0].u_lane.data_push_ready}),
+    .zero_push      ({g_lane[1].u_lane.u_zero_fifo.push_valid, g_lane[0].u_lane.u_zero_fifo.push_valid}),
+    .zero_push_ready({g_lane[1].u_lane.zero_push_ready, g_lane[0].u_lane.zero_push_ready})
 );
 
 // Memory port
@@ -221,13 +257,13 @@ bind hr_mem_port hr_mem_port_chk u_mem_port_chk (
     .m_axi_rready      (m_axi_rready)
 );
 
-// Doppler engine
+// Doppler engine, checked outside aborts
 bind hr_doppler hr_doppler_chk #(
     .SLOT_WIDTH    (SlotWidth),
     .ACC_ADDR_WIDTH(Log2DopplerMax + 3)
 ) u_doppler_chk (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (frame_rst_n && !abort_active),
     .start             (start),
     .busy              (busy),
     .frame_done        (frame_done),
@@ -319,13 +355,14 @@ bind hr_cfar hr_cfar_chk u_chk (
     .engine_active    (engine_active)
 );
 
-// Angle engine
+// Angle engine, checked outside aborts
 bind hr_angle hr_angle_chk #(
     .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
 ) u_angle_chk (
     .clk                    (clk),
-    .rst_n                  (rst_n),
+    .rst_n                  (frame_rst_n && !abort_active),
     .start                  (start),
+    .abort_active           (abort_active),
     .busy                   (busy),
     .cfg_bank_va_cal        (cfg_bank_va_cal_q),
     .cfg_bank_antenna       (cfg_bank_antenna_q),
@@ -407,6 +444,7 @@ bind hr_report hr_report_chk u_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .start              (start),
+    .abort_active       (abort_active),
     .busy               (busy),
     .list_beat          (list_beat_q),
     .stats_beat         (stats_beat),
@@ -443,6 +481,9 @@ bind hr_frame_seq hr_frame_seq_chk u_chk (
     .frame_done    (frame_done_pulse),
     .abort_active  (abort_q),
     .abort_finish  (abort_finish),
+    .abort_done    (abort_done_q),
+    .mem_idle      (mem_idle),
+    .units_idle    (units_idle),
     .load          (load),
     .skip          (skip),
     .refuse        (refuse),

@@ -58,9 +58,14 @@ these need and runs the same command. Other targets:
 
 | Target | Runs |
 | --- | --- |
-| `make latency` | The frame-latency case of the top-level testbench (about three minutes) |
+| `make latency` | The frame-latency cases of the top-level testbench (about four minutes each on a busy machine) |
+| `make full` | The full-size runs: 12 TX at N = K = 512, and four frames of 1,024 chirps at D = 256 back to back |
+| `make sustained` | The sustained-ingest target (about five minutes) |
+| `make accuracy` | The accuracy target: model against a float64 chain, one scene through the design |
+| `make detection` | The detection target through the model |
 | `make mutants` | Every row of the mutant table, each on a copy of the tree |
 | `make format-check` | Verible formatting of `rtl/` |
+| `make formal` | SymbiYosys proof that the frame sequencer ends every abort within its bound |
 
 ## Features
 
@@ -86,31 +91,36 @@ these need and runs the same command. Other targets:
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
-| Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,619 cycles | `make latency` |
+| Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,702 cycles | `make latency` |
 | Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 | `make test` (`angle` unit test) |
 | Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.04 % with two-beat rows | `make test` (`mem_port` unit test) |
-| Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 99.2 % | `make test` (`doppler` unit test) |
-| Sustained ingest | no dropped chirp, no backpressure beyond the skid | not measured | none yet |
-| Accuracy and detection | 0.5 dB, 0.05 bin, 98 % | not measured | none yet |
+| Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 98.9 % | `make test` (`doppler` unit test) |
+| Doppler reads per range group at full size, V = 192, D = 64, 50 % grant, 144-cycle latency | compute rate | 97.0 % | `make full` (`full-array`) |
+| Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 567,985 cycles | `make latency` (`latency-rows`) |
+| Sustained ingest (16 RX at 25 Msample/s, 64 chirps of 512 samples at full duty, K = 512, 25 % grant, 144-cycle latency, previous frame's post running) | no dropped chirp, no backpressure beyond the 64-beat skid | no chirp missing, `tready` never low, worst skid occupancy 1 of 64 beats (`SKID_HIGH_WATER`); the cube writer took 56.1 % of the W beats (0.246 per cycle) | `make sustained` |
+| Steady-state frames, 1,024 chirps of 256 samples at D = 256, back to back at full duty | no frame skipped | four frames, none skipped, all bit-exact; each post stage 2.66 M cycles of the 3.81 M-cycle frame | `make full` (`full-steady`) |
+| Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB (model) | 0.5 dB or less | worst 0.470 dB, mean 0.398 dB | `make accuracy` |
+| Angle against the float model, same targets (model) | within 0.05 bin | 0.048 bin for the 45 targets of 13 dB and above, 0.117 bin worst at 10 to 12 dB | `make accuracy` |
+| Detection, 750 targets at 15 dB range-Doppler SNR per channel (model) | at least 98 % | 100 % (one-sided 95 % lower bound 99.60 %), no detection away from a target | `make detection` |
 | Clock on ASAP7 | 360 MHz | not measured | none yet |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| ADC-saturation and interference detection not built | Deferred to a later build; the specification defines it |
-| Raw-capture tap not built | Deferred; `RAW_STATUS` reads 0 and the raw writer port of the memory port is idle |
-| Flag words of the statistics block read 0 | Words 26, 27 and 49 to 52 count the conditioner's flag events, which stay tied low until the detector is built |
-| Abort not built in the post units | Doppler, CFAR, angle and report writer have no abort input, so an abort during post is not expected to finish cleanly; untested at the top |
+| ADC-saturation and interference detection and raw capture checked only in unit tests | No top-level case runs them yet; the detector's flag pulses reach `hr_top` but not the statistics block |
+| Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early |
 | Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
-| Sustained-ingest, accuracy and detection targets not measured | Their runs are not built (`doc/test_plan.rst`) |
-| Frame latency with a 16-row antenna table not run | Design-review finding 10; the angle unit test measures 256 cycles per detection with such a table |
+| Angle more than 0.05 bin from the float model for targets of 10 to 12 dB | `make accuracy` measured 0.117 bin (elevation) at worst, for 3 of 48 targets; targets of 13 dB and above stay within 0.048 bin. The float angle chain fed with the model's own 16-bit Doppler output differs from the record by 0.109 bin for the worst target, so the angle engine's 16-bit steps cause most of it. With `ACCURACY_ARGS=--noise 6` (4.1 LSB of noise in the Doppler output) the worst is 0.087 bin |
+| SNR loss near the limit, and larger beside a strong target | `make accuracy` measured 0.470 dB at worst and 0.398 dB on average with the noise at 2.75 LSB in the Doppler output (0.22 dB at worst with `ACCURACY_ARGS=--noise 6`). The rounding of the range window near its ends, where a sample times the window falls below one LSB, leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with a 60 dB and a 36.6 dB target in the same Doppler bin, the weaker one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart, so this case is not part of the measured figure |
+| Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model; `accuracy-rtl` runs one accuracy scene through the design and matches the model |
+| Detection at 15 dB read as the SNR per virtual channel | The requirement does not say whether 15 dB includes the gain of the 64 channels. Read as 15 dB after that gain (about -3 dB per channel), the model with the ordinary CFAR offsets of 2 octaves detects 0 of the 750 targets (`accuracy.py detection --snr -3.06`) |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse (`make build/test/cfar/full/status`). The readout passes over a 16-bin segment without a detection in one cycle but reads the others at two cells per cycle, so with one range group (K = 16) and a detection in most segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds; it reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
 | Range FFT saturation events near a frame boundary may be charged to the neighbouring frame | The range FFT raises them inside the transform without a context, so they are charged to the context last seen at its output (statistics words 24 and 47, header word 8); calibration and cube-conversion events carry their own context |
 | Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
 | Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
 | Mutants M06 and M25 survive | Both change a reset value that is reloaded before use; their equivalence proofs did not finish. Of the other 28 rows, 24 are killed, M07 and M28 are proved equivalent and M20 and M30 are waived with reasons (`dv/mutants/mutants.csv`). `make mutants` therefore fails and is not run by `.ci/run` yet, so the units' share of the mutants has not joined CI |
-| `make coverage` and `make formal` not provided | No coverage run and no SymbiYosys proof yet |
+| `make coverage` not provided, `make formal` covers one property | No coverage run. The only proof is the sequencer's abort bound, which is not part of `make ci` |
 | `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
-| Design-review findings 5, 7, 8, 9, 10 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
+| Design-review findings 7, 8 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
