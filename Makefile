@@ -281,7 +281,7 @@ coverage:
 	@rm -f $(COVERAGE_DATS)
 	@$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) JOBS=$(JOBS) \
 	  EXTRA_VERILATOR_FLAGS='$(COVERAGE_VERILATOR_FLAGS)'; tests=$$?; \
-	$(PYTHON) scripts/coverage.py --merged $(COVERAGE_DIR)/merged.dat \
+	VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) $(PYTHON) scripts/coverage.py --merged $(COVERAGE_DIR)/merged.dat \
 	  --exclusions dv/coverage_exclusions.txt $(COVERAGE_DATS) || exit 1; \
 	[ $$tests -eq 0 ] || { echo "coverage: figures above are complete, but make test failed"; exit 1; }
 

@@ -174,9 +174,11 @@ Coverage
 ``make test`` again in ``build/coverage`` with Verilator line and user
 coverage, runs them, merges their counts with ``verilator_coverage`` and
 prints the line and branch figures of every file and folder under ``rtl/``.
-A branch is an ``if`` or ``else`` arm, an ``else if`` arm or a ``case`` item.
-Counts from every build and instance of a module add up, so a line counts as
-hit when any test reaches it. The target fails when either total is below
+A branch is an ``if`` or ``else`` arm, an ``else if`` arm, a ``case`` item or
+an arm of a ``?:`` operator in a procedural block. Verilator counts no
+continuous assignment, so a file made only of instances and assignments has no
+counts. Counts from every build and instance of a module add up, so a line
+counts as hit when any test reaches it. The target fails when either total is below
 90 %, when a cover point below is missed, when a run wrote no counts, when an
 exclusion matches nothing or when a file of ``rtl/hr.f`` has no counts and no
 exclusion.

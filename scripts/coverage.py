@@ -11,7 +11,6 @@ from collections import defaultdict
 
 TARGET = 90.0
 BRANCH_KINDS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
-FILE_LIST = "rtl/hr.f"
 
 
 def fail(message):
@@ -99,7 +98,7 @@ def main():
     exclusions = read_exclusions(args.exclusions)
     lines = {key: count for key, count in lines.items() if not excluded(exclusions, *key[:2])}
     branches = {key: count for key, count in branches.items() if not excluded(exclusions, *key[:2])}
-    with open(FILE_LIST) as file:
+    with open("rtl/hr.f") as file:
         listed = [text.strip() for text in file if text.strip().endswith(".sv")]
     measured = {key[0] for key in list(lines) + list(branches)}
     unmeasured = [name for name in listed if name not in measured and not excluded(exclusions, name, 0)]
@@ -128,15 +127,13 @@ def main():
     errors = [f"exclusion {item['pattern']} matches nothing" for item in exclusions if not item["used"]]
     errors += [f"no counts in {name}" for name in unmeasured]
     errors += [f"cover point {label} missed" for (_, label), count in sorted(covers.items()) if not count]
-    if not covers:
-        errors.append("no cover points found")
+    errors += [] if covers else ["no cover points found"]
     line_hit, line_total, branch_hit, branch_total = figures["total"]
     for kind, hit, total in (("lines", line_hit, line_total), ("branches", branch_hit, branch_total)):
         if percent(hit, total) < TARGET:
-            errors.append(f"{kind} {percent(hit, total):.1f}% below {TARGET:.0f}%")
-    for error in errors:
-        print(f"coverage: {error}")
+            errors.append(f"{kind} {percent(hit, total):.2f}% below {TARGET:.0f}%")
     if errors:
+        print("\n".join(f"coverage: {error}" for error in errors))
         fail(f"{len(errors)} shortfalls")
     print("coverage: PASS")
 

@@ -66,6 +66,7 @@ these need and runs the same command. Other targets:
 | `make mutants` | Every row of the mutant table, each on a copy of the tree |
 | `make format-check` | Verible formatting of `rtl/` |
 | `make formal` | SymbiYosys proof that the frame sequencer ends every abort within its bound |
+| `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`) |
 
 ## Features
 
