@@ -147,11 +147,13 @@ module tb_ingest_chain (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  /* verilator lint_off PINCONNECTEMPTY */
   hr_range_fft #(
       .LOG2_MAX(10)
   ) u_range_fft (
       .clk            (clk),
       .rst_n          (rst_n),
+      .flush          (1'b0),
       .ctx_info       (ctx_info),
       .lane_in_valid  (conditioned_valid),
       .lane_in_ready  (conditioned_ready),
@@ -159,8 +161,10 @@ module tb_ingest_chain (
       .range_out_valid(spectrum_valid),
       .range_out_ready(spectrum_ready),
       .range_out      (spectrum),
-      .sat_event_count(fft_saturation)
+      .sat_event_count(fft_saturation),
+      .idle           ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Raw capture has its own test, so its tap stays idle here
   /* verilator lint_off PINCONNECTEMPTY */
