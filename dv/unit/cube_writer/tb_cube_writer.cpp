@@ -65,6 +65,8 @@ class Bench {
  public:
   Bench() : top_(std::make_unique<Vtb>()), checker_("cube_writer", kCycleLimit), random_(ingest::stimulus_seed(0x52415743)) {}
 
+  ~Bench() { top_->final(); }
+
   int run() {
     reset();
 

@@ -39,7 +39,7 @@ a detection list. It runs on one clock at 360 MHz (ASAP7).
 | `dv/top/` | Top-level testbench: MMIC drivers, AXI memory model, scene generator |
 | `dv/mutants/` | Mutant table |
 | `dv/tests/` | Test inputs: `cases/` written by the project, `fixtures/` from elsewhere (both empty so far) |
-| `scripts/` | Twiddle table generator and the mutant script |
+| `scripts/` | Twiddle table generator, the mutant script and the coverage report |
 
 ## Building and testing
 
@@ -122,6 +122,8 @@ these need and runs the same command. Other targets:
 | Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
 | Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
 | Mutants M06 and M25 survive | Both change a reset value that is reloaded before use; their equivalence proofs did not finish. Of the other 28 rows, 24 are killed, M07 and M28 are proved equivalent and M20 and M30 are waived with reasons (`dv/mutants/mutants.csv`). `make mutants` therefore fails and is not run by `.ci/run` yet, so the units' share of the mutants has not joined CI |
-| `make coverage` not provided, `make formal` covers one property | No coverage run. The only proof is the sequencer's abort bound, which is not part of `make ci` |
+| `make formal` covers one property | The only proof is the sequencer's abort bound, which is not part of `make ci` |
+| Cover point `c_tag_readable_at_close` missed | `make coverage` measured 99.3 % of lines and 98.7 % of branches, but no test lets every write response of a tag return before its writer closes it, so the target fails on this cover point. `make coverage` is not run by `.ci/run` yet |
+| Branches of `hr_top_events.sv` at 82.3 % | 65 of 79 branches of the event collector are reached (`make coverage`); the total meets the 90 % target |
 | `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
 | Design-review findings 7, 8 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
