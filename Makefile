@@ -133,6 +133,9 @@ VERILATOR_TEST_FLAGS := --cc --exe --build --assert --x-assign unique --x-initia
 	--prefix Vtb --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/unit/common
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
+# Options added to every test build, called with the build's top module as the argument
+EXTRA_VERILATOR_FLAGS ?=
+
 # Cache compiled objects when ccache is present
 # Every build compiles the same Verilator runtime, which is most of its compile time.
 ifneq ($(shell command -v ccache 2> /dev/null),)
@@ -165,7 +168,7 @@ $(TEST_DIR)/$(1)/$(2)/obj/Vtb: $(RTL_SOURCES) $$($(1)_CPP) $$($(1)_SOURCES) dv/u
 	@mkdir -p $(TEST_DIR)/$(1)/$(2)
 	@echo "build: $(1)/$(2)"
 	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TEST_DIR)/$(1)/$(2)/obj -o Vtb \
-		--top-module $$($(1)_TOP) $$($(1)_FLAGS) $$($(1)_FLAGS_$(2)) \
+		--top-module $$($(1)_TOP) $$($(1)_FLAGS) $$($(1)_FLAGS_$(2)) $$(call EXTRA_VERILATOR_FLAGS,$$($(1)_TOP)) \
 		-f $(RTL_LIST) -f $(SVA_LIST) $$($(1)_SOURCES) $$(abspath $$($(1)_CPP)) \
 		> $(TEST_DIR)/$(1)/$(2)/build.log 2>&1 \
 		|| { echo "build: $(1)/$(2) FAILED, see $(TEST_DIR)/$(1)/$(2)/build.log"; \
@@ -289,6 +292,34 @@ formal:
 	if [ $$proofs -eq 0 ]; then echo "formal: no proofs found"; exit 1; fi; \
 	if [ $$failed -ne 0 ]; then echo "formal: $$failed of $$proofs proofs failed, logs in $(FORMAL_DIR)"; exit 1; fi; \
 	echo "formal: all $$proofs proofs passed"
+
+# ---------------------------------------------------------------------------
+# Coverage
+
+.PHONY: coverage
+
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# Line, branch and cover-point counters, written by a final block bound into the top of each build
+# The hr_top build compiles without optimization, because gcc spends over 20 minutes at -O1 on
+# its coverage registration, a single function of about 33,000 calls.
+COVERAGE_VERILATOR_FLAGS = --coverage-line --coverage-user +define+HR_COVERAGE_TOP=$$(1) \
+	$$(if $$(filter hr_top,$$(1)),-CFLAGS -O0) \
+	dv/coverage/hr_coverage_dump.sv $(CURDIR)/dv/coverage/hr_coverage_dump.cpp
+
+# Every Verilator run of make test writes one file; the model self-tests write none
+COVERAGE_DATS = $(patsubst $(BUILD_DIR)/%/status,$(COVERAGE_DIR)/%/coverage.dat,\
+	$(filter-out $(TEST_DIR)/model/%,$(TEST_STATUS)))
+
+# Run make test in its own build folder, then merge and check the counts even when a test failed
+coverage:
+	@rm -f $(COVERAGE_DATS)
+	@$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) JOBS=$(JOBS) \
+	  EXTRA_VERILATOR_FLAGS='$(COVERAGE_VERILATOR_FLAGS)'; tests=$$?; \
+	VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) $(PYTHON) scripts/coverage.py --merged $(COVERAGE_DIR)/merged.dat \
+	  --exclusions dv/coverage_exclusions.txt $(COVERAGE_DATS) || exit 1; \
+	[ $$tests -eq 0 ] || { echo "coverage: figures above are complete, but make test failed"; exit 1; }
 
 # ---------------------------------------------------------------------------
 # Formatting and cleanup

@@ -247,6 +247,149 @@ through the design.
      - 750 targets at 15 dB range-Doppler SNR per channel in 25 scenes
        through the model, every miss printed
 
+Coverage
+--------
+
+``make coverage`` builds every unit test variant and the top-level cases of
+``make test`` again in ``build/coverage`` with Verilator line and user
+coverage, runs them, merges their counts with ``verilator_coverage`` and
+prints the line and branch figures of every file and folder under ``rtl/``.
+A branch is an ``if`` or ``else`` arm, an ``else if`` arm, a ``case`` item or
+an arm of a ``?:`` operator in a procedural block. Verilator counts no
+continuous assignment, so a file made only of instances and assignments has no
+counts. Counts from every build and instance of a module add up, so a line
+counts as hit when any test reaches it. The target fails when either total is below
+90 %, when a cover point below is missed, when a run wrote no counts, when an
+exclusion matches nothing or when a file of ``rtl/hr.f`` has no counts and no
+exclusion.
+
+The exclusions, each with its reason, are listed in
+``dv/coverage_exclusions.txt``. The bound checkers in ``rtl/sva/`` are
+verification code and are left out of the figures. Their cover points are
+counted on their own.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in the cover checkers of
+``rtl/sva/``, bound by ``rtl/sva/hr_cover_bind.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Event
+   * - ``c_both_contexts_open``
+     - ``hr_frame_seq_cover``
+     - Both ingest contexts open at once
+   * - ``c_chirp_timeout``
+     - ``hr_aligner_builder_cover``
+     - An opened chirp closed by its chirp timer, with fragments missing
+   * - ``c_frame_end_close``
+     - ``hr_aligner_builder_cover``
+     - A chirp closed by the frame-end timer
+   * - ``c_tag_readable_at_close``
+     - ``hr_mem_port_cover``
+     - A tag whose write responses all returned before its close, so that it
+       becomes readable at the close
+   * - ``c_tag_readable_at_response``
+     - ``hr_mem_port_cover``
+     - A closed tag that becomes readable at its last write response
+   * - ``c_abort_reads_outstanding``
+     - ``hr_mem_port_cover``
+     - Abort while reads are outstanding
+   * - ``c_write_error``
+     - ``hr_mem_port_cover``
+     - An error response to a write
+   * - ``c_list_overflow``
+     - ``hr_report_source_cover``
+     - A detection record past the list capacity
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+These figures were measured by ``make coverage`` (``JOBS=2``), after the
+exclusions. The run took 22 minutes on a shared machine with most unit
+builds already in the compiler cache, and the top-level cases took most of
+it because the ``hr_top`` build runs without optimization. Every total meets
+the 90 % target. The branches of ``hr_top`` (``hr_top_events.sv``, 65 of 79)
+fall below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - Common library
+     - 772 of 775 (99.6 %)
+     - 510 of 513 (99.4 %)
+   * - ``hr_aligner``
+     - 685 of 690 (99.3 %)
+     - 262 of 266 (98.5 %)
+   * - ``hr_conditioner``
+     - 260 of 260 (100.0 %)
+     - 82 of 82 (100.0 %)
+   * - ``hr_cube_writer``
+     - 393 of 396 (99.2 %)
+     - 180 of 184 (97.8 %)
+   * - ``hr_frag_map``
+     - 24 of 24 (100.0 %)
+     - 11 of 11 (100.0 %)
+   * - ``hr_ingress``
+     - 260 of 260 (100.0 %)
+     - 95 of 95 (100.0 %)
+   * - ``hr_range_fft``
+     - 40 of 40 (100.0 %)
+     - 14 of 14 (100.0 %)
+   * - ``hr_angle``
+     - 669 of 672 (99.6 %)
+     - 278 of 283 (98.2 %)
+   * - ``hr_cfar``
+     - 498 of 499 (99.8 %)
+     - 199 of 200 (99.5 %)
+   * - ``hr_doppler``
+     - 487 of 487 (100.0 %)
+     - 212 of 212 (100.0 %)
+   * - ``hr_report``
+     - 232 of 232 (100.0 %)
+     - 110 of 111 (99.1 %)
+   * - ``hr_write_fence``
+     - 32 of 32 (100.0 %)
+     - 20 of 20 (100.0 %)
+   * - ``hr_frame_seq``
+     - 231 of 231 (100.0 %)
+     - 65 of 65 (100.0 %)
+   * - ``hr_mem_port``
+     - 205 of 205 (100.0 %)
+     - 134 of 134 (100.0 %)
+   * - ``hr_regs``
+     - 214 of 214 (100.0 %)
+     - 105 of 105 (100.0 %)
+   * - ``hr_top``
+     - 215 of 237 (90.7 %)
+     - 69 of 83 (83.1 %)
+   * - ``rtl/common/``
+     - 772 of 775 (99.6 %)
+     - 510 of 513 (99.4 %)
+   * - ``rtl/ingest/``
+     - 1,662 of 1,670 (99.5 %)
+     - 644 of 652 (98.8 %)
+   * - ``rtl/post/``
+     - 1,918 of 1,922 (99.8 %)
+     - 819 of 826 (99.2 %)
+   * - ``rtl/top/``
+     - 865 of 887 (97.5 %)
+     - 373 of 387 (96.4 %)
+   * - Total
+     - 5,217 of 5,254 (99.3 %)
+     - 2,346 of 2,378 (98.7 %)
+
+Every cover point was hit except ``c_tag_readable_at_close``. In no test do
+all write responses of a tag return before its writer closes the tag, so the
+close alone never makes a region readable.
+
 Formal proofs
 -------------
 
@@ -370,8 +513,3 @@ count only to find the frame's last chirp and the place of the next frame's
 chirps in the sequence, and frames of 2, 4 and 6 chirps start the next frame
 in each of the three ring slots. An unbounded proof of the map properties with
 ``abc pdr`` was stopped after 11 minutes without a result.
-
-Cases not yet built
--------------------
-
-Every case of the plan has a test.

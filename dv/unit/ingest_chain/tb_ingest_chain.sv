@@ -146,6 +146,7 @@ module tb_ingest_chain (
       .table_rsp_data (table_rsp_data)
   );
 
+  /* verilator lint_off PINCONNECTEMPTY */
   hr_range_fft #(
       .LOG2_MAX(10)
   ) u_range_fft (
