@@ -256,7 +256,7 @@ mutants:
 # proof never counts as passed.
 
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_FILES := $(wildcard formal/*.sby dv/formal/*.sby)
+FORMAL_FILES := $(wildcard dv/formal/*.sby)
 FORMAL_TIMEOUT ?= 600
 SBY ?= sby
 

@@ -393,18 +393,17 @@ close alone never makes a region readable.
 Formal proofs
 -------------
 
-``make formal`` runs every task of every ``formal/*.sby`` and
-``dv/formal/*.sby`` file with SymbiYosys and prints one line per proof with its engine, its depth or
+``make formal`` runs every task of every ``dv/formal/*.sby`` file with SymbiYosys and prints one line per proof with its engine, its depth or
 "proved by induction", and its run time. A counterexample, an error, a
 time-out or an undecided proof fails the target. Each harness in
-``formal/`` drives the unit from free inputs under assumptions and keeps
+``dv/formal/`` drives the unit from free inputs under assumptions and keeps
 shadow state of its own, and a cover task shows that the events the
 assertions talk about are reached. The same properties run in Verilator as
 concurrent assertions in ``rtl/sva/hr_aligner_map_chk.sv`` and
 ``rtl/sva/hr_frame_seq_owner_chk.sv``, which every unit test and top-level
 case that contains the unit compiles.
 
-The aligner harness (``formal/hr_aligner_formal.sv``) builds ``hr_aligner``
+The aligner harness (``dv/formal/hr_aligner_formal.sv``) builds ``hr_aligner``
 with ``NUM_MMIC`` = 2 and ``RANGE_LEN_MAX`` = 16, the shortest chirps the
 descriptor allows. It models the ingest contexts of the sequencer: frame
 starts, trigger counts, a free buffer choice, chirp timeouts of 0 to 31
@@ -420,7 +419,7 @@ every (chirp, MMIC) at once. Every payload sample carries the MMIC, context,
 frame parity and chirp of its fragment in its low bits. No abort is
 applied.
 
-The sequencer harness (``formal/hr_frame_seq_formal.sv``) leaves every input
+The sequencer harness (``dv/formal/hr_frame_seq_formal.sv``) leaves every input
 of ``hr_frame_seq`` free, including the descriptor words, the tag readable
 bits, the end-of-frame pulses, the idle flags and the completions of post,
 except that the ring producer stays within four entries of the consumer. Its

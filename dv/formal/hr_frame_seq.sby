@@ -21,8 +21,8 @@ opt -fast
 setundef -anyseq
 
 [files]
-../rtl/common/hr_pkg.sv
-../rtl/top/hr_frame_seq_check.sv
-../rtl/top/hr_frame_seq.sv
-../rtl/sva/hr_frame_seq_chk.sv
+../../rtl/common/hr_pkg.sv
+../../rtl/top/hr_frame_seq_check.sv
+../../rtl/top/hr_frame_seq.sv
+../../rtl/sva/hr_frame_seq_chk.sv
 hr_frame_seq_formal.sv

@@ -28,15 +28,15 @@ opt -fast
 setundef -anyseq
 
 [files]
-../rtl/common/hr_pkg.sv
-../rtl/common/hr_ram_sp.sv
-../rtl/common/hr_round_sat.sv
-../rtl/ingest/hr_aligner_pkg.sv
-../rtl/ingest/hr_aligner_port.sv
-../rtl/ingest/hr_aligner_bank.sv
-../rtl/ingest/hr_aligner_builder.sv
-../rtl/ingest/hr_aligner_skew.sv
-../rtl/ingest/hr_aligner_lane.sv
-../rtl/ingest/hr_aligner_readout.sv
-../rtl/ingest/hr_aligner.sv
+../../rtl/common/hr_pkg.sv
+../../rtl/common/hr_ram_sp.sv
+../../rtl/common/hr_round_sat.sv
+../../rtl/ingest/hr_aligner_pkg.sv
+../../rtl/ingest/hr_aligner_port.sv
+../../rtl/ingest/hr_aligner_bank.sv
+../../rtl/ingest/hr_aligner_builder.sv
+../../rtl/ingest/hr_aligner_skew.sv
+../../rtl/ingest/hr_aligner_lane.sv
+../../rtl/ingest/hr_aligner_readout.sv
+../../rtl/ingest/hr_aligner.sv
 hr_aligner_formal.sv

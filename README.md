@@ -65,7 +65,7 @@ these need and runs the same command. Other targets:
 | `make detection` | The detection target through the model |
 | `make mutants` | Every row of the mutant table, each on a copy of the tree |
 | `make format-check` | Verible formatting of `rtl/` |
-| `make formal` | SymbiYosys proofs of `formal/*.sby` and `dv/formal/*.sby` (about seven minutes) |
+| `make formal` | SymbiYosys proofs of `dv/formal/*.sby` (about seven minutes) |
 | `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`) |
 
 ## Features
