@@ -228,7 +228,7 @@ FORCE:
 
 .PHONY: mutants
 
-# Run every row of dv/mutants/mutants.csv on its own copy under build/mutants
+# Run every row of dv/mutants/mutants.csv on its own copy under build/mutants, sharing one ccache
 mutants:
 	@python3 scripts/mutants.py run -j $(JOBS)
 
