@@ -233,6 +233,26 @@ mutants:
 	@python3 scripts/mutants.py run -j $(JOBS)
 
 # ---------------------------------------------------------------------------
+# Synthesis
+#
+# The stock OpenROAD flow synthesizes the full build on ASAP7 under build/syn. The netlist is
+# then timed at the slow corner before placement, on data pins only because resets are not
+# buffered yet. SYN_TOP picks one unit as top for a quicker run.
+
+SYN_DIR := $(abspath $(BUILD_DIR))/syn
+SYN_TOP ?= hr_top
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	HR_ROOT=$(CURDIR) WORK_HOME=$(SYN_DIR) NUM_CORES=$(JOBS) DESIGN_NAME=$(SYN_TOP)
+
+.PHONY: synth
+synth:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
+	@mkdir -p $(SYN_DIR)
+	TMPDIR=/tmp $(SYN_FLOW) synth
+	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=hr_timing
+	python3 scripts/synth_report.py $(SYN_DIR) $(SYN_TOP)
+
+# ---------------------------------------------------------------------------
 # Formatting and cleanup
 
 format-check:
