@@ -163,6 +163,8 @@ def candidates(path):
 
 def command_draw(arguments):
     comments, rows = read_table()
+    if any(line.startswith(f"# Draw with seed {arguments.seed}:") for line in comments):
+        raise SystemExit(f"draw: seed {arguments.seed} was used before, pick a new one")
     taken = {(row["file"], row["old_text"]) for row in rows}
     files = sorted(path.relative_to(ROOT).as_posix() for path in (ROOT / "rtl").glob("*/*.sv"))
     pool = [item for path in files if unit_test(path) for item in candidates(path)
