@@ -11,6 +11,7 @@ SUMMARY_LINES = {
     "macro": re.compile(r"macro (\S+) (fake(?:ram7?|regfile)_(\d+)x(\d+))$"),
     "cells": re.compile(r"cells (\d+)$"),
     "area": re.compile(r"area ([\d.]+)$"),
+    "stage": re.compile(r"netlist (synthesized|buffered)$"),
     "wns": re.compile(r"worst slack max (-?[\d.]+)$"),
     "tns": re.compile(r"tns max (-?[\d.]+)$"),
 }
@@ -41,9 +42,9 @@ def read_summary(path):
                 break
         else:
             fail(f"{path.name}:{number}: unparsed line '{line}'")
-    for key in ("cells", "area", "wns", "tns"):
-        if len(found[key]) != 1:
-            fail(f"{path.name} has {len(found[key])} '{key}' lines, expected one")
+    for key, count in (("cells", 1), ("area", 1), ("stage", 2), ("wns", 2), ("tns", 2)):
+        if len(found[key]) != count:
+            fail(f"{path.name} has {len(found[key])} '{key}' lines, expected {count}")
     return found
 
 
@@ -97,8 +98,10 @@ def main():
     print(f"{'total':<18} {sum(macro_bits.values()):>12,} {sum(flop_bits.values()):>10,}")
 
     # List the worst setup paths at the slow corner
-    print(f"worst setup slack: {float(summary['wns'][0][0]):.1f} ps, "
-          f"total negative slack: {float(summary['tns'][0][0]):.1f} ps")
+    for (stage,), (wns,), (tns,) in zip(summary["stage"], summary["wns"], summary["tns"]):
+        print(f"worst setup slack, netlist {stage}: {float(wns):.1f} ps, "
+              f"total negative slack: {float(tns):.1f} ps")
+    print("worst setup paths, netlist buffered:")
     for check in checks:
         try:
             slack = float(check["slack"]) * 1e12

@@ -27,7 +27,21 @@ puts $summary "cells $cells"
 puts $summary [format "area %.1f" $area]
 close $summary
 
-# Report the worst setup paths at the slow corner
+# Time the netlist as synthesized
+set summary [open $summary_file a]
+puts $summary "netlist synthesized"
+close $summary
+report_worst_slack -max -digits 1 >> $summary_file
+report_tns -digits 1 >> $summary_file
+
+# Buffer high-fanout nets, then report the worst setup paths at the slow corner
+# Synthesis leaves nets of several hundred loads on one small driver, which alone cost
+# nanoseconds. The fixes for slew and capacitance, as the flow makes them after placement, are
+# applied first so that the paths show the logic depth.
+repair_design
+set summary [open $summary_file a]
+puts $summary "netlist buffered"
+close $summary
 report_worst_slack -max -digits 1 >> $summary_file
 report_tns -digits 1 >> $summary_file
 report_checks -path_delay max -corner WC -group_path_count 20 -endpoint_path_count 1 \
