@@ -39,7 +39,8 @@ a detection list. It runs on one clock at 360 MHz (ASAP7).
 | `dv/top/` | Top-level testbench: MMIC drivers, AXI memory model, scene generator |
 | `dv/mutants/` | Mutant table |
 | `dv/tests/` | Test inputs: `cases/` written by the project, `fixtures/` from elsewhere (both empty so far) |
-| `scripts/` | Twiddle table generator and the mutant script |
+| `syn/` | OpenROAD flow configuration, SDC and pre-placement timing script for ASAP7 |
+| `scripts/` | Twiddle table generator, the mutant scripts and the synthesis summary |
 
 ## Building and testing
 
@@ -59,7 +60,8 @@ these need and runs the same command. Other targets:
 | Target | Runs |
 | --- | --- |
 | `make latency` | The frame-latency case of the top-level testbench (about three minutes) |
-| `make mutants` | Every row of the mutant table, each on a copy of the tree |
+| `make mutants` | Every row of the mutant table, each on a copy of the tree (also run by `.ci/run`) |
+| `make synth` | Synthesis of the full build on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, timed at the slow corner before placement |
 | `make format-check` | Verible formatting of `rtl/` |
 
 ## Features
@@ -90,7 +92,10 @@ these need and runs the same command. Other targets:
 | Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 99.2 % | `make test` (`doppler` unit test) |
 | Sustained ingest | no dropped chirp, no backpressure beyond the skid | not measured | none yet |
 | Accuracy and detection | 0.5 dB, 0.05 bin, 98 % | not measured | none yet |
-| Clock on ASAP7 | 360 MHz | not measured | none yet |
+| Clock on ASAP7, full build | 360 MHz | not measured: the full build passed elaboration and the memory check but did not finish technology mapping in this session (see known issues) | `make synth` |
+| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering high-fanout nets) | 2,778 ps | slack: range FFT +312 ps, cube writer +1,132 ps, aligner +447 ps, ingress +890 ps, Doppler +826 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps; angle engine not mapped | `make synth SYN_TOP=<unit> ABC_AREA=1` |
+| Cells and macros, units synthesized alone | none | range FFT 330,959 cells and 14 fakeregfile_128x64; cube writer 349,913 and none; aligner 105,471 and 24 fakeram7_256x256; ingress 10,386 and 3 fakeregfile_64x64 (four instances); Doppler 288,748, 64 fakeram7_2048x39 and 66 fakeregfile_128x64; CFAR 119,327, 256 fakeram_512x8 and 96 fakeregfile_128x64; report writer 13,081 and 4 fakeregfile_64x64; memory port 65,054 and 16 fakeregfile_128x64 | `make synth SYN_TOP=<unit> ABC_AREA=1` |
+| On-chip RAM, macro capacity of the units above | plan budget about 942 KB in all | ring 192 KB; Doppler 690 KB (corner turn 624 KB for 512 KB of data, input buffer 32 KB, accumulator 32 KB); CFAR 224 KB (map 128 KB, detection emitter 96 KB); memory port 16 KB; range FFT 14 KB; ingress 6 KB; report writer 2 KB; 1,144 KB in all without the angle engine and the conditioner tables, plus 220,508 bits of arrays of 4,096 bits or less in flops at the full build | `make synth SYN_TOP=<unit> ABC_AREA=1`, flop arrays from `make synth` |
 
 ## Known issues
 
@@ -108,8 +113,11 @@ these need and runs the same command. Other targets:
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds; it reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
 | Saturation events near a frame boundary may be charged to the neighbouring frame | Events are charged to the context last seen on the lane nearest where they are raised |
 | Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
+| Full build not synthesized to gates | `make synth` passed elaboration and the memory check (no array above 4,096 bits outside the RAM wrappers), then ABC with the flow's speed script had not mapped the flat design after 40 minutes. With `ABC_AREA=1` the angle engine alone needed 14 GB in ABC and was stopped by the kernel, so the flat full build does not fit a 24 GB machine shared with other jobs. `SYNTH_HIERARCHICAL=1` maps module by module, but warned that the sine tables of `hr_twiddle_rom` had no driver, so its netlist was not used |
+| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units were mapped with the flow's area script rather than its default speed script. No unit has been placed or routed |
+| On-chip RAM above the plan's budget | Besides the memory-port buffers and the angle engine, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB the budget does not list |
 | Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
-| Mutants M06 and M25 survive | Both change a reset value that is reloaded before use; their equivalence proofs did not finish. Of the other 28 rows, 24 are killed, M07 and M28 are proved equivalent and M20 and M30 are waived with reasons (`dv/mutants/mutants.csv`). `make mutants` therefore fails and is not run by `.ci/run` yet, so the units' share of the mutants has not joined CI |
+| Mutant table takes about 20 minutes in CI | `make mutants` runs after `make ci` in `.ci/run`. All 30 rows pass (24 killed, M06, M07, M25 and M28 proved equivalent, M20 and M30 waived with reasons), and the proofs of M25 and M06 take three to ten minutes each |
 | `make coverage` and `make formal` not provided | No coverage run and no SymbiYosys proof yet |
 | `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
 | Design-review findings 5, 7, 8, 9, 10 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
