@@ -24,10 +24,11 @@ PROOFS = {
     "M25": dict(top="hr_doppler_writer", files=DOPPLER[:1] + ["rtl/post/hr_doppler_writer.sv"],
                 params="-G DOPPLER_LEN_MAX=256 -G CORNER_HALF_BYTES=262144", boxes=[],
                 flat=True),
-    "M28": dict(top="hr_doppler", files=DOPPLER, params=DOPPLER_PARAMS,
+    "M28": dict(top="hr_doppler", files=["rtl/post/hr_write_fence.sv"] + DOPPLER,
+                params=DOPPLER_PARAMS,
                 boxes="hr_doppler_reader hr_doppler_window hr_doppler_feeder "
                       "hr_doppler_transform hr_doppler_accumulate hr_doppler_corner_out "
-                      "hr_doppler_writer hr_ram_1r1w".split()),
+                      "hr_doppler_writer hr_write_fence hr_ram_1r1w".split()),
 }
 
 
