@@ -55,10 +55,15 @@ SLANG ?= slang
 YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: ci lint elab test clean format-check test-runs FORCE
+.PHONY: ci check lint elab test clean format-check test-runs FORCE
 
 # Run the unit tests last so that their summary closes the output
 ci: lint elab test
+
+# Everything that CI runs: lint, elaboration and tests, then the proofs and the mutant table
+check: ci
+	@$(MAKE) --no-print-directory formal
+	@$(MAKE) --no-print-directory mutants
 
 # ---------------------------------------------------------------------------
 # Lint
