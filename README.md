@@ -24,7 +24,7 @@ a detection list. It runs on one clock at 360 MHz (ASAP7).
 | `doc/interface.rst` | Normative specification: ports, registers, descriptors, formats, DRAM layouts, every fixed-point step |
 | `doc/microarchitecture.rst` | Units, their streams and memories |
 | `doc/common_library.rst` | Shared modules and their conventions |
-| `doc/test_plan.rst` | Unit and top-level tests, and the cases not yet built |
+| `doc/test_plan.rst` | Unit and top-level tests, targets, formal proofs and coverage |
 | `doc/design_review.rst` | Review findings, fixes and the tests that cover them |
 | `doc/mutants.rst` | The mutant table and how it is drawn and run |
 | `sw/hr_rsp_regs.h` | C register header |
@@ -37,8 +37,9 @@ a detection list. It runs on one clock at 360 MHz (ASAP7).
 | `dv/model/` | Bit-exact C++ reference model |
 | `dv/unit/` | Unit testbenches (C++ Verilator harnesses) |
 | `dv/top/` | Top-level testbench: MMIC drivers, AXI memory model, scene generator |
-| `dv/mutants/` | Mutant table |
-| `dv/tests/` | Test inputs: `cases/` written by the project, `fixtures/` from elsewhere (both empty so far) |
+| `dv/mutants/` | Mutant table and the equivalence proofs of its surviving rows |
+| `dv/formal/` | SymbiYosys proofs and their harnesses |
+| `dv/coverage/` | Coverage dump bound into every test build |
 | `syn/` | OpenROAD flow configuration, SDC and pre-placement timing script for ASAP7 |
 | `scripts/` | Twiddle table generator, the mutant scripts, the coverage report and the synthesis summary |
 
@@ -47,15 +48,21 @@ a detection list. It runs on one clock at 360 MHz (ASAP7).
 The test command is:
 
 ```
-make ci
+make check
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on every unit and on
-`hr_top` at the full and the reduced build), `make elab` (Yosys: no latch,
-combinational loop, undriven or multiply driven net, at both builds) and
-`make test` (every unit testbench, the model self-tests and the top-level
-cases, with assertions on and random initial state). `.ci/run` installs what
-these need and runs the same command. Other targets:
+It runs `make ci`, then `make formal` and `make mutants`. `make ci` runs
+`make lint` (Verilator `-Wall` and slang on every unit and on `hr_top` at the
+full and the reduced build), `make elab` (Yosys: no latch, combinational loop,
+undriven or multiply driven net, at both builds) and `make test` (every unit
+testbench, the model self-tests and the top-level cases, with assertions on
+and random initial state). `make formal` runs the SymbiYosys proofs of
+`dv/formal`, and `make mutants` applies every row of the mutant table to its
+own copy of the tree and runs its test or its equivalence proof. `.ci/run`
+installs what these need and runs `make check`. On 8 cores `make ci` took
+592 s, `make formal` about 7 minutes and `make mutants` 359 s. Tests listed
+in `dv/known_issues.txt` run and report without failing `make test`. Other
+targets:
 
 | Target | Runs |
 | --- | --- |
@@ -64,11 +71,9 @@ these need and runs the same command. Other targets:
 | `make sustained` | The sustained-ingest target (about five minutes) |
 | `make accuracy` | The accuracy target: model against a float64 chain, one scene through the design |
 | `make detection` | The detection target through the model |
-| `make mutants` | Every row of the mutant table, each on a copy of the tree (also run by `.ci/run`) |
-| `make synth` | Synthesis of the full build on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, timed at the slow corner before placement |
+| `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 22 minutes on 2 jobs |
+| `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit) |
 | `make format-check` | Verible formatting of `rtl/` |
-| `make formal` | SymbiYosys proofs of `dv/formal/*.sby` (about seven minutes) |
-| `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`) |
 
 ## Features
 
@@ -76,17 +81,20 @@ these need and runs the same command. Other targets:
   chirp-trigger count), CRC-32, sequence-gap, late and duplicate detection.
 - Chirp aligner with a three-chirp ring, event building with chirp and
   frame-end timers, two ingest contexts and per-frame fragment maps.
-- DC removal, RX calibration and window on two lanes, two range FFT paths of
+- DC removal, RX calibration, ADC-saturation and interference screening
+  with zeroing and taper, and window on two lanes, two range FFT paths of
   run-time length 16 to 1,024, cube writer with tile addressing and write
-  tags.
+  tags, and raw capture of selected chirps with its own FIFO and write tag.
 - Doppler engine with corner turns, two FFT paths of length 16 to 256,
   non-coherent integration and the log2 map.
-- OS and CA CFAR with the 3x3 peak test, angle engine with TDM-MIMO phase
+- OS and CA CFAR with the 3x3 peak test at two cells per cycle, angle engine with TDM-MIMO phase
   correction, 2D FFT, two-peak search and parabolic interpolation, report
   writer with capacity and overflow handling.
 - AXI4 memory port with beat-counted write arbitration, reserved ingest
   slots and per-tag write tracking, frame sequencer with descriptor ring and
   buffer ownership, APB4 registers and table windows with bank locks.
+- Abort in every unit with a bounded completion, and read and write errors
+  that mark the frame bad and let it complete.
 - CRC-error and arrival-time logs, per-MMIC skew histograms, skid FIFO
   high-water marks and a per-frame statistics block in the detection list.
 
@@ -105,6 +113,9 @@ these need and runs the same command. Other targets:
 | Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB (model) | 0.5 dB or less | worst 0.402 dB, mean 0.346 dB | `make accuracy` |
 | Angle against the float model, same targets (model) | within 0.05 bin | worst 0.046 bin (elevation, at 11.1 dB), 0.029 bin for the 45 targets of 13 dB and above | `make accuracy` |
 | Detection, 750 targets at 15 dB range-Doppler SNR per channel (model) | at least 98 % | 100 % (one-sided 95 % lower bound 99.60 %), no detection away from a target | `make detection` |
+| CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
+| Line and branch coverage of the RTL | 90 % | 99.3 % of lines, 98.7 % of branches; 7 of 8 cover points | `make coverage` |
+| Mutant table, 30 rows | every row killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | Clock on ASAP7, full build | 360 MHz | not measured: the full build passed elaboration and the memory check but did not finish technology mapping in this session (see known issues) | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering high-fanout nets) | 2,778 ps | slack: range FFT +312 ps, cube writer +1,132 ps, aligner +447 ps, ingress +890 ps, Doppler +826 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps; angle engine not mapped | `make synth SYN_TOP=<unit> ABC_AREA=1` |
 | Cells and macros, units synthesized alone | none | range FFT 330,959 cells and 14 fakeregfile_128x64; cube writer 349,913 and none; aligner 105,471 and 24 fakeram7_256x256; ingress 10,386 and 3 fakeregfile_64x64 (four instances); Doppler 288,748, 64 fakeram7_2048x39 and 66 fakeregfile_128x64; CFAR 119,327, 256 fakeram_512x8 and 96 fakeregfile_128x64; report writer 13,081 and 4 fakeregfile_64x64; memory port 65,054 and 16 fakeregfile_128x64; conditioner 58,869 and 16 fakeram_512x8; registers 22,465 and none; frame sequencer 12,205 and none | `make synth SYN_TOP=<unit> ABC_AREA=1` |
@@ -114,24 +125,19 @@ these need and runs the same command. Other targets:
 
 | Item | Reason |
 | --- | --- |
-| ADC-saturation and interference detection and raw capture checked only in unit tests | No top-level case runs them yet; the detector's flag pulses reach `hr_top` but not the statistics block |
-| Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early |
-| Reset in mid-traffic not tested at the top | Only the unit tests reset under traffic |
-| Angle of the 10 to 12 dB targets only just within 0.05 bin | `make accuracy` measured 0.046 bin (elevation) at worst. The descriptor already brings the 60 dB target near full scale in `Z` and `H`, which leaves the weakest targets' `H` at 78 to 103 LSB. The elevation interpolation reads three strongly correlated bins, so the independent rounding of `H` at each of them moves it by 0.014 to 0.022 bin rms at that level (a probe that adds only that rounding to the float `H`), and another scene set may exceed 0.05 bin. The 16-bit `H` and `Z` of the specification set this limit. The settings suit 4 LSB of input noise: with `ACCURACY_ARGS=--noise 6` the 60 dB target exceeds full scale in `Z` (1.5 times 26,900 per part), the angle engine counts no event, and its elevation is 0.178 bin off (the other 47 targets stay within 0.048 bin) |
-| SNR loss near the limit, and larger beside a strong target | `make accuracy` measured 0.402 dB at worst and 0.346 dB on average with the noise at 2.2 LSB in the range cube and 11 LSB in the Doppler output (0.190 dB at worst with `ACCURACY_ARGS=--noise 6`). The rounding of the range window near its ends, where a sample times the window falls below one LSB, leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with a 60 dB and a 36.6 dB target in the same Doppler bin, run with the earlier `DOPPLER_SHIFT` of 2, the weaker one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart, so this case is not part of the measured figure |
-| Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model; `accuracy-rtl` runs one accuracy scene through the design and matches the model |
+| Full build not synthesized to gates, so 360 MHz is shown only unit by unit | `make synth` passed elaboration and the memory check (no array above 4,096 bits outside the RAM wrappers). ABC with the flow's speed script had not mapped the flat design after 40 minutes, and with `ABC_AREA=1` the angle engine alone needed 14 GB in ABC and was stopped. `SYNTH_HIERARCHICAL=1` warned that the sine tables of `hr_twiddle_rom` had no driver, so that netlist was not used and the warning is not explained yet. Best figures: eleven units synthesized alone meet 2,778 ps at the slow corner before placement, the worst being the range FFT at +312 ps. The angle engine, `hr_frag_map` and the `hr_top` glue are not timed. Two attempts were made |
+| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units were mapped with the flow's area script. No unit has been placed or routed, and `make pnr` does not exist yet |
+| On-chip RAM above the plan's budget | The memory-port beat FIFOs add 16 KB, the angle engine uses about 36.5 KB against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. The skid FIFO words grew from 130 to 162 bits to carry the arrival stamp |
+| Angle of the 10 to 12 dB targets only just within 0.05 bin, and silent clipping in the angle engine | `make accuracy` measured 0.046 bin (elevation) at worst after the accuracy descriptor was scaled for the 60 dB target (second attempt; the first measured 0.117 bin). The weakest targets' `H` sits at 78 to 103 LSB, and the 16-bit `H` and `Z` of the specification set this limit, so another scene set may exceed 0.05 bin. With `ACCURACY_ARGS=--noise 6` the 60 dB target exceeds full scale in `Z`, its elevation is 0.178 bin off, and the angle engine counts no saturation event for it |
+| SNR loss larger beside a strong target | `make accuracy` measured 0.402 dB at worst and 0.346 dB on average. The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with the earlier `DOPPLER_SHIFT` of 2, a 36.6 dB target in the same Doppler bin as a 60 dB one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart |
+| Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. `accuracy-rtl` runs one accuracy scene through the design and matches the model |
 | Detection at 15 dB read as the SNR per virtual channel | The requirement does not say whether 15 dB includes the gain of the 64 channels. Read as 15 dB after that gain (about -3 dB per channel), the model with the ordinary CFAR offsets of 2 octaves detects 0 of the 750 targets (`accuracy.py detection --snr -3.06`) |
-| CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse (`make build/test/cfar/full/status`). The readout passes over a 16-bin segment without a detection in one cycle but reads the others at two cells per cycle, so with one range group (K = 16) and a detection in most segments the second figure falls below one. No rate case runs such a map |
-| Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds; it reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
-| Range FFT saturation events near a frame boundary may be charged to the neighbouring frame | The range FFT raises them inside the transform without a context, so they are charged to the context last seen at its output (statistics words 24 and 47, header word 8); calibration and cube-conversion events carry their own context |
-| Memory buffers above the plan's RAM budget | Memory-port beat FIFOs add 16 KB and the angle engine uses about 36.5 KB against about 24 KB |
-| Full build not synthesized to gates | `make synth` passed elaboration and the memory check (no array above 4,096 bits outside the RAM wrappers), then ABC with the flow's speed script had not mapped the flat design after 40 minutes. With `ABC_AREA=1` the angle engine alone needed 14 GB in ABC and was stopped by the kernel, so the flat full build does not fit a 24 GB machine shared with other jobs. `SYNTH_HIERARCHICAL=1` maps module by module, but warned that the sine tables of `hr_twiddle_rom` had no driver, so its netlist was not used |
-| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units were mapped with the flow's area script rather than its default speed script. No unit has been placed or routed |
-| On-chip RAM above the plan's budget | Besides the memory-port buffers and the angle engine, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB the budget does not list |
-| Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
-| `make coverage` not provided; aligner proofs bounded | No coverage run. `make formal` proves buffer ownership of `hr_frame_seq` unbounded, but the aligner's fragment-map and ring-slot properties only to 24 and 21 cycles, which no good fragment outlasts, and the lane readout not at all (`doc/test_plan.rst`) |
-| Cover point `c_tag_readable_at_close` missed | `make coverage` measured 99.3 % of lines and 98.7 % of branches, but no test lets every write response of a tag return before its writer closes it, so the target fails on this cover point. `make coverage` is not run by `.ci/run` yet |
-| Branches of `hr_top_events.sv` at 82.3 % | 65 of 79 branches of the event collector are reached (`make coverage`); the total meets the 90 % target |
-| Mutant table takes about 20 minutes in CI | `make mutants` runs after `make ci` in `.ci/run`. All 30 rows pass (24 killed, M06, M07, M25 and M28 proved equivalent, M20 and M30 waived with reasons), and the proofs of M25 and M06 take three to ten minutes each |
-| `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
-| Design-review findings 7, 8 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
+| CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse (`cfar` unit test). With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
+| Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
+| Range FFT saturation events near a frame boundary may be charged to the neighbouring frame | The range FFT raises them inside the transform without a context, so they are charged to the context last seen at its output (statistics words 24 and 47, header word 8). Calibration, detector and cube-conversion events carry their own context |
+| Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early (seen in `raw-frames`, which the specification allows) |
+| A good fragment that ends a few cycles before its chirp times out is recorded missing | The fragment map bit is set only when the fragment's end report, about 7 cycles after its trailer, reaches the aligner before the chirp closes. Found by reading the RTL during the aligner proof, not by a test, and the specification does not yet say how close to the timeout a trailer may arrive |
+| Aligner proofs bounded | `make formal` proves buffer ownership of `hr_frame_seq` and the abort bound unbounded, but the aligner's fragment-map and ring-slot properties only to 24 and 21 cycles. No good fragment completes within that depth, so the received side of the map is reached only by the cover task, and the lane readout is not proved (`doc/test_plan.rst`) |
+| `make coverage` not run by `.ci/run` | It takes about 22 minutes on 2 jobs and fails today on the cover point `c_tag_readable_at_close`, which no test reached. It measured 99.3 % of lines and 98.7 % of branches, with the branches of `hr_top_events.sv` at 82.3 %, before the abort, reset and error cases of `dv/top` were merged |
+| Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
+| Top-level cases in `make test` take up to 90 s | `full-doppler` and `full-steady-short` run 67 s and 90 s on 8 cores, and `make test` builds the `hr_top` harness twice (full and reduced) |
