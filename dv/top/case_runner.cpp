@@ -239,7 +239,7 @@ void CaseRunner::schedule() {
   for (size_t k = 0; k < plans_.size(); ++k) {
     const FrameSpec &frame = spec_.frames[k];
     const FramePlan &plan = *plans_[k];
-    const uint32_t chirps = plan.desc.chirps();
+    const uint32_t chirps = frame.triggers != 0 ? std::min(frame.triggers, plan.desc.chirps()) : plan.desc.chirps();
     if (k > 0) start = last_trigger_[k - 1] + frame.start_after_previous;
     bench_.timing().schedule(start, {Pulse::kFrameStart, static_cast<uint32_t>(k), 0});
 

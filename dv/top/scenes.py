@@ -92,6 +92,11 @@ CASES = {
         Frame(**SMALL, targets=[Target(20.2, -4.7, 0.31, -0.05, 2000.0)], seed=51),
         Frame(**SMALL, targets=[Target(7.8, 6.1, -0.06, 0.15, 1700.0)], seed=52),
     ],
+    "review-8": [
+        Frame(**SMALL, targets=[Target(11.7, 4.3, -0.16, 0.07, 2000.0)], seed=111),
+        Frame(**SMALL, targets=[Target(19.2, -3.6, 0.24, -0.1, 1900.0)], seed=112),
+        Frame(**SMALL, targets=[Target(24.5, 1.8, 0.05, 0.14, 2000.0)], seed=113),
+    ],
     "ingress-faults": [Frame(**SMALL, targets=[Target(15.1, 1.4, 0.19, 0.0, 2000.0)], seed=61)],
     "mem-error": [
         Frame(**SMALL, targets=[Target(25.3, -5.2, 0.22, 0.08, 2000.0)], seed=71),

@@ -52,6 +52,8 @@ struct FrameSpec {
   // Cycles from the previous frame's last trigger to this frame's frame_start
   uint32_t start_after_previous = 2000;
   uint32_t late_delay = 0;
+  // Chirps that get a trigger and fragments, every chirp when 0
+  uint32_t triggers = 0;
 };
 
 struct CaseSpec {

@@ -14,6 +14,7 @@ TOP_CASES += adc-interference raw-capture raw-full skew range-saturation raw-str
 TOP_SLOW_CASES := latency
 TOP_CASES += abort-ingest abort-post abort-overlap reset-traffic chirp-gap stalled-mmic desc-change list-overflow write-error seq-regs random reduced
 TOP_CASES += full-array-short full-range full-doppler full-list full-steady-short sustained-short
+TOP_CASES += review-8
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained accuracy-rtl
 TOP_FULL_SCENES := full-array full-array-short full-range full-doppler full-list full-steady full-steady-short \
 	sustained sustained-short latency-rows

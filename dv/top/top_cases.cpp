@@ -2,6 +2,7 @@
 #include <cmath>
 
 #include "test_case.h"
+#include "top_bench.h"
 
 namespace top_tb {
 
@@ -194,6 +195,75 @@ CaseSpec review_4() {
   return spec;
 }
 
+// Link beat period of 25 Msample/s in sixteenths of a cycle, as in the full-duty cases
+constexpr uint32_t kLinkRateX16 = 230;
+
+// The cut frame's buffer must reach post before the next frame_start, which would otherwise close the chirps
+// that were never triggered in place of the frame-end timer
+class TimerCloseProbe : public Probe {
+ public:
+  void cycle(Bench &bench, uint64_t cycle) override {
+    if (seen_ || !bench.tracker().started(2)) return;
+    seen_ = true;
+    start_cycle_ = cycle;
+    closed_first_ = bench.tracker().in_post(1) || bench.tracker().done(1);
+  }
+  void finish(Bench &bench, hr_unit::Checker &checker) override {
+    (void)bench;
+    checker.progress("frame 2 started at cycle %llu, frame 1 %s", static_cast<unsigned long long>(start_cycle_),
+                     closed_first_ ? "already in post" : "still in ingest");
+    checker.check(seen_ && closed_first_, "frame 1 not in post when frame 2 started, so the frame-end timer was "
+                                          "not what closed its last chirps");
+  }
+
+ private:
+  bool seen_ = false;
+  bool closed_first_ = false;
+  uint64_t start_cycle_ = 0;
+};
+
+// Frames at full duty: MMIC 2 silent for the whole first frame, the second frame's triggers stopping after chirp 23,
+// and the third frame starting just after the second one's frame-end timer has closed chirps 24 to 31
+CaseSpec review_8() {
+  CaseSpec spec;
+  spec.name = "review-8";
+  spec.seed = 110;
+  spec.cycle_limit = 400'000;
+  std::vector<FrameSpec> frames = {small_frame(0), small_frame(1), small_frame(2)};
+  const uint32_t beats = frames[0].desc.samples() + 2;
+  const uint32_t period = (beats * kLinkRateX16 + 15) / 16 + 16;
+  for (FrameSpec &frame : frames) {
+    frame.trigger_period = period;
+    frame.start_after_previous = period - frame.first_trigger;
+    frame.desc.chirp_timeout = 2 * period + 4000;
+    frame.desc.frame_timeout = 4 * period + 40000;
+  }
+
+  // Dead link for a whole frame
+  for (uint32_t c = 0; c < frames[0].desc.chirps(); ++c) frames[0].faults.push_back({c, 2, Fault::kDrop});
+
+  // Cut frame, whose timeout is the shortest the specification allows with a margin for skew
+  const uint32_t triggered = 24;
+  frames[1].triggers = triggered;
+  frames[1].desc.frame_timeout = 3 * period;
+  for (uint32_t c = triggered; c < frames[1].desc.chirps(); ++c) {
+    for (uint32_t mmic = 0; mmic < 4; ++mmic) frames[1].faults.push_back({c, mmic, Fault::kDrop});
+  }
+
+  // Start the next frame 200 cycles after the expiry, so that the timer and not the new frame closes the chirps
+  frames[2].start_after_previous = frames[1].desc.frame_timeout + 200;
+
+  spec.frames = frames;
+  spec.link.beat_interval_x16 = kLinkRateX16;
+  spec.skew = {0, 30, 60, 90};
+  spec.memory.reorder = true;
+  spec.check_port_counters = true;
+  spec.check_observe = true;
+  spec.tready_always_high = true;
+  spec.probe = std::make_shared<TimerCloseProbe>();
+  return spec;
+}
+
 // Ingress faults of every kind on one frame. The late fragment belongs to a middle chirp, because a late
 // fragment of the last chirp finds its context closed and counts as a bad header instead.
 CaseSpec ingress_faults() {
@@ -272,7 +342,7 @@ CaseSpec latency() {
 
 std::vector<std::string> case_names() {
   std::vector<std::string> names = {"smoke",    "backpressure",   "review-1",  "review-2", "review-3",
-                                    "review-4", "ingress-faults", "mem-error", "latency"};
+                                    "review-4", "review-8",       "ingress-faults", "mem-error", "latency"};
   for (const std::string &name : control_case_names()) names.push_back(name);
   names.insert(names.end(), {"adc-interference", "raw-capture", "raw-full", "skew", "range-saturation", "raw-stress",
                              "skid-full", "raw-frames"});
@@ -287,6 +357,7 @@ bool find_case(const std::string &name, CaseSpec *spec) {
   else if (name == "review-2") *spec = review_2();
   else if (name == "review-3") *spec = review_3();
   else if (name == "review-4") *spec = review_4();
+  else if (name == "review-8") *spec = review_8();
   else if (name == "ingress-faults") *spec = ingress_faults();
   else if (name == "mem-error") *spec = mem_error();
   else if (name == "latency") *spec = latency();
