@@ -119,6 +119,18 @@ First review
        fragment map.
      - ``aligner`` unit test (one MMIC dead for a frame, skid never full)
        and ``doppler`` unit test (zero rows from the fragment map).
+       ``review-8`` of ``dv/top`` runs three frames at full duty: MMIC 2
+       silent for the whole first frame, then a frame whose triggers stop
+       after chirp 23, so that its frame-end timer closes chirps 24 to 31,
+       and a third frame that starts 200 cycles after that expiry. ``tready``
+       is never low, every frame is bit-exact, no row is written for a
+       missing fragment, and the fragment map, header word 7, statistics
+       block and missing-fragment counter report each missing fragment
+       once. The case runs at N = 64, not at the N = 512 of the failing
+       case. A dead MMIC still leaves lane 0 eight channels per chirp, so
+       the first frame loads the skids no more than a clean frame. The load
+       comes from the cut frame, whose eight empty chirps sit in the ring
+       ahead of the next frame's first chirps.
    * - 9
      - Doppler bursts queued ahead of ingest in W order starved the cube
        writer, which fell 15 chirps behind in one post pass.

@@ -114,8 +114,9 @@ Top-level cases
 ---------------
 
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
-review-4, ingress-faults, mem-error, adc-interference, raw-capture, raw-full,
-raw-stress, raw-frames, skew, skid-full, range-saturation and latency)
+review-4, review-8, ingress-faults, mem-error, adc-interference,
+raw-capture, raw-full, raw-stress, raw-frames, skew, skid-full,
+range-saturation and latency)
 compare the range cube, the Doppler output, the detection list and the
 statistics block with the model, read back the logs and histograms, and
 check ownership of every memory access, the raw capture region included.
@@ -154,6 +155,11 @@ check ownership of every memory access, the raw capture region included.
        the next, the frames overlapping, long write latency
      - Each frame's captures in its own region and flagged in its own
        header
+   * - ``review-8``: a dead MMIC for a whole frame, then a frame whose
+       triggers stop early followed by the next frame, all at full duty
+     - ``tready`` never low, every missing fragment reported once in the
+       fragment map, header, statistics block and counter, every frame
+       bit-exact
    * - ``skid-full``: triggers faster than the readout, so ``tready``
        drops
      - No sample lost, a high-water mark of 64 on every port held back

@@ -134,4 +134,4 @@ these need and runs the same command. Other targets:
 | Branches of `hr_top_events.sv` at 82.3 % | 65 of 79 branches of the event collector are reached (`make coverage`); the total meets the 90 % target |
 | Mutant table takes about 20 minutes in CI | `make mutants` runs after `make ci` in `.ci/run`. All 30 rows pass (24 killed, M06, M07, M25 and M28 proved equivalent, M20 and M30 waived with reasons), and the proofs of M25 and M06 take three to ten minutes each |
 | `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
-| Design-review findings 7, 8 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
+| Design-review findings 7 and 12 only partly covered | Their top-level runs are not built (`doc/design_review.rst`) |
