@@ -239,10 +239,11 @@ CaseSpec review_8() {
     frame.desc.frame_timeout = 4 * period + 40000;
   }
 
-  // Dead link for a whole frame
+  // Silence MMIC 2 for the whole first frame
   for (uint32_t c = 0; c < frames[0].desc.chirps(); ++c) frames[0].faults.push_back({c, 2, Fault::kDrop});
 
-  // Cut frame, whose timeout is the shortest the specification allows with a margin for skew
+  // Stop the second frame's triggers after chirp 23. Its frame-end timeout of three periods is above the trigger gap
+  // plus the arrival time of a fragment, as the specification asks.
   const uint32_t triggered = 24;
   frames[1].triggers = triggered;
   frames[1].desc.frame_timeout = 3 * period;
@@ -250,7 +251,7 @@ CaseSpec review_8() {
     for (uint32_t mmic = 0; mmic < 4; ++mmic) frames[1].faults.push_back({c, mmic, Fault::kDrop});
   }
 
-  // Start the next frame 200 cycles after the expiry, so that the timer and not the new frame closes the chirps
+  // Start the third frame 200 cycles after the expiry, so that the timer and not the new frame closes the chirps
   frames[2].start_after_previous = frames[1].desc.frame_timeout + 200;
 
   spec.frames = frames;
