@@ -130,7 +130,7 @@ these need and runs the same command. Other targets:
 | On-chip RAM above the plan's budget | Besides the memory-port buffers and the angle engine, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB the budget does not list |
 | Reduced build only linted and elaborated | No simulation at the reduced parameters of `hr_top` |
 | `make coverage` not provided; aligner proofs bounded | No coverage run. `make formal` proves buffer ownership of `hr_frame_seq` unbounded, but the aligner's fragment-map and ring-slot properties only to 24 and 21 cycles, which no good fragment outlasts, and the lane readout not at all (`doc/test_plan.rst`) |
-| Cover point `c_tag_readable_at_close` missed | `make coverage` measured 99.3 % of lines and 98.7 % of branches, but no test lets every write response of a tag return before its writer closes it, so the target fails on this cover point. `make coverage` is not run by `.ci/run` yet |
+| Cover point `c_tag_readable_at_close` missed | `make coverage` measured 99.3 % of lines and 98.7 % of branches, but no test let every write response of a tag return before its writer closed it, so the target fails on this cover point. `review-8` now reaches it once in a coverage build of that case alone, but `make coverage` has not been rerun since. `make coverage` is not run by `.ci/run` yet |
 | Branches of `hr_top_events.sv` at 82.3 % | 65 of 79 branches of the event collector are reached (`make coverage`); the total meets the 90 % target |
 | Mutant table takes about 20 minutes in CI | `make mutants` runs after `make ci` in `.ci/run`. All 30 rows pass (24 killed, M06, M07, M25 and M28 proved equivalent, M20 and M30 waived with reasons), and the proofs of M25 and M06 take three to ten minutes each |
 | `make synth` and `make pnr` not provided | No synthesis, timing or layout has been run, so 360 MHz is not shown |
