@@ -138,6 +138,6 @@ targets:
 | Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early (seen in `raw-frames`, which the specification allows) |
 | A good fragment that ends a few cycles before its chirp times out is recorded missing | The fragment map bit is set only when the fragment's end report, about 7 cycles after its trailer, reaches the aligner before the chirp closes. Found by reading the RTL during the aligner proof, not by a test, and the specification does not yet say how close to the timeout a trailer may arrive |
 | Aligner proofs bounded | `make formal` proves buffer ownership of `hr_frame_seq` and the abort bound unbounded, but the aligner's fragment-map and ring-slot properties only to 24 and 21 cycles. No good fragment completes within that depth, so the received side of the map is reached only by the cover task, and the lane readout is not proved (`doc/test_plan.rst`) |
-| `make coverage` not run by `.ci/run` | It takes about 22 minutes on 2 jobs and fails today on the cover point `c_tag_readable_at_close`, which no test reached. It measured 99.3 % of lines and 98.7 % of branches, with the branches of `hr_top_events.sv` at 82.3 %, before the abort, reset and error cases of `dv/top` were merged |
+| `make coverage` not run by `.ci/run` | It takes about 22 minutes on 2 jobs. Its last full run measured 99.3 % of lines and 98.7 % of branches, with the branches of `hr_top_events.sv` at 82.3 %, and failed on the cover point `c_tag_readable_at_close`. That run came before the abort, reset, error and `review-8` cases of `dv/top` were merged. `review-8` reaches the cover point in a coverage build of that case alone, and the full target has not been rerun since |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | Top-level cases in `make test` take up to 90 s | `full-doppler` and `full-steady-short` run 67 s and 90 s on 8 cores, and `make test` builds the `hr_top` harness twice (full and reduced) |
