@@ -54,7 +54,7 @@ $(TOP_REDUCED_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/t
 	@mkdir -p $(TOP_BUILD_DIR)
 	@echo "build: top reduced"
 	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_BUILD_DIR)/obj_reduced -o Vtb \
-		--top-module hr_top $(REDUCED_FLAGS) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
+		--top-module hr_top $(REDUCED_FLAGS) $(call EXTRA_VERILATOR_FLAGS,hr_top) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
 		$(TOP_DESIGN) $(abspath $(TOP_CPP)) > $(TOP_BUILD_DIR)/build_reduced.log 2>&1 \
 		|| { echo "build: top reduced FAILED, see $(TOP_BUILD_DIR)/build_reduced.log"; \
 		     grep -E '%(Error|Warning)|error:' $(TOP_BUILD_DIR)/build_reduced.log | head -20; exit 1; }
