@@ -315,86 +315,39 @@ The cover points are ``cover property`` statements in the cover checkers of
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-These figures were measured by ``make coverage`` (``JOBS=2``), after the
-exclusions. The run took 22 minutes on a shared machine with most unit
-builds already in the compiler cache, and the top-level cases took most of
-it because the ``hr_top`` build runs without optimization. Every total meets
-the 90 % target. The branches of ``hr_top`` (``hr_top_events.sv``, 65 of 79)
-fall below it.
+These figures were measured by ``make coverage`` (``JOBS=6``, 1,006 s on 8
+cores), after the exclusions. That run's 72 test runs passed, and the target
+then stopped because the reduced ``hr_top`` harness was built without the
+coverage flags. The harness rule was corrected, the ``reduced`` case was run
+again in the same build folder, and ``scripts/coverage.py`` was run on all 73
+count files. Every total meets the 90 % target and every cover point was hit.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Folder
      - Lines
      - Branches
-   * - Common library
-     - 772 of 775 (99.6 %)
-     - 510 of 513 (99.4 %)
-   * - ``hr_aligner``
-     - 685 of 690 (99.3 %)
-     - 262 of 266 (98.5 %)
-   * - ``hr_conditioner``
-     - 260 of 260 (100.0 %)
-     - 82 of 82 (100.0 %)
-   * - ``hr_cube_writer``
-     - 393 of 396 (99.2 %)
-     - 180 of 184 (97.8 %)
-   * - ``hr_frag_map``
-     - 24 of 24 (100.0 %)
-     - 11 of 11 (100.0 %)
-   * - ``hr_ingress``
-     - 260 of 260 (100.0 %)
-     - 95 of 95 (100.0 %)
-   * - ``hr_range_fft``
-     - 40 of 40 (100.0 %)
-     - 14 of 14 (100.0 %)
-   * - ``hr_angle``
-     - 669 of 672 (99.6 %)
-     - 278 of 283 (98.2 %)
-   * - ``hr_cfar``
-     - 498 of 499 (99.8 %)
-     - 199 of 200 (99.5 %)
-   * - ``hr_doppler``
-     - 487 of 487 (100.0 %)
-     - 212 of 212 (100.0 %)
-   * - ``hr_report``
-     - 232 of 232 (100.0 %)
-     - 110 of 111 (99.1 %)
-   * - ``hr_write_fence``
-     - 32 of 32 (100.0 %)
-     - 20 of 20 (100.0 %)
-   * - ``hr_frame_seq``
-     - 231 of 231 (100.0 %)
-     - 65 of 65 (100.0 %)
-   * - ``hr_mem_port``
-     - 205 of 205 (100.0 %)
-     - 134 of 134 (100.0 %)
-   * - ``hr_regs``
-     - 214 of 214 (100.0 %)
-     - 105 of 105 (100.0 %)
-   * - ``hr_top``
-     - 215 of 237 (90.7 %)
-     - 69 of 83 (83.1 %)
    * - ``rtl/common/``
-     - 772 of 775 (99.6 %)
-     - 510 of 513 (99.4 %)
+     - 850 of 853 (99.6 %)
+     - 530 of 533 (99.4 %)
    * - ``rtl/ingest/``
-     - 1,662 of 1,670 (99.5 %)
-     - 644 of 652 (98.8 %)
+     - 1,660 of 1,668 (99.5 %)
+     - 643 of 651 (98.8 %)
    * - ``rtl/post/``
-     - 1,918 of 1,922 (99.8 %)
-     - 819 of 826 (99.2 %)
+     - 2,071 of 2,075 (99.8 %)
+     - 854 of 861 (99.2 %)
    * - ``rtl/top/``
-     - 865 of 887 (97.5 %)
-     - 373 of 387 (96.4 %)
+     - 886 of 887 (99.9 %)
+     - 386 of 387 (99.7 %)
    * - Total
-     - 5,217 of 5,254 (99.3 %)
-     - 2,346 of 2,378 (98.7 %)
+     - 5,467 of 5,483 (99.7 %)
+     - 2,413 of 2,432 (99.2 %)
 
-Every cover point was hit except ``c_tag_readable_at_close``. In no test do
-all write responses of a tag return before its writer closes the tag, so the
-close alone never makes a region readable.
+The least covered file is ``hr_top_events.sv`` with 78 of 79 branches. The
+cover point ``c_tag_readable_at_close`` is reached only by ``review-8``, in
+which the cut frame's last rows have their responses long before the
+end-of-frame marker closes the buffer's tag.
 
 Formal proofs
 -------------

@@ -71,7 +71,7 @@ targets:
 | `make sustained` | The sustained-ingest target (about five minutes) |
 | `make accuracy` | The accuracy target: model against a float64 chain, one scene through the design |
 | `make detection` | The detection target through the model |
-| `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 22 minutes on 2 jobs |
+| `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 17 minutes on 6 jobs |
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit) |
 | `make format-check` | Verible formatting of `rtl/` |
 
@@ -114,7 +114,7 @@ targets:
 | Angle against the float model, same targets (model) | within 0.05 bin | worst 0.046 bin (elevation, at 11.1 dB), 0.029 bin for the 45 targets of 13 dB and above | `make accuracy` |
 | Detection, 750 targets at 15 dB range-Doppler SNR per channel (model) | at least 98 % | 100 % (one-sided 95 % lower bound 99.60 %), no detection away from a target | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
-| Line and branch coverage of the RTL | 90 % | 99.3 % of lines, 98.7 % of branches; 7 of 8 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches; 8 of 8 cover points | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 30 rows | every row killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | Clock on ASAP7, full build | 360 MHz | not measured: the full build passed elaboration and the memory check but technology mapping did not finish (see known issues) | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering high-fanout nets) | 2,778 ps | slack: range FFT +312 ps, cube writer +1,132 ps, aligner +447 ps, ingress +890 ps, Doppler +826 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps; angle engine not mapped | `make synth SYN_TOP=<unit> ABC_AREA=1` |
@@ -138,6 +138,6 @@ targets:
 | Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early (seen in `raw-frames`, which the specification allows) |
 | A good fragment that ends a few cycles before its chirp times out is recorded missing | The fragment map bit is set only when the fragment's end report, about 7 cycles after its trailer, reaches the aligner before the chirp closes. Found by reading the RTL during the aligner proof, not by a test, and the specification does not yet say how close to the timeout a trailer may arrive |
 | Aligner proofs bounded | `make formal` proves buffer ownership of `hr_frame_seq` and the abort bound unbounded, but the aligner's fragment-map and ring-slot properties only to 24 and 21 cycles. No good fragment completes within that depth, so the received side of the map is reached only by the cover task, and the lane readout is not proved (`doc/test_plan.rst`) |
-| `make coverage` not run by `.ci/run` | It takes about 22 minutes on 2 jobs. Its last full run measured 99.3 % of lines and 98.7 % of branches, with the branches of `hr_top_events.sv` at 82.3 %, and failed on the cover point `c_tag_readable_at_close`. That run came before the abort, reset, error and `review-8` cases of `dv/top` were merged. `review-8` reaches the cover point in a coverage build of that case alone, and the full target has not been rerun since |
+| `make coverage` not run by `.ci/run` | It took 1,006 s on 6 jobs, which with `make check` would bring CI to about 40 minutes. Its last run stopped on the reduced harness, which lacked the coverage flags; after that rule was corrected the reduced case was rerun and the counts of all 73 runs passed the check (`doc/test_plan.rst`), but the whole target has not been rerun since |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | Top-level cases in `make test` take up to 90 s | `full-doppler` and `full-steady-short` run 67 s and 90 s on 8 cores, and `make test` builds the `hr_top` harness twice (full and reduced) |
