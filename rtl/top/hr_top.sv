@@ -323,14 +323,12 @@ module hr_top
   logic fft_idle;
   logic units_idle;
 
-  // Leave busy flags and the record count open, because frame ownership comes from the sequencer
-  // and the report writer fills its own words of the statistics block
-  /* verilator lint_off UNUSEDSIGNAL */
   logic doppler_busy;
   logic cfar_busy;
   logic angle_busy;
   logic report_busy;
-  // Leave the record count open, because the statistics block is not built
+  // Leave the record count and the post busy flag open, because the report writer fills its own
+  // words of the statistics block and frame ownership comes from the sequencer
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] report_records_written;
   logic seq_post_busy;
