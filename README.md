@@ -59,8 +59,9 @@ testbench, the model self-tests and the top-level cases, with assertions on
 and random initial state). `make formal` runs the SymbiYosys proofs of
 `dv/formal`, and `make mutants` applies every row of the mutant table to its
 own copy of the tree and runs its test or its equivalence proof. `.ci/run`
-installs what these need and runs `make check`. On 8 cores `make ci` took
-592 s, `make formal` about 7 minutes and `make mutants` 359 s. Tests listed
+installs what these need and runs `make check`. On 8 cores `.ci/run` took
+1,580 s on a clean clone: about 11 minutes for `make ci`, 7 for `make formal`
+and 8 for `make mutants`, in which the M25 proof alone took 535 s. Tests listed
 in `dv/known_issues.txt` run and report without failing `make test`. Other
 targets:
 
