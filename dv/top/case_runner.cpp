@@ -67,49 +67,60 @@ CaseRunner::CaseRunner(const CaseSpec &spec, std::string scenes, hr_unit::Checke
       random_(spec.seed),
       bench_(checker, random_, context) {}
 
+std::unique_ptr<FramePlan> load_frame_plan(const CaseSpec &spec, size_t k, const std::string &scenes,
+                                           const hr::Limits &limits, hr::Tables &tables,
+                                           std::map<uint32_t, const hr::Descriptor *> &bank_owner,
+                                           hr_unit::Checker &checker) {
+  const FrameSpec &frame = spec.frames[k];
+  auto plan = std::make_unique<FramePlan>();
+  plan->scene_path = scenes + "/" + spec.name + "_f" + std::to_string(k) + ".bin";
+  std::string error;
+  if (!checker.check(plan->scene.load(plan->scene_path, &error), "%s", error.c_str())) return nullptr;
+  plan->desc = frame.desc;
+  plan->bank = frame.bank;
+  const bool bank = frame.bank != 0;
+  plan->desc.bank_range_window = bank;
+  plan->desc.bank_rx_cal = bank;
+  plan->desc.bank_doppler_window = bank;
+  plan->desc.bank_va_cal = bank;
+  plan->desc.bank_antenna = bank;
+  plan->faults = frame.faults;
+
+  // Check the scene against the descriptor
+  const Scene &scene = plan->scene;
+  const hr::Descriptor &desc = plan->desc;
+  bool matches = scene.log2_samples() == desc.log2_samples && scene.tx_count() == desc.tx_count &&
+                 scene.log2_doppler() == desc.log2_doppler;
+  for (uint32_t p = 0; p < desc.tx_count && matches; ++p) matches = scene.tx_index(p) == desc.tx_sequence[p];
+  if (!checker.check(matches, "frame %zu: scene %s does not match the descriptor sizes", k,
+                     plan->scene_path.c_str())) {
+    return nullptr;
+  }
+  if (!checker.check(hr::descriptor_valid(desc, limits), "frame %zu: descriptor breaks a limit", k)) return nullptr;
+
+  // Fill a bank on first use, and make later frames of the bank agree on what it holds
+  const auto owner = bank_owner.find(frame.bank);
+  if (owner != bank_owner.end()) {
+    const hr::Descriptor &other = *owner->second;
+    const bool agree = other.log2_samples == desc.log2_samples && other.log2_doppler == desc.log2_doppler &&
+                       other.tx_count == desc.tx_count && other.tx_sequence == desc.tx_sequence;
+    if (!checker.check(agree, "frame %zu: bank %u already holds tables of other sizes", k, frame.bank)) return nullptr;
+  } else {
+    bank_owner[frame.bank] = &plan->desc;
+    make_tables(tables, frame.bank, desc);
+    if (spec.tables) spec.tables(tables, frame.bank, desc);
+  }
+  return plan;
+}
+
 bool CaseRunner::plan() {
   std::map<uint32_t, const hr::Descriptor *> bank_owner;
   for (size_t k = 0; k < spec_.frames.size(); ++k) {
-    const FrameSpec &frame = spec_.frames[k];
-    auto plan = std::make_unique<FramePlan>();
-    plan->scene_path = scenes_ + "/" + spec_.name + "_f" + std::to_string(k) + ".bin";
-    std::string error;
-    if (!checker_.check(plan->scene.load(plan->scene_path, &error), "%s", error.c_str())) return false;
-    plan->desc = frame.desc;
-    plan->bank = frame.bank;
-    const bool bank = frame.bank != 0;
-    plan->desc.bank_range_window = bank;
-    plan->desc.bank_rx_cal = bank;
-    plan->desc.bank_doppler_window = bank;
-    plan->desc.bank_va_cal = bank;
-    plan->desc.bank_antenna = bank;
-    plan->faults = frame.faults;
+    auto plan = load_frame_plan(spec_, k, scenes_, limits_, tables_, bank_owner, checker_);
+    if (!plan) return false;
     plan->number = (kFirstFrame + k) & 0xFFFF;
-
-    // The scene must match the descriptor
     const Scene &scene = plan->scene;
     const hr::Descriptor &desc = plan->desc;
-    bool matches = scene.log2_samples() == desc.log2_samples && scene.tx_count() == desc.tx_count &&
-                   scene.log2_doppler() == desc.log2_doppler;
-    for (uint32_t p = 0; p < desc.tx_count && matches; ++p) matches = scene.tx_index(p) == desc.tx_sequence[p];
-    if (!checker_.check(matches, "frame %zu: scene %s does not match the descriptor sizes", k,
-                        plan->scene_path.c_str())) {
-      return false;
-    }
-    if (!checker_.check(hr::descriptor_valid(desc, limits_), "frame %zu: descriptor breaks a limit", k)) return false;
-
-    // Frames that share a bank must agree on what it holds
-    const auto owner = bank_owner.find(frame.bank);
-    if (owner != bank_owner.end()) {
-      const hr::Descriptor &other = *owner->second;
-      const bool agree = other.log2_samples == desc.log2_samples && other.log2_doppler == desc.log2_doppler &&
-                         other.tx_count == desc.tx_count && other.tx_sequence == desc.tx_sequence;
-      if (!checker_.check(agree, "frame %zu: bank %u already holds tables of other sizes", k, frame.bank)) return false;
-    } else {
-      bank_owner[frame.bank] = &plan->desc;
-      make_tables(tables_, frame.bank, desc);
-      if (spec_.tables) spec_.tables(tables_, frame.bank, desc);
-    }
 
     // Predict the frame
     plan->predict(tables_);

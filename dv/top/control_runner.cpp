@@ -90,40 +90,9 @@ bool ControlRunner::prepare(const hr::Limits &limits) {
   std::map<uint32_t, const hr::Descriptor *> bank_owner;
   for (size_t k = 0; k < spec_.frames.size(); ++k) {
     const FrameSpec &frame = spec_.frames[k];
-    auto plan = std::make_unique<FramePlan>();
-    plan->scene_path = scenes_ + "/" + spec_.name + "_f" + std::to_string(k) + ".bin";
-    std::string error;
-    if (!checker_.check(plan->scene.load(plan->scene_path, &error), "%s", error.c_str())) return false;
-    plan->desc = frame.desc;
-    plan->bank = frame.bank;
-    const bool bank = frame.bank != 0;
-    plan->desc.bank_range_window = bank;
-    plan->desc.bank_rx_cal = bank;
-    plan->desc.bank_doppler_window = bank;
-    plan->desc.bank_va_cal = bank;
-    plan->desc.bank_antenna = bank;
-    plan->faults = frame.faults;
-
-    // The scene must match the descriptor
-    const Scene &scene = plan->scene;
+    auto plan = load_frame_plan(spec_, k, scenes_, limits, tables_, bank_owner, checker_);
+    if (!plan) return false;
     const hr::Descriptor &desc = plan->desc;
-    bool matches = scene.log2_samples() == desc.log2_samples && scene.tx_count() == desc.tx_count &&
-                   scene.log2_doppler() == desc.log2_doppler;
-    for (uint32_t p = 0; p < desc.tx_count && matches; ++p) matches = scene.tx_index(p) == desc.tx_sequence[p];
-    if (!checker_.check(matches, "frame %zu: scene does not match the descriptor sizes", k)) return false;
-    if (!checker_.check(hr::descriptor_valid(desc, limits), "frame %zu: descriptor breaks a limit", k)) return false;
-
-    // Frames that share a bank must agree on what it holds
-    const auto owner = bank_owner.find(frame.bank);
-    if (owner != bank_owner.end()) {
-      const hr::Descriptor &other = *owner->second;
-      const bool agree = other.log2_samples == desc.log2_samples && other.log2_doppler == desc.log2_doppler &&
-                         other.tx_count == desc.tx_count && other.tx_sequence == desc.tx_sequence;
-      if (!checker_.check(agree, "frame %zu: bank %u already holds tables of other sizes", k, frame.bank)) return false;
-    } else {
-      bank_owner[frame.bank] = &plan->desc;
-      make_tables(tables_, frame.bank, desc);
-    }
 
     // Predict the frame
     plan->predict(tables_);

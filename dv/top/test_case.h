@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -110,5 +111,12 @@ bool find_ingest_case(const std::string &name, CaseSpec *spec);
 // Full-size cases and target measurements
 bool find_full_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> full_case_names();
+
+// Load frame k of a case, give it its table bank, check the scene against the descriptor, and fill
+// the bank's tables when the bank is first used. Returns nothing after a failed check.
+std::unique_ptr<FramePlan> load_frame_plan(const CaseSpec &spec, size_t k, const std::string &scenes,
+                                           const hr::Limits &limits, hr::Tables &tables,
+                                           std::map<uint32_t, const hr::Descriptor *> &bank_owner,
+                                           hr_unit::Checker &checker);
 
 }  // namespace top_tb
