@@ -66,65 +66,82 @@ check: ci
 	@$(MAKE) --no-print-directory mutants
 
 # ---------------------------------------------------------------------------
-# Lint
+# Lint and elaboration
+#
+# Each run is a top, or a top and a parameter set after a colon. Every run writes its own log and
+# status under $(LOG_DIR), so the runs go in parallel and the summary reads the status files.
 
-lint:
-	@failed=0; \
-	for top in $(UNIT_TOPS); do \
-	  echo "lint: $$top"; \
-	  $(VERILATOR) --lint-only --quiet-stats -Wall $(RTL_WAIVERS) -f $(RTL_LIST) --top-module $$top || failed=$$((failed + 1)); \
+CHECK_RUNS := $(UNIT_TOPS) $(REDUCED_TOP):reduced
+run_name = $(subst :,_,$(1))
+run_top = $(firstword $(subst :, ,$(1)))
+run_verilator_flags = $(if $(findstring :,$(1)),$(REDUCED_FLAGS))
+run_slang_flags = $(if $(findstring :,$(1)),$(REDUCED_SLANG_FLAGS))
+
+LINT_STATUS := $(foreach run,$(CHECK_RUNS),$(LOG_DIR)/lint/$(call run_name,$(run)).status)
+ELAB_STATUS := $(foreach run,$(CHECK_RUNS),$(LOG_DIR)/elab/$(call run_name,$(run)).status)
+
+.PHONY: lint-runs elab-runs
+
+# Verilator without and with the checkers, then slang with the checkers
+define lint_rule
+$(LOG_DIR)/lint/$(call run_name,$(1)).status: FORCE
+	@mkdir -p $(LOG_DIR)/lint
+	@rm -f $$@
+	@log=$(LOG_DIR)/lint/$(call run_name,$(1)).log; \
+	{ $(VERILATOR) --lint-only --quiet-stats -Wall $(RTL_WAIVERS) -f $(RTL_LIST) \
+	    --top-module $(call run_top,$(1)) $(call run_verilator_flags,$(1)) && \
 	  $(VERILATOR) --lint-only --quiet-stats -Wall $(RTL_WAIVERS) $(SVA_WAIVERS) -f $(RTL_LIST) -f $(SVA_LIST) \
-	    --top-module $$top || failed=$$((failed + 1)); \
-	  $(SLANG) -q -f $(RTL_LIST) -f $(SVA_LIST) --top $$top || failed=$$((failed + 1)); \
-	done; \
-	echo "lint: $(REDUCED_TOP) reduced"; \
-	$(VERILATOR) --lint-only --quiet-stats -Wall $(RTL_WAIVERS) -f $(RTL_LIST) --top-module $(REDUCED_TOP) \
-	  $(REDUCED_FLAGS) || failed=$$((failed + 1)); \
-	$(VERILATOR) --lint-only --quiet-stats -Wall $(RTL_WAIVERS) $(SVA_WAIVERS) -f $(RTL_LIST) -f $(SVA_LIST) \
-	  --top-module $(REDUCED_TOP) $(REDUCED_FLAGS) || failed=$$((failed + 1)); \
-	$(SLANG) -q -f $(RTL_LIST) -f $(SVA_LIST) --top $(REDUCED_TOP) $(REDUCED_SLANG_FLAGS) || failed=$$((failed + 1)); \
-	if [ $$failed -ne 0 ]; then echo "lint: $$failed failing runs"; exit 1; fi; \
-	echo "lint: all $(words $(UNIT_TOPS)) tops and the reduced $(REDUCED_TOP) clean"
-
-# ---------------------------------------------------------------------------
-# Elaboration checks
+	    --top-module $(call run_top,$(1)) $(call run_verilator_flags,$(1)) && \
+	  $(SLANG) -q -f $(RTL_LIST) -f $(SVA_LIST) --top $(call run_top,$(1)) $(call run_slang_flags,$(1)); } \
+	  > $$$$log 2>&1 && echo pass > $$@ || echo fail > $$@; \
+	echo "lint: $(1) $$$$(cat $$@)"
+endef
 
 # Flatten each top, then fail on latches, loops and bad drivers
 # read_slang ties an undriven net to a constant x, which check does not report, so the netlist is
-# written out and any net tied to x fails the top.
-ELAB_SCRIPT = read_slang -f $(RTL_LIST) --top $$top $$params; \
-	hierarchy -check -top $$top; \
-	proc; \
-	flatten; \
-	select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
-	check -assert; \
-	scc -select; \
-	select -assert-none %; \
-	select -clear; \
-	opt_clean; \
-	write_rtlil $(LOG_DIR)/elab_$$name.il
+# written out and any net tied to x fails the run.
+define elab_rule
+$(LOG_DIR)/elab/$(call run_name,$(1)).status: FORCE
+	@mkdir -p $(LOG_DIR)/elab
+	@rm -f $$@
+	@name=$(LOG_DIR)/elab/$(call run_name,$(1)); \
+	if ! TMPDIR=/tmp $(YOSYS) -q -l $$$$name.log -p "read_slang -f $(RTL_LIST) --top $(call run_top,$(1)) \
+	    $(call run_slang_flags,$(1)); hierarchy -check -top $(call run_top,$(1)); proc; flatten; \
+	    select -assert-none t:\$$$$dlatch t:\$$$$adlatch t:\$$$$dlatchsr; check -assert; scc -select; \
+	    select -assert-none %; select -clear; opt_clean; write_rtlil $$$$name.il" > /dev/null 2>&1; then \
+	  echo fail > $$@; grep -E 'ERROR|Warning' $$$$name.log | head -20; \
+	elif grep -E "^  connect .*[0-9]+'[01xz]*x" $$$$name.il; then \
+	  echo fail > $$@; echo "elab: $(1) has the nets above undriven or tied to x"; \
+	else echo pass > $$@; fi; \
+	echo "elab: $(1) $$$$(cat $$@)"
+endef
 
-# Each run is a top, or a top and a parameter set after a colon
-ELAB_RUNS := $(UNIT_TOPS) $(REDUCED_TOP):reduced
+$(foreach run,$(CHECK_RUNS),$(eval $(call lint_rule,$(run))))
+$(foreach run,$(CHECK_RUNS),$(eval $(call elab_rule,$(run))))
 
-elab:
-	@mkdir -p $(LOG_DIR)
+lint-runs: $(LINT_STATUS)
+elab-runs: $(ELAB_STATUS)
+
+# Run every top in parallel, then count the status files
+define check_summary
+	@rm -f $(2)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(1)-runs || true
 	@failed=0; \
-	for run in $(ELAB_RUNS); do \
-	  top=$${run%%:*}; name=$$top; params=; \
-	  if [ "$$run" != "$$top" ]; then name=$${top}_$${run#*:}; params="$(REDUCED_SLANG_FLAGS)"; fi; \
-	  echo "elab: $$name"; \
-	  if ! TMPDIR=/tmp $(YOSYS) -q -l $(LOG_DIR)/elab_$$name.log -p "$(ELAB_SCRIPT)" > /dev/null; then \
-	    echo "elab: $$name FAILED, see $(LOG_DIR)/elab_$$name.log"; \
-	    grep -E 'ERROR|Warning' $(LOG_DIR)/elab_$$name.log | head -20; \
-	    failed=$$((failed + 1)); \
-	  elif grep -E "^  connect .*[0-9]+'[01xz]*x" $(LOG_DIR)/elab_$$name.il; then \
-	    echo "elab: $$name FAILED, nets above are undriven or tied to x"; \
-	    failed=$$((failed + 1)); \
+	for status in $(2); do \
+	  if [ "$$(cat $$status 2> /dev/null)" != pass ]; then \
+	    failed=$$((failed + 1)); echo "$(1): FAILED $$(basename $$status .status), see $${status%.status}.log"; \
+	    tail -20 $${status%.status}.log; \
 	  fi; \
 	done; \
-	if [ $$failed -ne 0 ]; then echo "elab: $$failed failing runs"; exit 1; fi; \
-	echo "elab: all $(words $(ELAB_RUNS)) runs clean"
+	if [ $$failed -ne 0 ]; then echo "$(1): $$failed of $(words $(CHECK_RUNS)) runs failed"; exit 1; fi; \
+	echo "$(1): all $(words $(CHECK_RUNS)) runs clean"
+endef
+
+lint:
+	$(call check_summary,lint,$(LINT_STATUS))
+
+elab:
+	$(call check_summary,elab,$(ELAB_STATUS))
 
 # ---------------------------------------------------------------------------
 # Unit tests

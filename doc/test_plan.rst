@@ -407,7 +407,7 @@ input of the sequencer free.
      - ``hr_aligner`` (task ``map``)
      - 2 MMICs, N = 16, frames of 2, 4 or 6 chirps
      - BMC, ``abc bmc3``
-     - 24 cycles
+     - 19 cycles
      - Pass
    * - Each fragment's samples are written into the ring slot of its own
        chirp (sequence number modulo 3), for its own frame and MMIC, and
@@ -415,7 +415,7 @@ input of the sequencer free.
      - ``hr_aligner`` (task ``ring``)
      - as above
      - BMC, ``abc bmc3``
-     - 21 cycles
+     - 17 cycles
      - Pass
    * - Reachability of a frame end, a received fragment and a ring write
        of MMIC 1
@@ -459,7 +459,8 @@ input of the sequencer free.
 
 The aligner proofs are bounded, and the bound leaves much out. A fragment
 takes 18 cycles at the aligner, so no good fragment reaches the close of its
-chirp within 24 cycles. The bound therefore checks the order of the map
+chirp within 19 cycles. The depths are chosen so that each task takes at most
+a third of the ``make formal`` time-out. The bound therefore checks the order of the map
 writes, the frame ends (the first is reached at cycle 10) and the missing
 side of the watched fragment, but not its received side, which the cover
 task first reaches at cycle 29. The readout side, that the lanes carry each

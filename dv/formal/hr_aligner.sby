@@ -5,9 +5,9 @@ cover
 
 [options]
 map: mode bmc
-map: depth 24
+map: depth 19
 ring: mode bmc
-ring: depth 21
+ring: depth 17
 cover: mode cover
 cover: depth 40
 
