@@ -828,7 +828,9 @@ queues the zero rows of a chirp only when it has room for them. Queued
 samples are written ahead of zero rows. When it has no room, the capture of that chirp ends on both lanes: the
 bursts already started are completed and written, no later burst or zero row
 of that chirp is written, its bit in ``RAW_STATUS.INCOMPLETE`` is set and
-``IRQ_STATUS.RAW_INCOMPLETE`` is set. Capture never stalls the lanes.
+``IRQ_STATUS.RAW_INCOMPLETE`` is set. Capture never stalls the lanes. The
+FIFO drains whenever the memory port takes a raw burst and never waits for a
+write response, of its own frame or of another (section Write tags).
 ``RAW_STATUS.INCOMPLETE`` is cleared when the first captured chirp of a frame
 reaches the raw writer, and bit 3 of the frame header status is set when any
 capture of the frame ended early. An abort discards every raw write that has
@@ -1047,28 +1049,36 @@ Write tags
 
 Every write carries a tag for its region, and the memory port keeps an
 outstanding-write count per tag. The count rises when the port accepts a
-write command from its requester and falls when the write response returns. The tags are: cube buffer A, cube buffer B,
-raw capture, report, and one per Doppler output group. A count of zero says
-nothing about writes that are not yet issued, so every tag is also closed by
-its writer after its last write is issued:
+write command from its requester and falls when the write response returns.
+The tags are: cube buffer A, cube buffer B, raw capture A, raw capture B,
+report, and one per Doppler output group. The raw tag of a frame is the one of
+its cube buffer (raw capture A for a frame in buffer A), whatever its
+``RAW_ADDRESS``. A count of zero says nothing about writes that are not yet
+issued, so every tag is also closed by its writer after its last write is
+issued:
 
 * the cube writer closes the buffer tag when the frame's end-of-frame marker
   passes its last row write;
 * the Doppler engine closes the tag of group ``g`` after the last output
   block of that group;
 * the report writer's tag is closed before the header is written;
-* the raw writer closes the raw tag once the end-of-frame marker of a frame
-  has passed both lanes and the last raw write of that frame has been issued,
-  for every frame with or without capture. It opens the tag again with its
-  next write and issues no write of a later frame until the tag has become
-  readable, so the raw tag counts the writes of one frame at a time and the
-  raw writes of a frame are complete when the tag becomes readable after that
-  frame's close.
+* the raw writer closes the frame's raw tag once the end-of-frame marker of
+  the frame has passed both lanes and the last raw write of the frame has been
+  issued, for every frame with or without capture.
 
 After reset every tag is open with a count of zero, so no region is
 readable. The frame sequencer opens a tag again before the region's next
-use, which it does only while the tag's count is zero. The raw tag is opened
-by the raw writer instead, under the same condition.
+use, which it does only while the tag's count is zero. At an accepted
+``frame_start`` that takes a buffer, it opens the buffer tag and the raw tag
+of that buffer in the same cycle. Once the raw writer has closed it, the raw
+tag of a buffer is therefore readable exactly when every raw write of the
+frame that holds the buffer has its response, and it stays readable until
+the next frame takes the buffer.
+
+The raw writer never waits for a write response. The raw writes of a frame
+are issued in order behind those of the previous frame, each on its own
+frame's tag, so a capture at the start of a frame is not held back by raw
+writes of the previous frame that are still outstanding.
 
 A region is readable only when its tag is closed and its count is zero. The
 Doppler engine starts reading a buffer only after this holds for the
@@ -1127,6 +1137,9 @@ Where requests meet
        raw capture included, has its response.
    * - Raw capture writes and any other traffic
      - Separate region, so the order is free.
+   * - Raw capture writes of two frames
+     - Issued in order on one ID. The header of each frame waits only for
+       the responses of its own raw writes.
    * - Two writes of one requester
      - Issued and completed in issue order (one ID).
 
