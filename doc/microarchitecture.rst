@@ -55,8 +55,8 @@ Units and their streams
      - two ``range_out_t`` streams, contexts
      - ``wr_cmd_t`` and ``wr_beat_t`` streams, tag close pulses, saturation
        pulses, and for the raw capture tapped at the readout lanes a second
-       write stream, raw tag open and close pulses, ``RAW_STATUS`` and the
-       per-buffer incomplete and complete bits
+       write stream, raw tag close pulses, ``RAW_STATUS`` and the per-buffer
+       incomplete bits
    * - ``hr_mem_port``
      - write and read streams of every requester, tag close pulses
      - AXI4 manager, read data per requester, per-tag readable status, error
@@ -167,8 +167,11 @@ conditioner. Each lane gathers eight samples into a beat, reserves a whole
 eight-beat burst in its FIFO at the burst's first sample, and queues the
 zero rows of a chirp once the lane has left that chirp. The issue stage
 sends queued samples ahead of zero rows and alternates the lanes burst by
-burst. At each frame end it closes the raw tag and waits for it to become
-readable, which marks the frame's raw writes complete for the report writer.
+burst. Each burst carries the raw tag of its frame's cube buffer, which the
+frame sequencer opens with the buffer tag. At each frame end the issue stage
+closes that tag and goes straight on with the next frame's bursts, so it never
+waits for a write response. The report writer takes the raw tag of the post
+buffer as readable before it writes the header.
 
 Abort flush
 -----------

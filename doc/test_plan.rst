@@ -67,13 +67,19 @@ Unit tests
      - DRAM image bit-exact over eleven frames of two contexts, skipped
        channels writing nothing, tag close after the last row command
    * - ``cube_writer``
-     - ``hr_cube_writer`` (raw capture)
-     - Raw region bit-exact against an image built from the samples sent, at
-       N of 16 to 1,024, with zero rows for missing MMICs and empty chirps,
-       16 captures at full lane rate without loss, two frames overlapping,
-       truncation under memory stalls matching ``RAW_STATUS`` and the
-       header bit, the raw tag closed per frame, an abort in mid-capture, a
-       flush with cube rows and cut channels held, idle lanes after it
+     - ``hr_cube_writer`` (cube rows and raw capture), behavioural and on the
+       macro stand-ins
+     - Cube rows bit-exact against rows built from the values sent in
+       bit-reversed order, at N of 16 to 1,024 and K of 16 to 512, with the
+       input never held while the memory is ready. Raw region bit-exact
+       against an image built from the samples sent, at N of 16 to 1,024,
+       with zero rows for missing MMICs and empty chirps, 16 captures at full
+       lane rate without loss, two frames overlapping, truncation under
+       memory stalls matching ``RAW_STATUS`` and the header bit, each burst
+       and close on the raw tag of its frame's buffer, two frames back to
+       back under a write latency longer than a frame with every capture
+       complete, an abort in mid-capture, a flush with cube rows and cut
+       channels held, idle lanes after it
    * - ``doppler``
      - ``hr_doppler``
      - Doppler output, map and addresses bit-exact at D of 16, 64 and 256

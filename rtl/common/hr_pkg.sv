@@ -90,12 +90,13 @@ package hr_pkg;
 
   // Write tags
   localparam int unsigned TagWidth = 6;
-  localparam int unsigned NumTags = 4 + GroupsMax;
+  localparam int unsigned NumTags = 5 + GroupsMax;
   localparam logic [TagWidth-1:0] TagCubeA = 6'd0;
   localparam logic [TagWidth-1:0] TagCubeB = 6'd1;
-  localparam logic [TagWidth-1:0] TagRaw = 6'd2;
-  localparam logic [TagWidth-1:0] TagReport = 6'd3;
-  localparam logic [TagWidth-1:0] TagGroupBase = 6'd4;
+  localparam logic [TagWidth-1:0] TagRawA = 6'd2;
+  localparam logic [TagWidth-1:0] TagRawB = 6'd3;
+  localparam logic [TagWidth-1:0] TagReport = 6'd4;
+  localparam logic [TagWidth-1:0] TagGroupBase = 6'd5;
 
   // Complex sample, I in the low half
   typedef struct packed {

@@ -38,12 +38,10 @@ module hr_cube_writer #(
     input  logic                                    raw_wr_beat_ready,
     output hr_pkg::wr_beat_t                        raw_wr_beat,
     output logic                                    raw_tag_close_valid,
-    output logic                                    raw_tag_open,
-    input  logic                                    raw_tag_readable,
+    output logic             [hr_pkg::TagWidth-1:0] raw_tag_close_tag,
     output logic             [                15:0] raw_incomplete,
     output logic                                    raw_incomplete_event,
-    output logic             [                 1:0] raw_buffer_incomplete,
-    output logic             [                 1:0] raw_buffer_done
+    output logic             [                 1:0] raw_buffer_incomplete
 );
 
   import hr_pkg::*;
@@ -260,12 +258,10 @@ module hr_cube_writer #(
       .wr_beat_ready    (raw_wr_beat_ready),
       .wr_beat          (raw_wr_beat),
       .tag_close_valid  (raw_tag_close_valid),
-      .tag_open         (raw_tag_open),
-      .tag_readable     (raw_tag_readable),
+      .tag_close_tag    (raw_tag_close_tag),
       .incomplete       (raw_incomplete),
       .incomplete_event (raw_incomplete_event),
       .buffer_incomplete(raw_buffer_incomplete),
-      .buffer_done      (raw_buffer_done),
       .idle             (raw_idle)
   );
 

@@ -17,21 +17,19 @@ module hr_cube_writer_raw
     input lane_t [NumLanes-1:0] tap,
 
     // Raw writer of the memory port
-    output logic     wr_cmd_valid,
-    input  logic     wr_cmd_ready,
-    output wr_cmd_t  wr_cmd,
-    output logic     wr_beat_valid,
-    input  logic     wr_beat_ready,
-    output wr_beat_t wr_beat,
-    output logic     tag_close_valid,
-    output logic     tag_open,
-    input  logic     tag_readable,
+    output logic                    wr_cmd_valid,
+    input  logic                    wr_cmd_ready,
+    output wr_cmd_t                 wr_cmd,
+    output logic                    wr_beat_valid,
+    input  logic                    wr_beat_ready,
+    output wr_beat_t                wr_beat,
+    output logic                    tag_close_valid,
+    output logic     [TagWidth-1:0] tag_close_tag,
 
-    // Captures ended early and frames whose raw writes are complete
+    // Captures ended early
     output logic [RawCaptures-1:0] incomplete,
     output logic                   incomplete_event,
     output logic [    Buffers-1:0] buffer_incomplete,
-    output logic [    Buffers-1:0] buffer_done,
     output logic                   idle
 );
 
@@ -40,93 +38,82 @@ module hr_cube_writer_raw
   localparam int unsigned BeatLeftWidth = $clog2(RawBurstBeats + 1);
   localparam int unsigned ZeroBurstWidth = SampleIndexWidth - 3;
   localparam int unsigned BlockShiftBase = 4;
-  localparam int unsigned CloseWait = 2;
-
-  typedef enum logic {
-    IssueRun  = 1'b0,
-    IssueWait = 1'b1
-  } issue_state_e;
 
   // Lane queues
-  logic         [           NumLanes-1:0]                        data_valid;
-  logic         [           NumLanes-1:0]                        data_pop;
-  raw_entry_t   [           NumLanes-1:0]                        data_entry;
-  logic         [           NumLanes-1:0][   EntryFillWidth-1:0] data_fill;
-  logic         [           NumLanes-1:0]                        zero_valid;
-  logic         [           NumLanes-1:0]                        zero_pop;
-  raw_entry_t   [           NumLanes-1:0]                        zero_entry;
-  logic         [           NumLanes-1:0][   EntryFillWidth-1:0] zero_fill;
-  logic         [           NumLanes-1:0]                        beat_valid;
-  logic         [           NumLanes-1:0]                        beat_pop;
-  logic         [           NumLanes-1:0][     AxiDataWidth-1:0] beat_data;
-  logic         [           NumLanes-1:0][    BeatFillWidth-1:0] beat_fill;
-  logic         [           NumLanes-1:0]                        finish_truncate;
-  logic         [           NumLanes-1:0][     ContextWidth-1:0] finish_truncate_ctx;
-  logic         [           NumLanes-1:0][  RawCaptureWidth-1:0] finish_truncate_capture;
-  logic         [           NumLanes-1:0]                        item_truncate;
-  logic         [           NumLanes-1:0][     ContextWidth-1:0] item_truncate_ctx;
-  logic         [           NumLanes-1:0][  RawCaptureWidth-1:0] item_truncate_capture;
+  logic       [         NumLanes-1:0]                        data_valid;
+  logic       [         NumLanes-1:0]                        data_pop;
+  raw_entry_t [         NumLanes-1:0]                        data_entry;
+  logic       [         NumLanes-1:0][   EntryFillWidth-1:0] data_fill;
+  logic       [         NumLanes-1:0]                        zero_valid;
+  logic       [         NumLanes-1:0]                        zero_pop;
+  raw_entry_t [         NumLanes-1:0]                        zero_entry;
+  logic       [         NumLanes-1:0][   EntryFillWidth-1:0] zero_fill;
+  logic       [         NumLanes-1:0]                        beat_valid;
+  logic       [         NumLanes-1:0]                        beat_pop;
+  logic       [         NumLanes-1:0][     AxiDataWidth-1:0] beat_data;
+  logic       [         NumLanes-1:0][    BeatFillWidth-1:0] beat_fill;
+  logic       [         NumLanes-1:0]                        finish_truncate;
+  logic       [         NumLanes-1:0][     ContextWidth-1:0] finish_truncate_ctx;
+  logic       [         NumLanes-1:0][  RawCaptureWidth-1:0] finish_truncate_capture;
+  logic       [         NumLanes-1:0]                        item_truncate;
+  logic       [         NumLanes-1:0][     ContextWidth-1:0] item_truncate_ctx;
+  logic       [         NumLanes-1:0][  RawCaptureWidth-1:0] item_truncate_capture;
 
   // Frames at the tap
-  logic         [        NumContexts-1:0]                        ctx_buffer;
-  logic         [        NumContexts-1:0]                        active_q;
-  logic         [        NumContexts-1:0][         NumLanes-1:0] eof_seen_q;
-  logic         [        NumContexts-1:0]                        capture_started_q;
-  logic         [        NumContexts-1:0][      RawCaptures-1:0] truncated_q;
-  logic         [        NumContexts-1:0][      RawCaptures-1:0] truncate_set;
-  logic         [        NumContexts-1:0]                        frame_begin;
-  logic         [        NumContexts-1:0]                        capture_begin;
-  logic         [        NumContexts-1:0][         NumLanes-1:0] eof_tap;
-  logic         [        RawCaptures-1:0]                        status_q;
-  logic         [       ContextWidth-1:0]                        status_ctx_q;
-  logic         [       ContextWidth-1:0]                        status_ctx_d;
-  logic         [            Buffers-1:0]                        buffer_incomplete_q;
-  logic         [            Buffers-1:0]                        buffer_done_q;
-  logic                                                          incomplete_event_q;
+  logic       [      NumContexts-1:0]                        ctx_buffer;
+  logic       [      NumContexts-1:0]                        active_q;
+  logic       [      NumContexts-1:0][         NumLanes-1:0] eof_seen_q;
+  logic       [      NumContexts-1:0]                        capture_started_q;
+  logic       [      NumContexts-1:0][      RawCaptures-1:0] truncated_q;
+  logic       [      NumContexts-1:0][      RawCaptures-1:0] truncate_set;
+  logic       [      NumContexts-1:0]                        frame_begin;
+  logic       [      NumContexts-1:0]                        capture_begin;
+  logic       [      NumContexts-1:0][         NumLanes-1:0] eof_tap;
+  logic       [      RawCaptures-1:0]                        status_q;
+  logic       [     ContextWidth-1:0]                        status_ctx_q;
+  logic       [     ContextWidth-1:0]                        status_ctx_d;
+  logic       [          Buffers-1:0]                        buffer_incomplete_q;
+  logic                                                      incomplete_event_q;
 
   // Burst generation per lane
-  logic         [           NumLanes-1:0][                  1:0] zero_done_q;
-  logic         [           NumLanes-1:0][   ZeroBurstWidth-1:0] zero_burst_q;
-  logic         [           NumLanes-1:0][                  1:0] zero_remaining;
-  logic         [           NumLanes-1:0]                        zero_block;
-  logic         [           NumLanes-1:0]                        block_last;
-  logic         [           NumLanes-1:0]                        zero_entry_last;
-  logic         [           NumLanes-1:0]                        data_ready;
-  logic         [           NumLanes-1:0]                        zero_ready;
-  logic         [           NumLanes-1:0]                        at_eof;
-  logic         [           NumLanes-1:0][RawBurstAddrWidth-1:0] zero_address;
-  logic         [           NumLanes-1:0][   EntryFillWidth-1:0] drop_data_q;
-  logic         [           NumLanes-1:0][   EntryFillWidth-1:0] drop_zero_q;
-  logic         [           NumLanes-1:0][    BeatFillWidth-1:0] drop_beats_q;
-  logic         [           NumLanes-1:0]                        dropping;
+  logic       [         NumLanes-1:0][                  1:0] zero_done_q;
+  logic       [         NumLanes-1:0][   ZeroBurstWidth-1:0] zero_burst_q;
+  logic       [         NumLanes-1:0][                  1:0] zero_remaining;
+  logic       [         NumLanes-1:0]                        zero_block;
+  logic       [         NumLanes-1:0]                        block_last;
+  logic       [         NumLanes-1:0]                        zero_entry_last;
+  logic       [         NumLanes-1:0]                        data_ready;
+  logic       [         NumLanes-1:0]                        zero_ready;
+  logic       [         NumLanes-1:0]                        at_eof;
+  logic       [         NumLanes-1:0][RawBurstAddrWidth-1:0] zero_address;
+  logic       [         NumLanes-1:0][   EntryFillWidth-1:0] drop_data_q;
+  logic       [         NumLanes-1:0][   EntryFillWidth-1:0] drop_zero_q;
+  logic       [         NumLanes-1:0][    BeatFillWidth-1:0] drop_beats_q;
+  logic       [         NumLanes-1:0]                        dropping;
 
   // Burst in progress
-  issue_state_e                                                  state_q;
-  logic                                                          favour_q;
-  logic                                                          grant;
-  logic                                                          grant_lane;
-  logic                                                          grant_zero;
-  logic         [           NumLanes-1:0]                        candidates;
-  logic                                                          burst_active_q;
-  logic                                                          burst_lane_q;
-  logic                                                          burst_zero_q;
-  logic                                                          burst_orphan_q;
-  logic                                                          orphan;
-  logic                                                          burst_block_last_q;
-  logic                                                          burst_entry_last_q;
-  logic                                                          cmd_pending_q;
-  logic         [      BeatLeftWidth-1:0]                        beats_left_q;
-  logic         [  RawBurstAddrWidth-1:0]                        burst_address_q;
-  logic                                                          burst_done;
-  logic                                                          cmd_fire;
-  logic                                                          beat_fire;
-  logic                                                          tag_opened_q;
-  logic                                                          flush_q;
-  logic                                                          flush_start;
-  logic                                                          close_go;
-  logic                                                          close_done;
-  logic                                                          close_buffer_q;
-  logic         [$clog2(CloseWait+1)-1:0]                        close_wait_q;
+  logic                                                      favour_q;
+  logic                                                      grant;
+  logic                                                      grant_lane;
+  logic                                                      grant_zero;
+  logic       [         NumLanes-1:0]                        candidates;
+  logic                                                      burst_active_q;
+  logic                                                      burst_lane_q;
+  logic                                                      burst_zero_q;
+  logic                                                      burst_orphan_q;
+  logic                                                      burst_buffer_q;
+  logic                                                      orphan;
+  logic                                                      burst_block_last_q;
+  logic                                                      burst_entry_last_q;
+  logic                                                      cmd_pending_q;
+  logic       [    BeatLeftWidth-1:0]                        beats_left_q;
+  logic       [RawBurstAddrWidth-1:0]                        burst_address_q;
+  logic                                                      burst_done;
+  logic                                                      cmd_fire;
+  logic                                                      beat_fire;
+  logic                                                      flush_q;
+  logic                                                      flush_start;
+  logic                                                      close_go;
 
   // Tap each lane
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
@@ -270,11 +257,10 @@ module hr_cube_writer_raw
         RawBurstAddrWidth'(zero_burst_q[lane]));
   end
 
-  // Grant queued samples ahead of zero rows, alternating the lanes, and nothing while a frame's
-  // close waits for its responses
+  // Grant queued samples ahead of zero rows, alternating the lanes
   assign grant_zero = data_ready == '0;
   assign candidates = grant_zero ? zero_ready : data_ready;
-  assign grant = !flush && (state_q == IssueRun) && !burst_active_q && (candidates != '0);
+  assign grant = !flush && !burst_active_q && (candidates != '0);
   assign grant_lane = candidates[favour_q] ? favour_q : !favour_q;
 
   assign cmd_fire = wr_cmd_valid && wr_cmd_ready;
@@ -289,8 +275,9 @@ module hr_cube_writer_raw
       burst_orphan_q <= 1'b0;
       cmd_pending_q  <= 1'b0;
       beats_left_q   <= '0;
-      tag_opened_q   <= 1'b0;
+      flush_q        <= 1'b0;
     end else begin
+      flush_q <= flush;
       if (grant) begin
         favour_q       <= !grant_lane;
         burst_active_q <= 1'b1;
@@ -302,7 +289,6 @@ module hr_cube_writer_raw
       end
       if (cmd_fire) begin
         cmd_pending_q <= 1'b0;
-        tag_opened_q  <= 1'b1;
       end
       if (beat_fire) begin
         beats_left_q <= beats_left_q - 1'b1;
@@ -310,19 +296,17 @@ module hr_cube_writer_raw
       if (flush && burst_active_q) begin
         burst_orphan_q <= 1'b1;
       end
-      if (close_done || flush_start) begin
-        tag_opened_q <= 1'b0;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (grant) begin
-      burst_lane_q       <= grant_lane;
-      burst_zero_q       <= grant_zero;
+      burst_lane_q <= grant_lane;
+      burst_zero_q <= grant_zero;
+      burst_buffer_q <= grant_zero ? zero_entry[grant_lane].buffer : data_entry[grant_lane].buffer;
       burst_block_last_q <= block_last[grant_lane];
       burst_entry_last_q <= zero_entry_last[grant_lane];
-      burst_address_q    <= grant_zero ? zero_address[grant_lane] : data_entry[grant_lane].address;
+      burst_address_q <= grant_zero ? zero_address[grant_lane] : data_entry[grant_lane].address;
     end
   end
 
@@ -334,56 +318,19 @@ module hr_cube_writer_raw
   assign wr_cmd_valid = burst_active_q && cmd_pending_q;
   assign wr_cmd.address = {burst_address_q, RawBurstAddrLsb'(0)};
   assign wr_cmd.beats_minus_one = AxiLenWidth'(RawBurstBeats - 1);
-  assign wr_cmd.tag = TagRaw;
-  assign tag_open = cmd_fire && !tag_opened_q;
+  assign wr_cmd.tag = burst_buffer_q ? TagRawB : TagRawA;
 
   assign wr_beat_valid = burst_active_q && (beats_left_q != '0) &&
       (burst_zero_q || orphan || beat_valid[burst_lane_q]);
   assign wr_beat.data = (burst_zero_q || orphan) ? '0 : beat_data[burst_lane_q];
   assign wr_beat.last = beats_left_q == BeatLeftWidth'(1);
 
-  // Close the raw tag once both lanes reach the end of a frame, then wait for its responses
-  assign close_go = !flush && (state_q == IssueRun) && !burst_active_q && (at_eof == '1);
-  assign close_done = !flush && (state_q == IssueWait) && (close_wait_q == '0) && tag_readable;
+  // Close the frame's raw tag once both lanes reach its end
+  // The close needs no wait for responses, because the next frame writes on the tag of its own
+  // buffer.
+  assign close_go = !flush && !burst_active_q && (at_eof == '1);
   assign tag_close_valid = close_go;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q       <= IssueRun;
-      close_wait_q  <= '0;
-      buffer_done_q <= '0;
-      flush_q       <= 1'b0;
-    end else begin
-      flush_q <= flush;
-      if (flush) begin
-        state_q       <= IssueRun;
-        buffer_done_q <= '0;
-      end else begin
-        if (close_go) begin
-          state_q      <= IssueWait;
-          close_wait_q <= ($bits(close_wait_q))'(CloseWait);
-        end else if (close_done) begin
-          state_q <= IssueRun;
-          buffer_done_q[close_buffer_q] <= 1'b1;
-        end else if (close_wait_q != '0) begin
-          close_wait_q <= close_wait_q - 1'b1;
-        end
-        for (int ctx = 0; ctx < NumContexts; ctx++) begin
-          if (frame_begin[ctx]) begin
-            buffer_done_q[ctx_buffer[ctx]] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (close_go) begin
-      close_buffer_q <= data_entry[0].buffer;
-    end
-  end
-
-  assign buffer_done = buffer_done_q;
+  assign tag_close_tag = data_entry[0].buffer ? TagRawB : TagRawA;
 
   // Advance the lane heads, and drop what an abort left in the queues
   always_comb begin
@@ -395,7 +342,7 @@ module hr_cube_writer_raw
         data_pop[lane] = !burst_zero_q;
         zero_pop[lane] = burst_zero_q && burst_entry_last_q;
       end
-      if (close_done) begin
+      if (close_go) begin
         data_pop[lane] = 1'b1;
         zero_pop[lane] = 1'b1;
       end

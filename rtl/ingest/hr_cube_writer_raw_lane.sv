@@ -242,7 +242,8 @@ module hr_cube_writer_raw_lane
     zero_push_entry = '0;
     zero_push_entry.zero = zero_push ? ~chirp_seen_q : 2'b00;
     zero_push_entry.eof = eof_push;
-    zero_push_entry.buffer = data_push_entry.buffer;
+    zero_push_entry.buffer = zero_push ? ctx_info[chirp_ctx_q].cube_tag == TagCubeB :
+        data_push_entry.buffer;
     zero_push_entry.log2_samples = chirp_log2_q;
     zero_push_entry.address = chirp_base_q;
   end

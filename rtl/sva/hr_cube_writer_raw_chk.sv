@@ -10,12 +10,8 @@ module hr_cube_writer_raw_chk (
     input logic                                    wr_beat_ready,
     input hr_pkg::wr_beat_t                        wr_beat,
     input logic                                    tag_close_valid,
-    input logic                                    tag_open,
-    input logic                                    tag_readable,
-    input logic                                    grant,
-    input logic                                    waiting,
+    input logic             [hr_pkg::TagWidth-1:0] tag_close_tag,
     input logic                                    burst_active,
-    input logic             [                 1:0] buffer_done,
     input logic             [hr_pkg::NumLanes-1:0] beat_push,
     input logic             [hr_pkg::NumLanes-1:0] beat_push_ready,
     input logic             [hr_pkg::NumLanes-1:0] data_push,
@@ -51,31 +47,20 @@ module hr_cube_writer_raw_chk (
       wr_beat
   ));
 
-  // Write aligned eight-beat bursts on the raw tag, the last flag on the eighth beat
+  // Write aligned eight-beat bursts on a raw tag, the last flag on the eighth beat
   a_cmd_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_cmd_valid |-> wr_cmd.beats_minus_one == AxiLenWidth'(BurstBeats - 1) &&
-      wr_cmd.address[7:0] == '0 && wr_cmd.tag == TagRaw);
+      wr_cmd.address[7:0] == '0 && (wr_cmd.tag == TagRawA || wr_cmd.tag == TagRawB));
   a_beat_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_beat_valid |-> wr_beat.last == (beat_index_q == '1));
 
-  // Open the tag only with a command, close it only between bursts, and start no burst of a later
-  // frame before the tag is readable
-  a_open_with_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_open |-> wr_cmd_valid && wr_cmd_ready);
+  // Close a raw tag only between bursts
   a_close_between_bursts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_close_valid |-> !burst_active && !wr_cmd_valid && !wr_beat_valid);
-  a_no_burst_while_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !waiting);
-  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
-    a_done_when_readable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !buffer_done[buffer] ##1 buffer_done[buffer] |-> $past(
-        tag_readable
-    ));
-  end
+      tag_close_valid |-> !burst_active && !wr_cmd_valid && !wr_beat_valid &&
+      (tag_close_tag == TagRawA || tag_close_tag == TagRawB));
 
   // The reservations keep every lane queue from refusing a push, so a lane never stalls
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane

@@ -421,6 +421,7 @@ module hr_frame_seq
       if (load) begin
         ctx_open_pulse_q[take_ctx] <= 1'b1;
         tag_open_q[take_buffer?TagCubeB : TagCubeA] <= 1'b1;
+        tag_open_q[take_buffer?TagRawB : TagRawA] <= 1'b1;
       end
       if (post_go) begin
         tag_open_q[TagReport] <= 1'b1;

@@ -256,11 +256,9 @@ module hr_top
   logic [ContextWidth-1:0] writer_tag_close_ctx;
   logic [NumLanes-1:0] writer_raw_tap_valid;
   logic writer_lanes_idle;
-  logic writer_raw_tag_open;
   logic [15:0] writer_raw_incomplete;
   logic writer_raw_incomplete_event;
   logic [Buffers-1:0] writer_raw_buffer_incomplete;
-  logic [Buffers-1:0] writer_raw_buffer_done;
 
   // Memory port requesters
   logic [NumWriters-1:0] port_wr_cmd_valid;
@@ -278,7 +276,6 @@ module hr_top
   logic [NumWriters-1:0] port_tag_close_valid;
   logic [NumWriters-1:0][TagWidth-1:0] port_tag_close_tag;
   logic [NumTags-1:0] port_tag_readable;
-  logic [NumTags-1:0] port_tag_open;
   logic port_write_error_valid;
   logic [TagWidth-1:0] port_write_error_tag;
   logic port_read_error_valid;
@@ -528,20 +525,14 @@ module hr_top
       .raw_wr_beat_ready    (port_wr_beat_ready[WriterRaw]),
       .raw_wr_beat          (port_wr_beat[WriterRaw]),
       .raw_tag_close_valid  (port_tag_close_valid[WriterRaw]),
-      .raw_tag_open         (writer_raw_tag_open),
-      .raw_tag_readable     (port_tag_readable[TagRaw]),
+      .raw_tag_close_tag    (port_tag_close_tag[WriterRaw]),
       .raw_incomplete       (writer_raw_incomplete),
       .raw_incomplete_event (writer_raw_incomplete_event),
-      .raw_buffer_incomplete(writer_raw_buffer_incomplete),
-      .raw_buffer_done      (writer_raw_buffer_done)
+      .raw_buffer_incomplete(writer_raw_buffer_incomplete)
   );
 
   assign port_tag_close_valid[WriterCube] = writer_tag_close_valid;
-  assign port_tag_close_tag[WriterCube] = writer_tag_close_tag;
-
-  // The raw writer opens its own tag
-  assign port_tag_close_tag[WriterRaw] = TagRaw;
-  assign port_tag_open = seq_tag_open | (NumTags'(writer_raw_tag_open) << TagRaw);
+  assign port_tag_close_tag[WriterCube]   = writer_tag_close_tag;
 
   // Serve every requester on the AXI4 manager
   hr_mem_port u_mem_port (
@@ -567,7 +558,7 @@ module hr_top
       .rd_beat                (port_rd_beat),
       .tag_close_valid        (port_tag_close_valid),
       .tag_close_tag          (port_tag_close_tag),
-      .tag_open               (port_tag_open),
+      .tag_open               (seq_tag_open),
       .tag_readable           (port_tag_readable),
       .write_error_valid      (port_write_error_valid),
       .write_error_id         (port_write_error_id),
@@ -745,7 +736,7 @@ module hr_top
   end
 
   assign report_other_writes_done = doppler_done_q && (&post_groups_readable) &&
-      writer_raw_buffer_done[seq_post_buffer];
+      port_tag_readable[seq_post_buffer?TagRawB : TagRawA];
 
   // Add the raw capture bit to the header status
   assign report_frame_status = {

@@ -16,7 +16,7 @@ namespace {
 constexpr uint64_t kCycleLimit = 3'000'000;
 constexpr uint64_t kQuietLimit = 60'000;
 constexpr int kLanes = 2;
-constexpr int kTagRaw = 2;
+constexpr int kTagRawA = 2;
 constexpr int kTagCubeB = 1;
 constexpr int kBurstBeats = 8;
 constexpr uint64_t kRegionSpacing = uint64_t{1} << 20;
@@ -45,11 +45,18 @@ struct Frame {
   int buffer = 0;
   std::vector<uint32_t> image;  // expected words, capture-major as in DRAM
   std::vector<bool> written;
+  bool closed = false;
 };
 
 struct Burst {
   uint64_t address = 0;
+  int buffer = 0;
   bool drop = false;
+};
+
+struct Response {
+  uint64_t due = 0;
+  int buffer = 0;
 };
 
 // Range FFT output item on a lane
@@ -59,7 +66,14 @@ struct RangeItem {
   int rx = 0;
   int bin = 0;
   bool last = false;
+  int32_t re = 0;
+  int32_t im = 0;
 };
+
+// Cube row layout of the testbench contexts: one TX slot, D = 16, so row g of RX rx sits at
+// base + rx * 1 KB + g * 16 KB
+constexpr uint64_t kRowChannelBytes = 1024;
+constexpr uint64_t kRowSlotBytes = 16384;
 
 class Bench {
  public:
@@ -99,6 +113,21 @@ class Bench {
       finish_frames(false);
     }
 
+    checker_.progress("back to back: each frame captures while the other's raw writes are outstanding");
+    ready_ = 1.0;
+    gap_ = 0.0;
+    latency_ = 3000;
+    truncated_seen_ = false;
+    overlap_seen_ = false;
+    queue_frame({0, 6, 6, 2, 4, 1.0});
+    queue_frame({1, 6, 6, 0, 4, 1.0});
+    finish_frames(false);
+    queue_frame({0, 6, 6, 0, 4, 1.0});
+    queue_frame({1, 6, 6, 0, 6, 1.0});
+    finish_frames(false);
+    checker_.check(overlap_seen_, "no raw write was issued while the other buffer had raw writes outstanding");
+    checker_.check(!truncated_seen_, "a capture ended early although the memory took every raw burst at once");
+
     checker_.progress("truncation: the memory holds the raw writes back for long stretches");
     truncated_seen_ = false;
     ready_ = 1.0;
@@ -115,11 +144,18 @@ class Bench {
     abort_frame({0, 9, 8, 0, 8, 0.7});
     run_frame({1, 6, 6, 0, 6, 0.6}, true);
 
+    checker_.progress("cube rows: bins in bit-reversed order against rows built from the values sent");
+    const int row_sizes[][2] = {{4, 16}, {5, 32}, {6, 48}, {7, 112}, {8, 128}, {9, 512}, {10, 512}, {10, 16}};
+    for (const auto &size : row_sizes) run_rows(size[0], size[1], 1.0, true);
+    for (const auto &size : row_sizes) run_rows(size[0], size[1], 0.4, false);
+    set_kept_bins(16);
+
     checker_.progress("cube rows around a flush");
     flush_cube_rows();
 
-    checker_.progress("%llu raw words checked, %llu bursts, %llu cycles", static_cast<unsigned long long>(words_checked_),
-                      static_cast<unsigned long long>(bursts_), static_cast<unsigned long long>(checker_.cycles()));
+    checker_.progress("%llu raw words checked, %llu bursts, %llu cube rows checked, %llu cycles",
+                      static_cast<unsigned long long>(words_checked_), static_cast<unsigned long long>(bursts_),
+                      static_cast<unsigned long long>(rows_checked_), static_cast<unsigned long long>(checker_.cycles()));
     coverage_.report(checker_);
     return checker_.finish();
   }
@@ -130,11 +166,11 @@ class Bench {
     top_->flush = 0;
     top_->raw_cmd_ready = 0;
     top_->raw_beat_ready = 0;
-    top_->raw_tag_readable = 0;
     top_->range_valid = 0;
     top_->cube_cmd_ready = 1;
     top_->cube_beat_ready = 1;
     top_->ctx_cube_base = uint64_t{0x10000} | uint64_t{0x20000} << 28;
+    set_kept_bins(16);
     top_->clk = 0;
     top_->rst_n = 1;
     top_->eval();
@@ -143,7 +179,7 @@ class Bench {
     for (int cycle = 0; cycle < 5; ++cycle) tick();
     top_->rst_n = 1;
     for (int cycle = 0; cycle < 3; ++cycle) tick();
-    tag_closed_ = false;
+    tag_closed_[0] = tag_closed_[1] = false;
   }
 
   // Build the items of a frame as the readout sends them: each lane reads the RX of its good MMICs
@@ -155,6 +191,14 @@ class Bench {
     frame.raw_address = (uint64_t{0x4000} << 12) + kRegionSpacing * static_cast<uint64_t>(frame.number);
     frame.buffer = setup.ctx;
     const int length = 1 << setup.log2n;
+
+    // Open the frame's raw tag as the frame sequencer does when the frame takes its buffer
+    const bool buffer_busy = std::any_of(frames_.begin(), frames_.end(),
+                                         [&](const Frame &other) { return other.buffer == frame.buffer; });
+    checker_.check(!buffer_busy && outstanding_[frame.buffer] == 0,
+                   "testbench opened the raw tag of buffer %d with %d writes outstanding", frame.buffer,
+                   outstanding_[frame.buffer]);
+    tag_closed_[frame.buffer] = false;
     frame.image.assign(static_cast<size_t>(setup.raw_count) * 16 * length, 0);
     frame.written.assign(frame.image.size(), false);
 
@@ -213,15 +257,14 @@ class Bench {
     finish_frames(check_status);
   }
 
-  // Run until every queued frame has reported its raw writes complete
+  // Run until the raw tag of every queued frame is readable, which marks its raw writes complete
   void finish_frames(bool check_status) {
     quiet_ = 0;
     while (!frames_.empty()) {
       tick();
-      if (done_frame_ >= 0) {
+      while (!frames_.empty() && frames_.front().closed && outstanding_[frames_.front().buffer] == 0) {
         check_frame(frames_.front(), check_status);
         frames_.pop_front();
-        done_frame_ = -1;
       }
     }
     settle();
@@ -257,24 +300,30 @@ class Bench {
     const bool stalled = stall_every_ != 0 && (checker_.cycles() % stall_every_) < stall_length_;
     top_->raw_cmd_ready = !stalled && random_.chance(ready_);
     top_->raw_beat_ready = !stalled && random_.chance(ready_);
-    top_->raw_tag_readable = tag_readable_q_;
+    if (check_rows_) {
+      top_->cube_cmd_ready = random_.chance(row_ready_);
+      top_->cube_beat_ready = random_.chance(row_ready_);
+    }
     top_->clk = 0;
     top_->eval();
     coverage_.sample(top_->cover_events);
 
-    const uint32_t buffer_done = top_->raw_buffer_done;
-    if (top_->raw_tag_open) tag_closed_ = false;
     if (top_->raw_cmd_valid && top_->raw_cmd_ready) on_command();
     if (top_->raw_beat_valid && top_->raw_beat_ready) on_beat();
-    if (top_->raw_tag_close) {
-      checker_.check(commands_.empty(), "raw tag closed with a command still waiting for beats");
-      tag_closed_ = true;
-    }
+    if (top_->raw_tag_close) on_close();
     if (top_->raw_incomplete_event) truncated_seen_ = true;
-    if (top_->cube_cmd_valid && top_->cube_cmd_ready) cube_commands_.push_back(top_->cube_cmd_address);
+    if (top_->cube_cmd_valid && top_->cube_cmd_ready) {
+      cube_commands_.push_back(top_->cube_cmd_address);
+      if (check_rows_) row_commands_.push_back(top_->cube_cmd_address);
+    }
+    if (check_rows_ && top_->cube_beat_valid && top_->cube_beat_ready) on_row_beat();
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if ((top_->range_valid >> lane & 1) && !(top_->range_ready >> lane & 1)) ++range_stalls_;
+    }
     cube_closes_ += top_->cube_close_valid;
     respond();
-    const bool moved = top_->in_valid || (top_->raw_beat_valid && top_->raw_beat_ready);
+    const bool moved = top_->in_valid || (top_->raw_beat_valid && top_->raw_beat_ready) ||
+                       (top_->range_valid & top_->range_ready) != 0;
     const uint32_t range_taken = top_->range_valid & top_->range_ready;
 
     top_->clk = 1;
@@ -282,20 +331,6 @@ class Bench {
     for (int lane = 0; lane < kLanes; ++lane) {
       if (top_->in_valid >> lane & 1) lanes_[lane].pop_front();
       if (range_taken >> lane & 1) range_[lane].pop_front();
-    }
-    tag_readable_q_ = tag_closed_ && outstanding_ == 0;
-
-    // A buffer's raw writes are complete once its done bit rises
-    top_->eval();
-    const uint32_t rising = top_->raw_buffer_done & ~buffer_done;
-    for (int buffer = 0; buffer < 2; ++buffer) {
-      if (!(rising >> buffer & 1) || aborting_) continue;
-      if (checker_.check(!frames_.empty() && frames_.front().buffer == buffer && done_frame_ < 0,
-                         "raw writes of buffer %d complete out of frame order", buffer)) {
-        done_frame_ = buffer;
-        checker_.check(outstanding_ == 0, "buffer %d reported complete with %d raw writes outstanding", buffer,
-                       outstanding_);
-      }
     }
 
     checker_.count_cycle();
@@ -308,6 +343,7 @@ class Bench {
 
   void drive_range() {
     uint32_t valid = 0, kind = 0, ctx = 0, rx = 0, bin = 0, last = 0;
+    uint64_t re = 0, im = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
       if (range_[lane].empty()) continue;
       const RangeItem &item = range_[lane].front();
@@ -317,6 +353,8 @@ class Bench {
       rx |= static_cast<uint32_t>(item.rx) << (4 * lane);
       bin |= static_cast<uint32_t>(item.bin) << (10 * lane);
       last |= static_cast<uint32_t>(item.last) << lane;
+      re |= (static_cast<uint64_t>(item.re) & 0xFFFFFF) << (24 * lane);
+      im |= (static_cast<uint64_t>(item.im) & 0xFFFFFF) << (24 * lane);
     }
     top_->range_valid = valid;
     top_->range_kind = kind;
@@ -324,7 +362,109 @@ class Bench {
     top_->range_rx = rx;
     top_->range_bin = bin;
     top_->range_last = last;
-    top_->range_re = 0;
+    top_->range_re = re;
+    top_->range_im = im;
+  }
+
+  void set_kept_bins(int kept) { top_->ctx_kept_bins = static_cast<uint32_t>(kept) | static_cast<uint32_t>(kept) << 10; }
+
+  static int bit_reverse(int value, int bits) {
+    int reversed = 0;
+    for (int bit = 0; bit < bits; ++bit) reversed |= (value >> bit & 1) << (bits - 1 - bit);
+    return reversed;
+  }
+
+  static uint32_t saturate16(int32_t value) {
+    return static_cast<uint16_t>(std::clamp(value, -32768, 32767));
+  }
+
+  // Send eight channels on each lane, alternating the contexts, with the bins in the order of the
+  // range FFT, and expect one row per group of kept bins. With the memory always ready the lanes
+  // must never be held.
+  void run_rows(int log2n, int kept, double ready, bool keep_up) {
+    const int length = 1 << log2n;
+    set_kept_bins(kept);
+    row_ready_ = ready;
+    check_rows_ = true;
+    range_stalls_ = 0;
+    const uint64_t bases[2] = {uint64_t{0x10000} << 12, uint64_t{0x20000} << 12};
+    for (int channel = 0; channel < 8; ++channel) {
+      for (int lane = 0; lane < kLanes; ++lane) {
+        const int ctx = channel & 1;
+        const int rx = 8 * lane + channel;
+        std::vector<uint32_t> words(static_cast<size_t>(length));
+        for (int position = 0; position < length; ++position) {
+          RangeItem item;
+          item.ctx = ctx;
+          item.rx = rx;
+          item.bin = bit_reverse(position, log2n);
+          item.last = position == length - 1;
+          const bool large = random_.chance(0.05);
+          item.re = static_cast<int32_t>(large ? hr_unit::sign_extend(random_.bits(24), 24) : random_.below(40001)) -
+                    (large ? 0 : 20000);
+          item.im = static_cast<int32_t>(large ? hr_unit::sign_extend(random_.bits(24), 24) : random_.below(40001)) -
+                    (large ? 0 : 20000);
+          words[static_cast<size_t>(item.bin)] = saturate16(item.im) << 16 | saturate16(item.re);
+          range_[lane].push_back(item);
+        }
+        for (int group = 0; group < kept / 16; ++group) {
+          const uint64_t address = bases[ctx] + static_cast<uint64_t>(rx) * kRowChannelBytes +
+                                   static_cast<uint64_t>(group) * kRowSlotBytes;
+          rows_expected_[address].assign(words.begin() + 16 * group, words.begin() + 16 * group + 16);
+        }
+      }
+    }
+    const size_t rows = rows_expected_.size();
+    uint64_t cycles = 0;
+    while ((!rows_expected_.empty() || !range_[0].empty() || !range_[1].empty()) && cycles < 200'000) {
+      tick();
+      ++cycles;
+    }
+    checker_.check(rows_expected_.empty(), "N=%d K=%d: %zu of %zu rows not written", length, kept,
+                   rows_expected_.size(), rows);
+    checker_.check(row_commands_.empty() && row_beats_.empty(), "N=%d K=%d: %zu row commands and %zu beats unpaired",
+                   length, kept, row_commands_.size(), row_beats_.size());
+    if (keep_up) {
+      checker_.check(range_stalls_ == 0, "N=%d K=%d: range input held for %llu lane cycles with the memory always ready",
+                     length, kept, static_cast<unsigned long long>(range_stalls_));
+    }
+    checker_.progress("N=%d K=%d, memory ready %.1f: %zu rows in %llu cycles, input held %llu lane cycles", length,
+                      kept, ready, rows, static_cast<unsigned long long>(cycles),
+                      static_cast<unsigned long long>(range_stalls_));
+    check_rows_ = false;
+    row_ready_ = 1.0;
+    cube_commands_.clear();
+  }
+
+  // Pair each row command with its two beats and compare them with the row expected there
+  void on_row_beat() {
+    std::vector<uint32_t> data(8);
+    for (int word = 0; word < 8; ++word) data[word] = top_->cube_beat_data[word];
+    row_beats_.push_back({std::move(data), top_->cube_beat_last != 0});
+    while (!row_commands_.empty() && row_beats_.size() >= 2) {
+      const uint64_t address = row_commands_.front();
+      row_commands_.pop_front();
+      const auto expected = rows_expected_.find(address);
+      if (!checker_.check(expected != rows_expected_.end(), "row write at 0x%llx not expected",
+                          static_cast<unsigned long long>(address))) {
+        row_beats_.pop_front();
+        row_beats_.pop_front();
+        continue;
+      }
+      for (int beat = 0; beat < 2; ++beat) {
+        const auto &[words, last] = row_beats_.front();
+        checker_.check(last == (beat == 1), "row at 0x%llx beat %d has last %d", static_cast<unsigned long long>(address),
+                       beat, last);
+        for (int word = 0; word < 8; ++word) {
+          checker_.check(words[word] == expected->second[8 * beat + word],
+                         "row at 0x%llx bin %d: 0x%08x, expected 0x%08x", static_cast<unsigned long long>(address),
+                         8 * beat + word, words[word], expected->second[8 * beat + word]);
+        }
+        row_beats_.pop_front();
+      }
+      rows_expected_.erase(expected);
+      ++rows_checked_;
+    }
   }
 
   void push_channel(int lane, int rx, int bins, bool whole) {
@@ -420,16 +560,53 @@ class Bench {
     top_->in_sample = sample;
   }
 
+  // Check the command's tag against the buffer of the frame whose region it writes
   void on_command() {
     const uint64_t address = top_->raw_cmd_address;
+    const int tag = static_cast<int>(top_->raw_cmd_tag);
     ++bursts_;
-    checker_.check(top_->raw_cmd_beats_minus_one == kBurstBeats - 1 && top_->raw_cmd_tag == kTagRaw &&
+    checker_.check(top_->raw_cmd_beats_minus_one == kBurstBeats - 1 && (tag == kTagRawA || tag == kTagRawA + 1) &&
                        address % (kBurstBeats * 32) == 0,
-                   "raw command at 0x%llx with %u beats and tag %u", static_cast<unsigned long long>(address),
-                   static_cast<unsigned>(top_->raw_cmd_beats_minus_one) + 1, static_cast<unsigned>(top_->raw_cmd_tag));
-    commands_.push_back({address, aborting_});
-    ++outstanding_;
+                   "raw command at 0x%llx with %u beats and tag %d", static_cast<unsigned long long>(address),
+                   static_cast<unsigned>(top_->raw_cmd_beats_minus_one) + 1, tag);
+    const int buffer = tag == kTagRawA + 1 ? 1 : 0;
+    const Frame *frame = frame_at(address);
+    if (frame != nullptr) {
+      checker_.check(tag == kTagRawA + frame->buffer, "frame %d: raw command at 0x%llx on tag %d, expected %d",
+                     frame->number, static_cast<unsigned long long>(address), tag, kTagRawA + frame->buffer);
+      checker_.check(!frame->closed, "frame %d: raw command at 0x%llx after the close of its tag", frame->number,
+                     static_cast<unsigned long long>(address));
+    }
+    if (outstanding_[1 - buffer] > 0) overlap_seen_ = true;
+    commands_.push_back({address, buffer, aborting_});
+    ++outstanding_[buffer];
     pair_beats();
+  }
+
+  // A close names the buffer of the oldest frame whose tag is still open
+  void on_close() {
+    const int tag = static_cast<int>(top_->raw_tag_close_tag);
+    checker_.check(commands_.empty(), "raw tag closed with a command still waiting for beats");
+    if (!checker_.check(tag == kTagRawA || tag == kTagRawA + 1, "raw close on tag %d", tag)) return;
+    const int buffer = tag - kTagRawA;
+    checker_.check(!tag_closed_[buffer], "raw tag of buffer %d closed twice", buffer);
+    tag_closed_[buffer] = true;
+    for (Frame &frame : frames_) {
+      if (frame.closed) continue;
+      checker_.check(frame.buffer == buffer, "raw close of buffer %d while frame %d of buffer %d is still open",
+                     buffer, frame.number, frame.buffer);
+      frame.closed = true;
+      return;
+    }
+    checker_.check(aborting_, "raw close of buffer %d with no frame open", buffer);
+  }
+
+  Frame *frame_at(uint64_t address) {
+    for (Frame &frame : frames_) {
+      const uint64_t size = static_cast<uint64_t>(frame.setup.raw_count) * 16 * (uint64_t{1} << frame.setup.log2n) * 4;
+      if (address >= frame.raw_address && address < frame.raw_address + size) return &frame;
+    }
+    return nullptr;
   }
 
   void on_beat() {
@@ -453,15 +630,15 @@ class Bench {
         }
         beats_.pop_front();
       }
-      pending_.push_back(checker_.cycles() + (burst.drop ? 1 : latency_ + random_.below(latency_ + 1)));
+      pending_.push_back({checker_.cycles() + (burst.drop ? 1 : latency_ + random_.below(latency_ + 1)), burst.buffer});
     }
   }
 
   // Answer writes in order after their latency
   void respond() {
-    while (!pending_.empty() && pending_.front() <= checker_.cycles()) {
+    while (!pending_.empty() && pending_.front().due <= checker_.cycles()) {
+      --outstanding_[pending_.front().buffer];
       pending_.pop_front();
-      --outstanding_;
     }
   }
 
@@ -523,17 +700,23 @@ class Bench {
   std::deque<Frame> frames_;
   std::deque<Burst> commands_;
   std::deque<std::pair<std::vector<uint32_t>, bool>> beats_;
-  std::deque<uint64_t> pending_;
-  int outstanding_ = 0;
-  bool tag_closed_ = false;
-  bool tag_readable_q_ = false;
+  std::deque<Response> pending_;
+  int outstanding_[2] = {0, 0};
+  bool tag_closed_[2] = {false, false};
   bool truncated_seen_ = false;
+  bool overlap_seen_ = false;
   bool aborting_ = false;
-  int done_frame_ = -1;
   int frames_started_ = 0;
   uint64_t step_ = 0;
   std::deque<RangeItem> range_[kLanes];
   std::vector<uint64_t> cube_commands_;
+  std::map<uint64_t, std::vector<uint32_t>> rows_expected_;
+  std::deque<uint64_t> row_commands_;
+  std::deque<std::pair<std::vector<uint32_t>, bool>> row_beats_;
+  bool check_rows_ = false;
+  double row_ready_ = 1.0;
+  uint64_t range_stalls_ = 0;
+  uint64_t rows_checked_ = 0;
   int cube_closes_ = 0;
   double ready_ = 1.0;
   double gap_ = 0.0;

@@ -10,6 +10,7 @@ module tb_cube_writer (
     input logic [1:0][ 9:0] ctx_raw_first,
     input logic [1:0][ 5:0] ctx_cube_tag,
     input logic [1:0][27:0] ctx_cube_base,
+    input logic [1:0][ 9:0] ctx_kept_bins,
 
     input  logic [1:0]       range_valid,
     output logic [1:0]       range_ready,
@@ -19,13 +20,16 @@ module tb_cube_writer (
     input  logic [1:0][ 9:0] range_bin,
     input  logic [1:0]       range_last,
     input  logic [1:0][23:0] range_re,
+    input  logic [1:0][23:0] range_im,
 
-    output logic        cube_cmd_valid,
-    input  logic        cube_cmd_ready,
-    output logic [39:0] cube_cmd_address,
-    output logic        cube_beat_valid,
-    input  logic        cube_beat_ready,
-    output logic        cube_close_valid,
+    output logic         cube_cmd_valid,
+    input  logic         cube_cmd_ready,
+    output logic [ 39:0] cube_cmd_address,
+    output logic         cube_beat_valid,
+    input  logic         cube_beat_ready,
+    output logic [255:0] cube_beat_data,
+    output logic         cube_beat_last,
+    output logic         cube_close_valid,
 
     input logic [1:0]       in_valid,
     input logic [1:0][ 1:0] in_kind,
@@ -49,14 +53,12 @@ module tb_cube_writer (
     output logic [255:0] raw_beat_data,
     output logic         raw_beat_last,
 
-    output logic raw_tag_close,
-    output logic raw_tag_open,
-    input  logic raw_tag_readable,
+    output logic       raw_tag_close,
+    output logic [5:0] raw_tag_close_tag,
 
     output logic [15:0] raw_incomplete,
     output logic        raw_incomplete_event,
     output logic [ 1:0] raw_buffer_incomplete,
-    output logic [ 1:0] raw_buffer_done,
     output logic        lanes_idle,
     output logic [ 2:0] cover_events
 );
@@ -67,6 +69,7 @@ module tb_cube_writer (
   lane_t       [   NumLanes-1:0] tap;
   range_out_t  [   NumLanes-1:0] range_in;
   wr_cmd_t                       cube_cmd;
+  wr_beat_t                      cube_beat;
   wr_cmd_t                       raw_cmd;
   wr_beat_t                      raw_beat;
 
@@ -77,7 +80,7 @@ module tb_cube_writer (
       ctx_info[ctx].open              = 1'b1;
       ctx_info[ctx].cube_tag          = ctx_cube_tag[ctx];
       ctx_info[ctx].desc.log2_samples = ctx_log2_samples[ctx];
-      ctx_info[ctx].desc.kept_bins    = KeptWidth'(16);
+      ctx_info[ctx].desc.kept_bins    = ctx_kept_bins[ctx];
       ctx_info[ctx].desc.tx_count     = TxWidth'(1);
       ctx_info[ctx].desc.log2_doppler = Log2LenWidth'(4);
       ctx_info[ctx].desc.raw_address  = ctx_raw_address[ctx];
@@ -108,6 +111,7 @@ module tb_cube_writer (
       range_in[lane].bin      = range_bin[lane];
       range_in[lane].last     = range_last[lane];
       range_in[lane].value.re = range_re[lane];
+      range_in[lane].value.im = range_im[lane];
     end
   end
 
@@ -127,7 +131,7 @@ module tb_cube_writer (
       .wr_cmd               (cube_cmd),
       .wr_beat_valid        (cube_beat_valid),
       .wr_beat_ready        (cube_beat_ready),
-      .wr_beat              (),
+      .wr_beat              (cube_beat),
       .tag_close_valid      (cube_close_valid),
       .tag_close_tag        (),
       .tag_close_ctx        (),
@@ -143,16 +147,16 @@ module tb_cube_writer (
       .raw_wr_beat_ready    (raw_beat_ready),
       .raw_wr_beat          (raw_beat),
       .raw_tag_close_valid  (raw_tag_close),
-      .raw_tag_open         (raw_tag_open),
-      .raw_tag_readable     (raw_tag_readable),
+      .raw_tag_close_tag    (raw_tag_close_tag),
       .raw_incomplete       (raw_incomplete),
       .raw_incomplete_event (raw_incomplete_event),
-      .raw_buffer_incomplete(raw_buffer_incomplete),
-      .raw_buffer_done      (raw_buffer_done)
+      .raw_buffer_incomplete(raw_buffer_incomplete)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign cube_cmd_address = cube_cmd.address;
+  assign cube_beat_data = cube_beat.data;
+  assign cube_beat_last = cube_beat.last;
   assign raw_cmd_address = raw_cmd.address;
   assign raw_cmd_beats_minus_one = raw_cmd.beats_minus_one;
   assign raw_cmd_tag = raw_cmd.tag;

@@ -124,6 +124,7 @@ Decision SequencerModel::step(const Inputs &in) {
   if (load) {
     next.open_pulse = 1u << take_ctx;
     next.tag_open[tag_of(take_buffer)] = true;
+    next.tag_open[take_buffer == 0 ? kTagRawA : kTagRawB] = true;
   }
   if (post_go) {
     next.tag_open[kTagReport] = true;

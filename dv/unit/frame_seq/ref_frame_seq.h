@@ -9,12 +9,14 @@
 
 namespace ref_seq {
 
-constexpr int kTags = 36;
+constexpr int kTags = 37;
 constexpr int kGroupsMax = 32;
 constexpr int kTagCubeA = 0;
 constexpr int kTagCubeB = 1;
-constexpr int kTagReport = 3;
-constexpr int kTagGroupBase = 4;
+constexpr int kTagRawA = 2;
+constexpr int kTagRawB = 3;
+constexpr int kTagReport = 4;
+constexpr int kTagGroupBase = 5;
 
 enum Owner : uint32_t { kFree = 0, kIngest = 1, kPost = 2 };
 

@@ -198,12 +198,10 @@ module tb_ingest_chain (
       .raw_wr_beat_ready    (1'b1),
       .raw_wr_beat          (),
       .raw_tag_close_valid  (),
-      .raw_tag_open         (),
-      .raw_tag_readable     (1'b1),
+      .raw_tag_close_tag    (),
       .raw_incomplete       (),
       .raw_incomplete_event (),
-      .raw_buffer_incomplete(),
-      .raw_buffer_done      ()
+      .raw_buffer_incomplete()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

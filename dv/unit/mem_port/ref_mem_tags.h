@@ -6,7 +6,7 @@
 
 namespace ref_mem_tags {
 
-constexpr int kTags = 36;
+constexpr int kTags = 37;
 
 // Outstanding-write count and closed flag of every tag
 class TagModel {

@@ -647,12 +647,13 @@ class Bench {
         writer.tag_toggle = !writer.tag_toggle;
         return writer.tag_toggle ? 1 : 0;
       case 1:
-        return 2;
+        writer.tag_toggle = !writer.tag_toggle;
+        return writer.tag_toggle ? 3 : 2;
       case 2:
         writer.next_group = (writer.next_group + 1) % 32;
-        return 4 + writer.next_group;
+        return 5 + writer.next_group;
       default:
-        return 3;
+        return 4;
     }
   }
 
