@@ -14,6 +14,7 @@ UNIT_TOPS := \
 	hr_reset_sync \
 	hr_ram_sp \
 	hr_ram_1r1w \
+	hr_ram_1r1w_mask \
 	hr_fifo \
 	hr_fifo_flops \
 	hr_fifo_ram \

@@ -121,10 +121,11 @@ falls in the next cycle.
 RAM wrappers
 ------------
 
-Every RAM of the design is an ``hr_ram_sp`` or an ``hr_ram_1r1w``. Both have
-one cycle of read latency and no write mask. Read data holds its value until
-the next read, in the behavioural model and in the macro build alike. Read
-data is undefined before the first read.
+Every RAM of the design is an ``hr_ram_sp``, an ``hr_ram_1r1w`` or an
+``hr_ram_1r1w_mask``. All three have one cycle of read latency. Only
+``hr_ram_1r1w_mask`` has a write mask. Read data holds its value until the
+next read, in the behavioural model and in the macro build alike. Read data
+is undefined before the first read.
 
 .. list-table:: ``hr_ram_sp`` ports
    :header-rows: 1
@@ -172,6 +173,12 @@ data is undefined before the first read.
      - out
      - Word read, valid in the cycle after the read
 
+``hr_ram_1r1w_mask`` has the ports of ``hr_ram_1r1w`` and one more,
+``write_mask[WIDTH-1:0]``. A write changes only the bits whose mask bit is
+set and leaves the others of the word as they were. Use it where the parts of
+a word arrive at different times, so that a word can be read whole without
+being assembled in flops first.
+
 Note that a read of the word that is written in the same cycle returns
 undefined data in the macro build. The behavioural model returns the old word
 there, so a design that relies on it passes simulation and fails in silicon.
@@ -184,8 +191,8 @@ Simulation uses the behavioural model. When the macro ``HR_ASAP7_MACROS`` is
 defined, as in synthesis, an array above 4,096 bits is built from ASAP7
 platform macros, tiled in depth and width. Arrays of 4,096 bits or fewer stay
 as flops in both builds. ``hr_ram_sp`` uses the single-port macros
-(``fakeram7_*`` and ``fakeram_*``) and ``hr_ram_1r1w`` the register files
-(``fakeregfile_*``).
+(``fakeram7_*`` and ``fakeram_*``), and ``hr_ram_1r1w`` and
+``hr_ram_1r1w_mask`` the register files (``fakeregfile_*``).
 
 The wrapper picks the macro at elaboration. For every macro it counts the
 tiles (rows times columns) needed to cover ``DEPTH`` by ``WIDTH`` and takes the
@@ -193,8 +200,9 @@ macro with the smallest total footprint, counting the 2 um placement halo
 around each tile. A tie goes to the fewer tiles. The upper address bits select
 the tile row. The row of the last read is registered to select the read data,
 and a hold register shows the last read word in cycles without a read, because
-the macros do not specify their output then. The register files' bit mask is
-tied high. Their enables are taken as active high, as for the single-port
+the macros do not specify their output then. ``hr_ram_1r1w`` ties the
+register files' bit mask high, and ``hr_ram_1r1w_mask`` drives it from
+``write_mask``. Their enables are taken as active high, as for the single-port
 macros, because the platform's Liberty views do not state the polarity.
 
 .. list-table:: Macro chosen for typical shapes

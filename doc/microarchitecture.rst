@@ -126,8 +126,27 @@ it falls.
 Memories
 --------
 
-Every RAM is an ``hr_ram_sp`` or ``hr_ram_1r1w`` instance with one cycle of
-read latency. Arrays above 4,096 bits map to ASAP7 macros in synthesis.
+Every RAM is an ``hr_ram_sp``, ``hr_ram_1r1w`` or ``hr_ram_1r1w_mask``
+instance with one cycle of read latency. Arrays above 4,096 bits map to ASAP7
+macros in synthesis. A buffer counts by its whole size, so a buffer above
+4,096 bits is not split into smaller flop arrays to stay under the limit.
+
+Each cube writer path holds its two channel halves in one
+``hr_ram_1r1w_mask`` with one 256-bit beat per word (``KEPT_BINS_MAX / 4``
+words, four ``fakeregfile_128x64`` at the full build). The range FFT delivers
+a channel in bit-reversed order, so the eight bins of a beat arrive in eight
+separate passes over the channel and cannot be gathered into a beat ahead of
+the RAM without holding most of the channel. Each bin is therefore written on
+its own under the write mask, and the drain reads one whole beat per cycle
+from the other half. The raw FIFO of each capture lane is an ``hr_fifo`` with
+RAM storage (64 beats, four ``fakeregfile_64x64``).
+
+The cube writer keeps only small arrays in flops. Each path has a
+four-beat output FIFO (1,028 bits) and a four-entry row command FIFO, and
+each raw lane has its burst and zero-row queues (624 and 640 bits), the
+four-beat prefetch of its raw FIFO and the seven samples that it gathers into
+a beat. None of them is above 4,096 bits, so the cube writer has no
+exception to the macro rule.
 
 Lane markers
 ------------

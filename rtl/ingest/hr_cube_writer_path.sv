@@ -30,11 +30,11 @@ module hr_cube_writer_path #(
   import hr_pkg::*;
 
   localparam int unsigned BinsPerBeat = AxiDataWidth / 32;
-  localparam int unsigned BankSelectWidth = $clog2(BinsPerBeat);
+  localparam int unsigned BeatBinWidth = $clog2(BinsPerBeat);
   localparam int unsigned WordsPerHalf = KEPT_BINS_MAX / BinsPerBeat;
   localparam int unsigned WordWidth = $clog2(WordsPerHalf);
   localparam int unsigned RowWidth = $clog2(KEPT_BINS_MAX / GroupBins);
-  localparam int unsigned BankDepth = 2 * WordsPerHalf;
+  localparam int unsigned BufferDepth = 2 * WordsPerHalf;
   localparam int unsigned BeatDepth = 4;
   localparam int unsigned BeatCountWidth = $clog2(BeatDepth + 1);
   localparam int unsigned CmdDepth = 4;
@@ -66,72 +66,73 @@ module hr_cube_writer_path #(
   } drain_state_e;
 
   // Write side
-  logic                                  accept;
-  logic                                  write_half_q;
-  logic                                  write_open_q;
-  logic                                  awake_q;
-  logic         [                   1:0] half_free_q;
-  logic         [                   1:0] half_full_q;
-  half_meta_t                            half_meta_q      [          2];
-  logic                                  valid_s1;
+  logic                                   accept;
+  logic                                   write_half_q;
+  logic                                   write_open_q;
+  logic                                   awake_q;
+  logic         [                    1:0] half_free_q;
+  logic         [                    1:0] half_full_q;
+  half_meta_t                             half_meta_q      [2];
+  logic                                   valid_s1;
   // Chirp and first are not needed once an item has its half
   /* verilator lint_off UNUSEDSIGNAL */
-  range_out_t                            item_s1;
+  range_out_t                             item_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  half_s1;
-  logic                                  valid_s2;
-  logic                                  half_s2;
-  logic                                  sample_s2;
-  logic                                  close_s2;
-  logic                                  keep_s2;
-  logic                                  sat_s2;
-  half_meta_t                            meta_s2;
-  logic         [   BankSelectWidth-1:0] bank_s2;
-  logic         [         WordWidth-1:0] word_s2;
-  iq16_t                                 value_s2;
-  iq16_t                                 rounded;
-  logic                                  rounded_re_sat;
-  logic                                  rounded_im_sat;
-  logic                                  keep;
+  logic                                   half_s1;
+  logic                                   valid_s2;
+  logic                                   half_s2;
+  logic                                   sample_s2;
+  logic                                   close_s2;
+  logic                                   keep_s2;
+  logic                                   sat_s2;
+  half_meta_t                             meta_s2;
+  logic         [       BeatBinWidth-1:0] beat_bin_s2;
+  logic         [          WordWidth-1:0] word_s2;
+  iq16_t                                  value_s2;
+  iq16_t                                  rounded;
+  logic                                   rounded_re_sat;
+  logic                                   rounded_im_sat;
+  logic                                   keep;
 
   // Drain side
-  drain_state_e                          drain_state_q;
-  logic                                  read_half_q;
-  half_meta_t                            drain_meta;
+  drain_state_e                           drain_state_q;
+  logic                                   read_half_q;
+  half_meta_t                             drain_meta;
   // Only the sizes, base and tag of the context are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  ingest_ctx_t                           drain_ctx;
+  ingest_ctx_t                            drain_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [          RowWidth-1:0] row_q;
-  logic         [          RowWidth-1:0] last_row_q;
-  logic                                  beat_q;
-  logic         [       OffsetWidth-1:0] channel_offset_q;
-  logic         [       OffsetWidth-1:0] slot_size_q;
-  logic         [      AxiAddrWidth-1:0] row_address_q;
-  logic                                  credit;
-  logic                                  read_issue;
-  logic                                  row_done;
-  logic                                  eof_push;
-  logic                                  half_release;
-  logic         [ $clog2(BankDepth)-1:0] read_address;
-  logic                                  read_valid_s1;
-  logic                                  read_last_s1;
-  logic                                  read_valid_s2;
-  wr_beat_t                              beat_s2;
-  logic         [                  31:0] bank_read_data   [BinsPerBeat];
-  logic         [    BeatCountWidth-1:0] beat_fill;
-  logic                                  cmd_push_valid;
-  logic                                  cmd_push_ready;
-  row_cmd_t                              cmd_push;
-  row_cmd_t                              cmd_head;
-  logic         [$clog2(CmdDepth+1)-1:0] cmd_fill;
+  logic         [           RowWidth-1:0] row_q;
+  logic         [           RowWidth-1:0] last_row_q;
+  logic                                   beat_q;
+  logic         [        OffsetWidth-1:0] channel_offset_q;
+  logic         [        OffsetWidth-1:0] slot_size_q;
+  logic         [       AxiAddrWidth-1:0] row_address_q;
+  logic                                   credit;
+  logic                                   read_issue;
+  logic                                   row_done;
+  logic                                   eof_push;
+  logic                                   half_release;
+  logic         [$clog2(BufferDepth)-1:0] read_address;
+  logic                                   read_valid_s1;
+  logic                                   read_last_s1;
+  logic                                   read_valid_s2;
+  wr_beat_t                               beat_s2;
+  logic         [       AxiDataWidth-1:0] bin_mask_s2;
+  logic         [       AxiDataWidth-1:0] beat_read_data;
+  logic         [     BeatCountWidth-1:0] beat_fill;
+  logic                                   cmd_push_valid;
+  logic                                   cmd_push_ready;
+  row_cmd_t                               cmd_push;
+  row_cmd_t                               cmd_head;
+  logic         [ $clog2(CmdDepth+1)-1:0] cmd_fill;
   // Credits keep the beat queue from overflowing, so its ready is only checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  beat_push_ready;
+  logic                                   beat_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [                   1:0] half_free_d;
-  logic         [                   1:0] half_full_d;
-  logic                                  read_half_d;
+  logic         [                    1:0] half_free_d;
+  logic         [                    1:0] half_full_d;
+  logic                                   read_half_d;
 
   // Take input while the half being written is open or free, none in reset
   // A flush takes and drops every item, and the full halves still drain.
@@ -213,8 +214,8 @@ module hr_cube_writer_path #(
       meta_s2.slot_pos <= item_s1.slot_pos;
       meta_s2.rx <= item_s1.rx;
       meta_s2.doppler_index <= item_s1.doppler_index;
-      bank_s2 <= item_s1.bin[BankSelectWidth-1:0];
-      word_s2 <= item_s1.bin[BankSelectWidth+:WordWidth];
+      beat_bin_s2 <= item_s1.bin[BeatBinWidth-1:0];
+      word_s2 <= item_s1.bin[BeatBinWidth+:WordWidth];
       value_s2 <= rounded;
     end
   end
@@ -259,21 +260,27 @@ module hr_cube_writer_path #(
     end
   end
 
-  // Store kept bins, one bank per bin within a beat
-  for (genvar bank = 0; bank < BinsPerBeat; bank++) begin : g_bank
-    hr_ram_1r1w #(
-        .WIDTH(32),
-        .DEPTH(BankDepth)
-    ) u_ram (
-        .clk          (clk),
-        .write_enable (valid_s2 && sample_s2 && keep_s2 && (bank_s2 == BankSelectWidth'(bank))),
-        .write_address({half_s2, word_s2}),
-        .write_data   (value_s2),
-        .read_enable  (read_issue),
-        .read_address (read_address),
-        .read_data    (bank_read_data[bank])
-    );
+  // Store kept bins, one beat per word
+  // Bins arrive in bit-reversed order, so the eight bins of a beat come in eight separate passes.
+  // Each bin is written alone through the bit mask, and a drain read returns the whole beat.
+  always_comb begin
+    bin_mask_s2 = '0;
+    bin_mask_s2[32*beat_bin_s2+:32] = '1;
   end
+
+  hr_ram_1r1w_mask #(
+      .WIDTH(AxiDataWidth),
+      .DEPTH(BufferDepth)
+  ) u_ram (
+      .clk          (clk),
+      .write_enable (valid_s2 && sample_s2 && keep_s2),
+      .write_address({half_s2, word_s2}),
+      .write_data   ({BinsPerBeat{value_s2}}),
+      .write_mask   (bin_mask_s2),
+      .read_enable  (read_issue),
+      .read_address (read_address),
+      .read_data    (beat_read_data)
+  );
 
   // Drain a full half row by row
   assign drain_meta = half_meta_q[read_half_q];
@@ -370,7 +377,7 @@ module hr_cube_writer_path #(
   assign row_cmd_ctx = cmd_head.ctx;
   assign row_cmd = cmd_head.cmd;
 
-  // Register the bank outputs into a beat
+  // Register the RAM output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_s1 <= 1'b0;
@@ -387,9 +394,7 @@ module hr_cube_writer_path #(
     end
     if (read_valid_s1) begin
       beat_s2.last <= read_last_s1;
-      for (int bank = 0; bank < BinsPerBeat; bank++) begin
-        beat_s2.data[32*bank+:32] <= bank_read_data[bank];
-      end
+      beat_s2.data <= beat_read_data;
     end
   end
 
