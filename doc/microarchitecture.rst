@@ -189,8 +189,8 @@ sends queued samples ahead of zero rows and alternates the lanes burst by
 burst. Each burst carries the raw tag of its frame's cube buffer, which the
 frame sequencer opens with the buffer tag. At each frame end the issue stage
 closes that tag and goes straight on with the next frame's bursts, so it never
-waits for a write response. The report writer takes the raw tag of the post
-buffer as readable before it writes the header.
+waits for a write response. The header of a frame waits until the raw tag of
+its buffer is readable.
 
 Abort flush
 -----------
