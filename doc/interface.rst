@@ -680,6 +680,20 @@ SNR
 CFAR forwards at most ``C`` detections per frame. The detections beyond that
 are counted as CFAR overflow and not forwarded.
 
+Integrated SNR
+  Detection performance is stated against the integrated SNR of a target.
+  It is the target's power in its own range-Doppler cell after the range
+  and Doppler transforms, divided by the mean noise power of a cell, both
+  per virtual channel. Both are taken from the chain without rounding or
+  saturation (DC removal, RX calibration, range window and FFT, Doppler
+  window and FFT) with the frame's tables, and the noise includes the
+  rounding of the input samples. The cell of a target is the one nearest to
+  its range and Doppler frequency, so a target between cells has a lower
+  integrated SNR than one of the same amplitude on a cell. Because the map
+  adds the powers of the ``V`` channels, a target's expected accumulator
+  value exceeds that of a noise cell by the integrated SNR times the noise
+  cell's value.
+
 Angle engine
 ------------
 
