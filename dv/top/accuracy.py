@@ -31,22 +31,29 @@ DETECTION_SCENES = 25
 DETECTION_TARGETS = 30
 DETECTION_SNR_DB = 15.0
 DETECTION_REQUIRED = 0.98
+NOISE_FRAMES = 25
 
 
 def hann(length):
     return np.round(32767 * (0.5 - 0.5 * np.cos(2 * np.pi * np.arange(length) / length))) / 32768
 
 
-def amplitude_for(snr_db):
-    # Input amplitude of a target whose range-Doppler SNR per virtual channel is snr_db (on-bin, Hann windows)
-    wr = hann(1 << LOG2_SAMPLES)
-    wd = hann(1 << LOG2_DOPPLER)
-    gain = (wr.sum() * wd.sum()) ** 2 / ((wr ** 2).sum() * (wd ** 2).sum())
-    return math.sqrt(10 ** (snr_db / 10) * 2 * NOISE ** 2 / gain)
+def cell_gain(window, offset):
+    # Power gain of a windowed tone offset bins from the centre of its cell, against the window's noise gain
+    phase = np.exp(2j * np.pi * offset * np.arange(len(window)) / len(window))
+    return abs((window * phase).sum()) ** 2 / (window ** 2).sum()
 
 
-def frame_of(targets, seed, phases=None):
-    frame = Frame(LOG2_SAMPLES, TX_COUNT, LOG2_DOPPLER, targets, noise=NOISE, seed=seed)
+def amplitude_for(snr_db, range_bin, doppler_bin, noise):
+    # Input amplitude of a target whose integrated SNR is snr_db: its power per virtual channel in its own
+    # range-Doppler cell against the mean noise power of a cell, input rounding included in the noise
+    gain = cell_gain(hann(1 << LOG2_SAMPLES), range_bin - round(range_bin)) * \
+        cell_gain(hann(1 << LOG2_DOPPLER), doppler_bin - round(doppler_bin))
+    return math.sqrt(10 ** (snr_db / 10) * 2 * (noise ** 2 + 1 / 12) / gain)
+
+
+def frame_of(targets, seed, noise, phases=None):
+    frame = Frame(LOG2_SAMPLES, TX_COUNT, LOG2_DOPPLER, targets, noise=noise, seed=seed)
     frame.phases = phases
     return frame
 
@@ -55,7 +62,7 @@ def frame_of(targets, seed, phases=None):
 # Scenes
 
 
-def accuracy_scenes():
+def accuracy_scenes(noise):
     # Six targets per scene, apart in range and in Doppler, levels from 10 to 60 dB spread over the scenes.
     # Each scene comes in several noise realizations with the same targets and phases.
     rng = np.random.default_rng(500)
@@ -66,16 +73,18 @@ def accuracy_scenes():
         targets = []
         for i in range(ACCURACY_TARGETS):
             level = float(levels[s * ACCURACY_TARGETS + i])
-            targets.append(Target(8 + 20 * i + int(rng.integers(0, 4)), int(dopplers[i]),
-                                  float(rng.uniform(-0.4, 0.4)), float(rng.uniform(-0.3, 0.3)),
-                                  amplitude_for(level)))
+            range_bin = 8 + 20 * i + int(rng.integers(0, 4))
+            targets.append(Target(range_bin, int(dopplers[i]), float(rng.uniform(-0.4, 0.4)),
+                                  float(rng.uniform(-0.3, 0.3)),
+                                  amplitude_for(level, range_bin, int(dopplers[i]), noise)))
             targets[-1].level = level
         phases = rng.uniform(0.0, 1.0, ACCURACY_TARGETS)
-        scenes_list.append([frame_of(targets, 510 + 10 * s + n, phases) for n in range(ACCURACY_REALIZATIONS)])
+        scenes_list.append([frame_of(targets, 510 + 10 * s + n, noise, phases)
+                            for n in range(ACCURACY_REALIZATIONS)])
     return scenes_list
 
 
-def detection_scenes():
+def detection_scenes(noise):
     # Targets in random slots of a 12-bin by 10-bin grid, at random fractional cells within a bin of the slot centre
     rng = np.random.default_rng(600)
     doppler = 1 << LOG2_DOPPLER
@@ -83,11 +92,19 @@ def detection_scenes():
     frames = []
     for s in range(DETECTION_SCENES):
         chosen = rng.choice(len(slots), DETECTION_TARGETS, replace=False)
-        targets = [Target(slots[c][0] + float(rng.uniform(-1, 1)), slots[c][1] + float(rng.uniform(-1, 1)),
-                          float(rng.uniform(-0.4, 0.4)), float(rng.uniform(-0.3, 0.3)),
-                          amplitude_for(DETECTION_SNR_DB)) for c in chosen]
-        frames.append(frame_of(targets, 610 + s))
+        targets = []
+        for c in chosen:
+            range_bin = slots[c][0] + float(rng.uniform(-1, 1))
+            doppler_bin = slots[c][1] + float(rng.uniform(-1, 1))
+            targets.append(Target(range_bin, doppler_bin, float(rng.uniform(-0.4, 0.4)),
+                                  float(rng.uniform(-0.3, 0.3)),
+                                  amplitude_for(DETECTION_SNR_DB, range_bin, doppler_bin, noise)))
+        frames.append(frame_of(targets, 610 + s, noise))
     return frames
+
+
+def noise_scenes(noise):
+    return [frame_of([], 710 + s, noise) for s in range(NOISE_FRAMES)]
 
 
 def write_scene(path, frame):
@@ -110,7 +127,8 @@ def read_model(path):
     log2_samples, tx, log2_doppler, kept, log2_az, forwarded, records = (int(w) for w in words[2:9])
     samples, doppler, channels = 1 << log2_samples, 1 << log2_doppler, 16 * tx
     model = {"desc": words[16:32].copy(), "tx": tx, "samples": samples, "doppler": doppler, "kept": kept,
-             "azimuth": 1 << log2_az, "channels": channels, "saturation": (int(words[10]), int(words[11]))}
+             "azimuth": 1 << log2_az, "channels": channels,
+             "saturation": (int(words[10]), int(words[11]), int(words[12]))}
     at = 128
 
     def take(dtype, count):
@@ -234,16 +252,18 @@ def noise_mask(frame, shape):
     return mask
 
 
-def measure_accuracy(folder, harness):
+def measure_accuracy(folder, harness, noise):
     print(f"accuracy: {ACCURACY_SCENES} scenes of {ACCURACY_TARGETS} targets in {ACCURACY_REALIZATIONS} noise "
           f"realizations each, N={1 << LOG2_SAMPLES} K={KEPT} T={TX_COUNT} D={1 << LOG2_DOPPLER}, input noise "
-          f"{NOISE} LSB per part")
+          f"{noise} LSB per part")
     print("accuracy: loss = 10 log10((N + E) / N), N the float chain's noise per channel and cell, E the "
           "fixed-point error power at the target cell over its V channels and the realizations")
+    os.makedirs(folder, exist_ok=True)
     failures = 0
     losses = []
     angle_errors = []
-    for s, realizations in enumerate(accuracy_scenes()):
+    floors = []
+    for s, realizations in enumerate(accuracy_scenes(noise)):
         targets = realizations[0].targets
         noise_sum = 0.0
         error_sum = np.zeros(len(targets))
@@ -258,15 +278,19 @@ def measure_accuracy(folder, harness):
             error = fixed - floating
             doppler = model["doppler"]
             mask = noise_mask(frame, floating.shape[:2])
-            noise = float(np.mean(np.abs(floating[mask]) ** 2))
-            noise_sum += noise
+            floor = float(np.mean(np.abs(floating[mask]) ** 2))
+            noise_sum += floor
+            floors.append(floor)
+
             # Noise in LSB per part of the Doppler output, and of the range cube before the Doppler gain
-            output_lsb = math.sqrt(noise / 2) * model["gain"]
+            output_lsb = math.sqrt(floor / 2) * model["gain"]
             doppler_shift = int((model["desc"][3] >> 22) & 0xF)
             cube_lsb = output_lsb * 2 ** doppler_shift / math.sqrt((model["doppler_window"] ** 2).sum())
+            peak = int(np.abs(np.stack([model["doppler_out"].real, model["doppler_out"].imag])).max())
             print(f"accuracy: scene {s}.{n}: saturation events {model['saturation'][0]} + "
-                  f"{model['saturation'][1]}, float noise per channel {noise:.4g} ({output_lsb:.2f} LSB per part "
-                  f"in the Doppler output, {cube_lsb:.2f} in the range cube), fixed-point error "
+                  f"{model['saturation'][1]} + {model['saturation'][2]} (ingest, Doppler, angle), float noise per "
+                  f"channel {floor:.4g} ({output_lsb:.2f} LSB per part in the Doppler output, {cube_lsb:.2f} in "
+                  f"the range cube), largest Doppler output part {peak}, fixed-point error "
                   f"{float(np.mean(np.abs(error[mask]) ** 2)):.4g} on the noise cells")
             if n == 0:
                 clean = float_chain(scenes_full.synthesize(frame, noise_free=True), model)
@@ -289,10 +313,10 @@ def measure_accuracy(folder, harness):
                                                                            abs(worst_angle[i][1])):
                     worst_angle[i] = (d_az, d_el, records[0], (az, el))
 
-        noise = noise_sum / len(realizations)
+        floor = noise_sum / len(realizations)
         for i, t in enumerate(targets):
-            snr_float = 10 * math.log10(signal[i] / noise)
-            loss = 10 * math.log10((noise + error_sum[i] / len(realizations)) / noise)
+            snr_float = 10 * math.log10(signal[i] / floor)
+            loss = 10 * math.log10((floor + error_sum[i] / len(realizations)) / floor)
             losses.append(loss)
             ok = loss <= LOSS_LIMIT_DB
             line = (f"accuracy: scene {s} target r={int(t.range_bin)} k={int(t.doppler_bin) % 64} level "
@@ -313,82 +337,148 @@ def measure_accuracy(folder, harness):
                 line += "  MISS"
             print(line)
 
-    print(f"accuracy: {len(losses)} targets, worst SNR loss {max(losses):.3f} dB, mean {np.mean(losses):.3f} dB "
-          f"(limit {LOSS_LIMIT_DB}), worst angle error "
-          f"{max(angle_errors) if angle_errors else float('nan'):.3f} bin (limit {ANGLE_LIMIT_BINS}), "
-          f"{failures} targets outside")
-    return failures == 0
+    worst_angle_error = max(angle_errors) if angle_errors else math.nan
+    print(f"accuracy: input noise {noise} LSB: {len(losses)} targets, worst SNR loss {max(losses):.3f} dB, mean "
+          f"{np.mean(losses):.3f} dB (limit {LOSS_LIMIT_DB}), worst angle error {worst_angle_error:.3f} bin "
+          f"(limit {ANGLE_LIMIT_BINS}), {failures} targets outside")
+    return {"noise": noise, "failures": failures, "worst_loss": max(losses), "mean_loss": float(np.mean(losses)),
+            "worst_angle": worst_angle_error, "floor": float(np.mean(floors))}
 
 
-def measure_detection(folder, harness):
-    print(f"detection: {DETECTION_SCENES} scenes of {DETECTION_TARGETS} targets at {DETECTION_SNR_DB} dB "
-          f"range-Doppler SNR per channel (on-bin), random fractional cells and angles, at least 10 range or 8 "
-          f"Doppler bins apart")
+def lower_bound(successes, trials):
+    # One-sided 95 % Clopper-Pearson lower bound of a rate
+    if successes == 0:
+        return 0.0
+    if successes == trials:
+        return 0.05 ** (1 / trials)
+    return float(stats.beta.ppf(0.05, successes, trials - successes + 1))
+
+
+def measure_detection(folder, harness, noise):
     doppler = 1 << LOG2_DOPPLER
-    total = detected = false_alarms = 0
-    for s, frame in enumerate(detection_scenes()):
+    print(f"detection: {DETECTION_SCENES} scenes of {DETECTION_TARGETS} targets at {DETECTION_SNR_DB} dB "
+          f"integrated SNR, random fractional cells and angles, at least 10 range or 8 Doppler bins apart, input "
+          f"noise {noise} LSB per part")
+
+    # Measure the noise floor of a cell and the false alarms on noise-only frames with the same descriptor
+    floors = []
+    alarms = []
+    for s, frame in enumerate(noise_scenes(noise)):
+        case = f"detection-{DETECTION_SCENES + s}"
+        quantized = write_scene(os.path.join(folder, f"{case}_f0.bin"), frame)
+        model = run_model(harness, folder, case)
+        floating = float_chain(samples_of(quantized), model)
+        floors.append(float(np.mean(np.abs(floating[3:]) ** 2)))
+        alarms.append(len(model["detections"]))
+        cells = model["kept"] * doppler
+        where = ", ".join(f"({r}, {k})" for r, k, _ in model["detections"][:8])
+        print(f"detection: noise frame {s}: {alarms[-1]} false alarms in {cells} cells"
+              + (f" at (range, Doppler) {where}" if alarms[-1] else ""))
+    floor = float(np.mean(floors))
+    cells_tested = NOISE_FRAMES * KEPT * doppler
+    total_alarms = sum(alarms)
+    upper = 1 - 0.05 ** (1 / cells_tested) if total_alarms == 0 else \
+        float(stats.beta.ppf(0.95, total_alarms + 1, cells_tested - total_alarms))
+    print(f"detection: {total_alarms} false alarms in {NOISE_FRAMES} noise-only frames, "
+          f"{total_alarms / NOISE_FRAMES:.3f} per frame, {total_alarms / cells_tested:.3g} per cell (one-sided 95 % "
+          f"upper bound {upper:.3g} per cell); float noise per channel and cell {floor:.4g}")
+
+    total = detected = away = 0
+    measured = []
+    for s, frame in enumerate(detection_scenes(noise)):
         case = f"detection-{s}"
         write_scene(os.path.join(folder, f"{case}_f0.bin"), frame)
         model = run_model(harness, folder, case)
         detections = model["detections"]
+
+        # Integrated SNR of each target as generated, from the noise-free float chain
+        clean = float_chain(scenes_full.synthesize(frame, noise_free=True), model)
         claimed = np.zeros(len(detections), bool)
         misses = []
         for t in frame.targets:
             r, k = round(t.range_bin), round(t.doppler_bin) % doppler
+            measured.append(10 * math.log10(float(np.mean(np.abs(clean[r, k]) ** 2)) / floor))
             near = (np.abs(detections[:, 0] - r) <= 1) & (np.abs(circular(detections[:, 1] - k, doppler)) <= 1)
             total += 1
             if near.any():
                 detected += 1
             else:
-                misses.append((t, r, k))
+                misses.append((t, r, k, measured[-1]))
             close = (np.abs(detections[:, 0] - t.range_bin) <= 2.5) & \
                 (np.abs(circular(detections[:, 1] - t.doppler_bin, doppler)) <= 2.5)
             claimed |= close
-        false_alarms += int((~claimed).sum())
+        away += int((~claimed).sum())
         print(f"detection: scene {s}: {len(frame.targets) - len(misses)} of {len(frame.targets)} detected, "
               f"{int((~claimed).sum())} detections away from every target")
-        for t, r, k in misses:
+        for t, r, k, snr in misses:
             local = model["map"][max(r - 1, 0):r + 2, :][:, [(k - 1) % doppler, k, (k + 1) % doppler]]
-            print(f"detection: scene {s} MISS target at range {t.range_bin:.2f} Doppler {t.doppler_bin:.2f}, map "
-                  f"around it {local.tolist()}")
+            print(f"detection: scene {s} MISS target at range {t.range_bin:.2f} Doppler {t.doppler_bin:.2f}, "
+                  f"integrated SNR {snr:.2f} dB, map around it {local.tolist()}")
 
     rate = detected / total
-    if detected == 0:
-        lower = 0.0
-    elif detected < total:
-        lower = stats.beta.ppf(0.05, detected, total - detected + 1)
-    else:
-        lower = 0.05 ** (1 / total)
+    print(f"detection: integrated SNR of the targets against the noise-only floor: mean {np.mean(measured):.2f} dB, "
+          f"{min(measured):.2f} to {max(measured):.2f} dB")
     print(f"detection: {detected} of {total} targets detected ({100 * rate:.2f} %), one-sided 95 % lower bound "
-          f"{100 * lower:.2f} % (Clopper-Pearson); {false_alarms} detections away from every target in "
-          f"{DETECTION_SCENES} frames; required {100 * DETECTION_REQUIRED:.0f} %")
+          f"{100 * lower_bound(detected, total):.2f} % (Clopper-Pearson), {total - detected} missed; {away} "
+          f"detections away from every target in {DETECTION_SCENES} frames; required "
+          f"{100 * DETECTION_REQUIRED:.0f} %")
     return rate >= DETECTION_REQUIRED
 
 
+def scene_of(case):
+    # Scene of an RTL case: the first accuracy scene at the noise in its name, or the first detection scene
+    if case == "detection-rtl":
+        return detection_scenes(NOISE)[0]
+    if case == "accuracy-rtl":
+        return accuracy_scenes(NOISE)[0][0]
+    if case.startswith("accuracy-rtl-noise"):
+        return accuracy_scenes(float(case[len("accuracy-rtl-noise"):]))[0][0]
+    raise SystemExit(f"accuracy: no scene for case {case}")
+
+
 def main():
-    global NOISE, DETECTION_SNR_DB
+    global DETECTION_SNR_DB
     parser = argparse.ArgumentParser(description="Measure accuracy and detection against a float64 chain")
     parser.add_argument("run", choices=["accuracy", "detection", "scene"])
     parser.add_argument("--out", required=True, help="folder for scenes and model results")
     parser.add_argument("--harness", help="top-level testbench binary that writes the model results")
-    parser.add_argument("--noise", type=float, default=NOISE, help="input noise in LSB per part")
+    parser.add_argument("--case", action="append", help="RTL case whose scene to write")
+    parser.add_argument("--noise", type=float, nargs="+", default=[NOISE],
+                        help="input noise levels in LSB per part")
+    parser.add_argument("--min-span", type=float, default=0.0,
+                        help="least span of the float noise floor over the noise levels in dB")
     parser.add_argument("--snr", type=float, default=DETECTION_SNR_DB,
-                        help="range-Doppler SNR per channel of the detection targets in dB")
+                        help="integrated SNR of the detection targets in dB")
     args = parser.parse_args()
-    NOISE = args.noise
     DETECTION_SNR_DB = args.snr
     os.makedirs(args.out, exist_ok=True)
 
-    # The RTL run takes the first accuracy scene under its own case name
+    # Write the scenes of the RTL cases under their own case names
     if args.run == "scene":
-        write_scene(os.path.join(args.out, "accuracy-rtl_f0.bin"), accuracy_scenes()[0][0])
-        print("scenes: accuracy-rtl written")
+        for case in args.case or []:
+            write_scene(os.path.join(args.out, f"{case}_f0.bin"), scene_of(case))
+            print(f"scenes: {case} written")
         return 0
     if not args.harness:
         parser.error("--harness is needed")
-    ok = measure_accuracy(args.out, args.harness) if args.run == "accuracy" else \
-        measure_detection(args.out, args.harness)
-    print(f"{args.run}: {'PASS' if ok else 'FAIL'}")
+    if args.run == "detection":
+        ok = measure_detection(args.out, args.harness, args.noise[0])
+        print(f"detection: {'PASS' if ok else 'FAIL'}")
+        return 0 if ok else 1
+
+    # Run every noise level into its own folder, then check the span of the noise floor
+    results = [measure_accuracy(os.path.join(args.out, f"noise{noise:g}"), args.harness, noise)
+               for noise in args.noise]
+    print("accuracy: noise  floor dB  worst loss dB  mean loss dB  worst angle bin  outside")
+    for result in results:
+        print(f"accuracy: {result['noise']:5g}  {10 * math.log10(result['floor']):8.2f}  "
+              f"{result['worst_loss']:13.3f}  {result['mean_loss']:12.3f}  {result['worst_angle']:15.3f}  "
+              f"{result['failures']:7d}")
+    floors = [10 * math.log10(result["floor"]) for result in results]
+    span = max(floors) - min(floors)
+    print(f"accuracy: noise floor spans {span:.2f} dB over {len(results)} levels (least {args.min_span} dB)")
+    ok = all(result["failures"] == 0 for result in results) and span >= args.min_span
+    print(f"accuracy: {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 
 

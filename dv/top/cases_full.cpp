@@ -638,19 +638,30 @@ CaseSpec latency_rows() {
   return spec;
 }
 
-// Accuracy and detection scenes: N = 256, K = 128, T = 4, D = 64, A = 32. The range shift puts the noise at
-// about 2 LSB in the cube. The later shifts are the smallest that keep a 60 dB target below full scale in the
-// Doppler output, Z and H, which gives weak targets the most bits at the angle interpolation.
+// Accuracy and detection scenes: N = 256, K = 128, T = 4, D = 64, A = 32, one descriptor for input noise of
+// 4 to 64 LSB. RX calibration gains of 1.5 to 1.8 and the range shift put the noise at 8 LSB in the cube at
+// 4 LSB of input noise, and the Doppler shift puts it at 1.2 LSB in the Doppler output. That is as high as a
+// 60 dB target at 64 LSB of input noise allows without saturating the cube or the Doppler output. The gain
+// sits in the calibration because a window scaled below full scale rounds weak samples with a gain bias.
+// The angle shifts are those of the 16-column, 4-row table, because the angle engine scales every detection.
 hr::Descriptor accuracy_descriptor() {
   hr::Descriptor desc = full_descriptor(8, 128, 4, 6, 5, 0);
-  desc.range_shift = 4;
-  desc.doppler_shift = 0;
-  desc.acc_preshift = 3;
-  desc.az_shift = 3;
+  desc.range_shift = 3;
+  desc.doppler_shift = 5;
+  desc.acc_preshift = 0;
+  desc.az_shift = 4;
   desc.el_shift = 2;
   desc.second_threshold = 0;
   desc.list_capacity = 1024;
   return desc;
+}
+
+void set_accuracy_tables(hr::Tables &tables, uint32_t bank, const hr::Descriptor &desc) {
+  (void)desc;
+  for (hr::Cplx &gain : tables.rx_cal[bank]) {
+    gain.re = std::lround(1.8 * gain.re);
+    gain.im = std::lround(1.8 * gain.im);
+  }
 }
 
 CaseSpec model_case(const std::string &name, uint64_t seed) {
@@ -661,19 +672,19 @@ CaseSpec model_case(const std::string &name, uint64_t seed) {
   spec.min_detections = 0;
   auto dump = std::make_shared<ModelDump>();
   spec.tables = [dump](hr::Tables &tables, uint32_t bank, const hr::Descriptor &d) {
-    (void)d;
+    set_accuracy_tables(tables, bank, d);
     dump->tables = tables;
-    (void)bank;
   };
   spec.probe = dump;
   return spec;
 }
 
-// One accuracy scene through the design, compared with the model as every case
-CaseSpec accuracy_rtl() {
+// One accuracy or detection scene through the design, compared with the model as every case
+CaseSpec accuracy_rtl(const std::string &name, uint64_t seed) {
   CaseSpec spec;
-  spec.name = "accuracy-rtl";
-  spec.seed = 208;
+  spec.name = name;
+  spec.seed = seed;
+  spec.tables = set_accuracy_tables;
   spec.frames = {readout_frame(accuracy_descriptor())};
   spec.cycle_limit = 2'000'000;
   spec.memory = grant_memory(0.5);
@@ -695,7 +706,7 @@ bool indexed(const std::string &name, const std::string &prefix, uint32_t *index
 std::vector<std::string> full_case_names() {
   return {"full-array",      "full-array-short", "full-range",   "full-doppler", "full-list",
           "full-steady",     "full-steady-short", "sustained",   "sustained-short", "latency-rows",
-          "accuracy-rtl",    "accuracy-<i>",     "detection-<i>"};
+          "accuracy-rtl",    "accuracy-rtl-noise<level>", "detection-rtl", "accuracy-<i>", "detection-<i>"};
 }
 
 bool find_full_case(const std::string &name, CaseSpec *spec) {
@@ -710,7 +721,9 @@ bool find_full_case(const std::string &name, CaseSpec *spec) {
   else if (name == "sustained") *spec = sustained(true);
   else if (name == "sustained-short") *spec = sustained(false);
   else if (name == "latency-rows") *spec = latency_rows();
-  else if (name == "accuracy-rtl") *spec = accuracy_rtl();
+  else if (name == "accuracy-rtl") *spec = accuracy_rtl(name, 208);
+  else if (name.rfind("accuracy-rtl-noise", 0) == 0) *spec = accuracy_rtl(name, 209);
+  else if (name == "detection-rtl") *spec = accuracy_rtl(name, 210);
   else if (indexed(name, "accuracy-", &index)) *spec = model_case(name, 300 + index);
   else if (indexed(name, "detection-", &index)) *spec = model_case(name, 400 + index);
   else return false;

@@ -15,7 +15,12 @@ TOP_SLOW_CASES := latency
 TOP_CASES += abort-ingest abort-post abort-overlap reset-traffic chirp-gap stalled-mmic desc-change list-overflow write-error seq-regs random reduced
 TOP_CASES += full-array-short full-range full-doppler full-list full-steady-short sustained-short
 TOP_CASES += review-8
-TOP_SLOW_CASES += latency-rows full-array full-steady sustained accuracy-rtl
+TOP_SLOW_CASES += latency-rows full-array full-steady sustained
+
+# Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
+ACCURACY_NOISE := 4 16 64
+ACCURACY_RTL_CASES := accuracy-rtl accuracy-rtl-noise16 accuracy-rtl-noise64
+TOP_SLOW_CASES += $(ACCURACY_RTL_CASES) detection-rtl
 TOP_FULL_SCENES := full-array full-array-short full-range full-doppler full-list full-steady full-steady-short \
 	sustained sustained-short latency-rows
 
@@ -74,12 +79,13 @@ $(TOP_FULL_SCENES:%=$(TOP_SCENES)/%.stamp): $(TOP_SCENES)/%.stamp: $(TOP_TB_DIR)
 	@$(PYTHON) $(TOP_TB_DIR)/scenes_full.py --case $* --out $(TOP_SCENES) > $(TOP_SCENES)/$*.log 2>&1 \
 		|| { echo "scenes: $* FAILED, see $(TOP_SCENES)/$*.log"; tail -5 $(TOP_SCENES)/$*.log; exit 1; }
 	@touch $@
-$(TOP_SCENES)/accuracy-rtl.stamp: $(TOP_TB_DIR)/accuracy.py $(TOP_TB_DIR)/scenes_full.py
+$(ACCURACY_RTL_CASES:%=$(TOP_SCENES)/%.stamp) $(TOP_SCENES)/detection-rtl.stamp: $(TOP_SCENES)/%.stamp: \
+		$(TOP_TB_DIR)/accuracy.py $(TOP_TB_DIR)/scenes_full.py
 	@mkdir -p $(TOP_SCENES)
-	@echo "scenes: accuracy-rtl"
+	@echo "scenes: $*"
 	@$(PYTHON) -m pip install --quiet numpy scipy
-	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py scene --out $(TOP_SCENES) > $(TOP_SCENES)/accuracy-rtl.log 2>&1 \
-		|| { echo "scenes: accuracy-rtl FAILED, see $(TOP_SCENES)/accuracy-rtl.log"; exit 1; }
+	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py scene --case $* --out $(TOP_SCENES) > $(TOP_SCENES)/$*.log 2>&1 \
+		|| { echo "scenes: $* FAILED, see $(TOP_SCENES)/$*.log"; tail -5 $(TOP_SCENES)/$*.log; exit 1; }
 	@touch $@
 
 define top_case_rule
@@ -119,13 +125,25 @@ sustained: $(TOP_BUILD_DIR)/sustained/status
 	@grep -E "sustained:|tready|window|covered" $(TOP_BUILD_DIR)/sustained/run.log | tail -8
 	@[ "$$(cat $(TOP_BUILD_DIR)/sustained/status)" = pass ]
 
-# The model gives the fixed-point side of every scene, and one scene also runs through the design
-accuracy: $(TOP_BIN) $(TOP_BUILD_DIR)/accuracy-rtl/status
-	@$(PYTHON) -m pip install --quiet numpy scipy
-	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py accuracy --out $(TOP_BUILD_DIR)/accuracy --harness $(abspath $(TOP_BIN)) \
-		$(ACCURACY_ARGS)
-	@[ "$$(cat $(TOP_BUILD_DIR)/accuracy-rtl/status)" = pass ]
+# The model gives the fixed-point side of every scene, and one scene of each noise level and of the detection
+# run also goes through the design. Each part reports on its own before the verdict.
+ACCURACY_RTL_STATUS := $(ACCURACY_RTL_CASES:%=$(TOP_BUILD_DIR)/%/status)
 
-detection: $(TOP_BIN)
+accuracy: $(TOP_BIN) $(ACCURACY_RTL_STATUS)
 	@$(PYTHON) -m pip install --quiet numpy scipy
-	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py detection --out $(TOP_BUILD_DIR)/detection --harness $(abspath $(TOP_BIN))
+	@failed=0; \
+	$(PYTHON) $(TOP_TB_DIR)/accuracy.py accuracy --out $(TOP_BUILD_DIR)/accuracy --harness $(abspath $(TOP_BIN)) \
+		--noise $(ACCURACY_NOISE) --min-span 24 $(ACCURACY_ARGS) || failed=1; \
+	for status in $(ACCURACY_RTL_STATUS); do \
+	  if [ "$$(cat $$status 2> /dev/null)" != pass ]; then echo "accuracy: $$(basename $$(dirname $$status)) failed"; failed=1; fi; \
+	done; \
+	[ $$failed -eq 0 ]
+
+detection: $(TOP_BIN) $(TOP_BUILD_DIR)/detection-rtl/status
+	@$(PYTHON) -m pip install --quiet numpy scipy
+	@failed=0; \
+	$(PYTHON) $(TOP_TB_DIR)/accuracy.py detection --out $(TOP_BUILD_DIR)/detection --harness $(abspath $(TOP_BIN)) \
+		|| failed=1; \
+	if [ "$$(cat $(TOP_BUILD_DIR)/detection-rtl/status 2> /dev/null)" != pass ]; then \
+	  echo "detection: detection-rtl failed"; failed=1; fi; \
+	[ $$failed -eq 0 ]
