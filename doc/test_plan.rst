@@ -220,8 +220,9 @@ Each target of the requirements has its own make target, which prints its
 figures as it runs. ``dv/top/README.rst`` gives the method of each. The
 fixed-point side of the accuracy and detection runs is the bit-exact C++
 model, not the design. The top-level cases check that the design matches
-the model bit for bit, and ``accuracy-rtl`` runs the first accuracy scene
-through the design.
+the model bit for bit, and ``accuracy-rtl``, ``accuracy-rtl-noise16``,
+``accuracy-rtl-noise64`` and ``detection-rtl`` run the first scene of each
+accuracy noise level and of the detection run through the design.
 
 .. list-table::
    :header-rows: 1
@@ -242,16 +243,19 @@ through the design.
        512 detections in the last three range groups)
    * - Accuracy
      - ``make accuracy``
-     - 48 targets from 10 to 60 dB in eight scenes of three noise
-       realizations, the bit-exact model against a float64 chain written
-       from the processing steps, and one scene through the design. The
-       descriptor's shifts bring the 60 dB target near full scale in the
-       Doppler output and the angle engine (``DOPPLER_SHIFT`` 0,
-       ``AZ_SHIFT`` 3, ``EL_SHIFT`` 2)
+     - 48 targets from 10 to 60 dB integrated SNR in eight scenes of three
+       noise realizations, at input noise of 4, 16 and 64 LSB with one
+       descriptor and one set of tables. The bit-exact model runs against a
+       float64 chain written from the processing steps, and one scene of
+       each noise level runs through the design. The run fails when a
+       target is outside either limit or when the float noise floor spans
+       less than 24 dB over the levels
    * - Detection
      - ``make detection``
-     - 750 targets at 15 dB range-Doppler SNR per channel in 25 scenes
-       through the model, every miss printed
+     - 750 targets at 15 dB integrated SNR in 25 scenes through the model,
+       every miss printed, 25 noise-only frames with the same descriptor
+       for the false alarms per frame and per cell, and the first scene
+       through the design
 
 Coverage
 --------

@@ -70,8 +70,8 @@ targets:
 | `make latency` | The frame-latency cases of the top-level testbench (about four minutes each on a busy machine) |
 | `make full` | The full-size runs: 12 TX at N = K = 512, and four frames of 1,024 chirps at D = 256 back to back |
 | `make sustained` | The sustained-ingest target (about five minutes) |
-| `make accuracy` | The accuracy target: model against a float64 chain, one scene through the design |
-| `make detection` | The detection target through the model |
+| `make accuracy` | The accuracy target at input noise of 4, 16 and 64 LSB: model against a float64 chain, one scene of each level through the design |
+| `make detection` | The detection target and false alarms on noise-only frames through the model, one scene through the design |
 | `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 17 minutes on 6 jobs |
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit) |
 | `make format-check` | Verible formatting of `rtl/` |
@@ -111,9 +111,12 @@ targets:
 | Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 567,985 cycles | `make latency` (`latency-rows`) |
 | Sustained ingest (16 RX at 25 Msample/s, 64 chirps of 512 samples at full duty, K = 512, 25 % grant, 144-cycle latency, previous frame's post running) | no dropped chirp, no backpressure beyond the 64-beat skid | no chirp missing, `tready` never low, worst skid occupancy 1 of 64 beats (`SKID_HIGH_WATER`); the cube writer took 56.1 % of the W beats (0.246 per cycle) | `make sustained` |
 | Steady-state frames, 1,024 chirps of 256 samples at D = 256, back to back at full duty | no frame skipped | four frames, none skipped, all bit-exact; each post stage 2.66 M cycles of the 3.81 M-cycle frame | `make full` (`full-steady`) |
-| Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB (model) | 0.5 dB or less | worst 0.402 dB, mean 0.346 dB | `make accuracy` |
-| Angle against the float model, same targets (model) | within 0.05 bin | worst 0.046 bin (elevation, at 11.1 dB), 0.029 bin for the 45 targets of 13 dB and above | `make accuracy` |
-| Detection, 750 targets at 15 dB range-Doppler SNR per channel (model) | at least 98 % | 100 % (one-sided 95 % lower bound 99.60 %), no detection away from a target | `make detection` |
+| Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB integrated SNR at input noise of 4, 16 and 64 LSB (noise floor moved by 24.06 dB), one descriptor (model) | 0.5 dB or less | worst 0.319 dB, mean 0.286 dB at 4 LSB; 0.021 dB and 0.019 dB at 16 LSB; 0.001 dB at 64 LSB | `make accuracy` |
+| Angle against the float model, same targets (model) | within 0.05 bin | worst 0.031 bin at 4 LSB (elevation, at 12.1 dB), 0.011 bin at 16 LSB, 0.004 bin at 64 LSB; no angle saturation event | `make accuracy` |
+| First accuracy scene of each noise level through the design | bit-exact with the model | `accuracy-rtl`, `accuracy-rtl-noise16` and `accuracy-rtl-noise64` pass | `make accuracy` |
+| Detection, 750 targets at 15 dB integrated SNR at 4 LSB of input noise (model) | at least 98 % | 100 % (one-sided 95 % lower bound 99.60 %), no miss, no detection away from a target | `make detection` |
+| False alarms with the detection descriptor, 25 noise-only frames of 8,192 cells (model) | none | 0 per frame, 0 per cell (one-sided 95 % upper bound 1.5e-5 per cell) | `make detection` |
+| First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
 | Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches; 8 of 8 cover points | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 30 rows | every row killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
@@ -129,10 +132,9 @@ targets:
 | Full build not synthesized to gates, so 360 MHz is shown only unit by unit | `make synth` passed elaboration and the memory check (no array above 4,096 bits outside the RAM wrappers). ABC with the flow's speed script had not mapped the flat design after 40 minutes, and with `ABC_AREA=1` the angle engine alone needed 14 GB in ABC and was stopped. `SYNTH_HIERARCHICAL=1` warned that the sine tables of `hr_twiddle_rom` had no driver, so that netlist was not used and the warning is not explained yet. Best figures: eleven units synthesized alone meet 2,778 ps at the slow corner before placement, the worst being the range FFT at +312 ps. The angle engine, `hr_frag_map` and the `hr_top` glue are not timed. Two attempts were made |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units were mapped with the flow's area script. No unit has been placed or routed, and `make pnr` does not exist yet |
 | On-chip RAM above the plan's budget | The memory-port beat FIFOs add 16 KB, the angle engine uses about 36.5 KB against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. The skid FIFO words grew from 130 to 162 bits to carry the arrival stamp |
-| Angle of the 10 to 12 dB targets only just within 0.05 bin, and silent clipping in the angle engine | `make accuracy` measured 0.046 bin (elevation) at worst after the accuracy descriptor was scaled for the 60 dB target (second attempt; the first measured 0.117 bin). The weakest targets' `H` sits at 78 to 103 LSB, and the 16-bit `H` and `Z` of the specification set this limit, so another scene set may exceed 0.05 bin. With `ACCURACY_ARGS=--noise 6` the 60 dB target exceeds full scale in `Z`, its elevation is 0.178 bin off, and the angle engine counts no saturation event for it |
-| SNR loss larger beside a strong target | `make accuracy` measured 0.402 dB at worst and 0.346 dB on average. The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with the earlier `DOPPLER_SHIFT` of 2, a 36.6 dB target in the same Doppler bin as a 60 dB one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart |
-| Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. `accuracy-rtl` runs one accuracy scene through the design and matches the model |
-| Detection at 15 dB read as the SNR per virtual channel | The requirement does not say whether 15 dB includes the gain of the 64 channels. Read as 15 dB after that gain (about -3 dB per channel), the model with the ordinary CFAR offsets of 2 octaves detects 0 of the 750 targets (`accuracy.py detection --snr -3.06`) |
+| SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. In a trial scene set with the earlier accuracy descriptor (`DOPPLER_SHIFT` 2), a 36.6 dB target in the same Doppler bin as a 60 dB one lost 0.9 dB. A one-off probe with the model and the present accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
+| Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level (`accuracy-rtl`, `accuracy-rtl-noise16`, `accuracy-rtl-noise64`) and one detection scene (`detection-rtl`) and matches the model |
+| Map accumulator saturated by strong targets at 64 LSB of input noise | The accuracy descriptor serves input noise of 4 to 64 LSB, and `ACC_PRESHIFT` 0 keeps the map's noise resolution at 4 LSB. At 64 LSB the targets above about 49 dB saturate their cell's accumulator, the map reads 65,535 there and CFAR forwards extra detections on the saturated neighbours (`make accuracy` scenes give 6 to 14 detections for 6 targets). No preshift serves both ends, because the 32-bit accumulator cannot hold 24 dB of noise span, 60 dB of SNR and the sum of 64 channels. The extra detections do not touch the SNR loss or the angle of the target's own cell, and the accumulator saturation is not counted |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse (`cfar` unit test). With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
 | Range FFT saturation events near a frame boundary may be charged to the neighbouring frame | The range FFT raises them inside the transform without a context, so they are charged to the context last seen at its output (statistics words 24 and 47, header word 8). Calibration, detector and cube-conversion events carry their own context |
