@@ -689,16 +689,34 @@ cell (``V / 8`` beats, as one burst or as two where the cell straddles a 4 KB
 boundary) from the Doppler output, once every
 Doppler output write of group ``g`` has its response.
 
+Every detection is scaled on its own before the phase correction, so the
+angle arithmetic works near full scale whatever the signal level, and the
+exponent is undone in the record's power field. Each step below that
+saturates raises saturation events as defined in Common operations, and the
+angle engine counts them for the frame.
+
+Block scaling
+  For a part ``u`` (re or im) let ``mag(u) = u`` when ``u >= 0`` and
+  ``mag(u) = -1 - u`` otherwise. ``m`` is the largest ``mag(u)`` over both
+  parts of all ``V`` gathered values, channels that the antenna table
+  disables included (0 to 32,767). The block exponent is ``s = 0`` when
+  ``m = 0``, otherwise ``s = 13 - floor(log2 m)`` (−1 to 13). Each part
+  becomes ``xs = u * 2**s`` when ``s >= 0`` and ``xs = rnd(u, 1)`` when
+  ``s = -1``. Scaled parts lie in −16,384 to 16,384, so this step never
+  saturates. The largest part is left one bit below full scale because the
+  rotation that follows can raise a part by up to a factor of sqrt(2).
+
 Doppler phase correction
   ``ks = k - D`` when ``k >= D / 2``, otherwise ``ks = k``.
   ``step = (ks * RECIPROCAL) mod 2**32``, where the descriptor's
   ``RECIPROCAL`` is ``round(2**32 / (T D))``. The phase of slot position
   ``p`` is ``phase[p] = (p * step) mod 2**32``, built by accumulation.
-  ``y = sat(rnd(cmul(x, W(1024, phase[p] >> 22)), 16), 16)`` per part.
+  ``y = sat(rnd(cmul(xs, W(1024, phase[p] >> 22)), 16), 16)`` per part.
+  Saturation events are counted.
 
 Virtual-array calibration
   ``y2 = sat(rnd(cmul(y, vacal[v]), 14), 16)`` per part, with ``vacal[v]``
-  the virtual-array calibration entry (Q2.14).
+  the virtual-array calibration entry (Q2.14). Saturation events are counted.
 
 Grid mapping
   The antenna-table entry of ``v`` gives an enable bit, an azimuth column
@@ -706,17 +724,20 @@ Grid mapping
   ``G[e][a]`` starts at zero. A column at or above ``A`` is taken modulo
   ``A``. For each enabled channel in ascending ``v``:
   ``G[e][a] = sat(G[e][a] + y2, 16)`` per part, so two channels on one grid
-  point are summed. A row is occupied when at least one enabled channel maps
+  point are summed. An addition that clamps either part raises one
+  saturation event. A row is occupied when at least one enabled channel maps
   to it, whatever the data.
 
 Azimuth FFT
   For each occupied row ``e``: ``Y[e] = fft(G[e], log2 A, AZ_SCALE)`` and
   ``Z[e][a] = sat(rnd(Y[e][a], AZ_SHIFT), 16)`` per part, with ``a`` the
-  natural bin index. The angle engine counts no saturation events.
+  natural bin index. Saturation events of the transforms and of ``Z`` are
+  counted.
 
 Power profile
   ``P[a] = usat(sum over occupied e of (Z[e][a].re**2 + Z[e][a].im**2), 32)``,
-  with the sum formed exactly before the clamp.
+  with the sum formed exactly before the clamp. A clamped ``P[a]`` raises one
+  saturation event.
 
 Peaks
   The first peak ``a1`` is the index of the largest ``P``, the lowest index on
@@ -733,15 +754,23 @@ Interpolation
   ``den = 2 (2 P0 - Pm - Pp)``. The fraction is 0 when ``den`` is 0.
   Otherwise the divider computes ``q = floor(256 |num| / den)`` (43-bit
   dividend, 36-bit divisor, 8-bit quotient) and the fraction is
-  ``min(q, 127)`` with the sign of ``num``.
+  ``min(q, 127)`` with the sign of ``num``. The limits of ``q`` and of the
+  fraction raise no saturation event.
 
 Elevation FFT
   For each kept peak ``a``, the column ``u[e] = Z[e][a]`` (zero for rows that
   are not occupied) gives ``F = fft(u, 4, EL_SCALE)``,
   ``H[e] = sat(rnd(F[e], EL_SHIFT), 16)`` per part and
-  ``Pe[e] = H[e].re**2 + H[e].im**2``. The elevation peak is the largest
-  ``Pe``, lowest index on a tie, interpolated as above with neighbours modulo
-  16.
+  ``Pe[e] = H[e].re**2 + H[e].im**2``. Saturation events of the transform and
+  of ``H`` are counted, for kept peaks only. The elevation peak is the
+  largest ``Pe``, lowest index on a tie, interpolated as above with
+  neighbours modulo 16.
+
+Magnitude
+  The power field of a peak's record undoes the block exponent:
+  ``rnd(P[a], 2 s)`` when ``s >= 0`` and ``usat(4 P[a], 32)`` when
+  ``s = -1``. A clamp raises one saturation event. The second-peak test and
+  the interpolation use the scaled ``P``.
 
 Record
   A bin index ``i`` of an ``L``-point transform is reported signed:
@@ -749,6 +778,11 @@ Record
   ``256 as + fraction`` and the elevation field ``256 es + fraction``, both
   16-bit two's complement (Q8.8 bins). The first peak's record comes before
   the second peak's.
+
+The saturation events of every forwarded detection are counted in statistics
+word 59 and in header word 9, also when its records are later dropped at the
+list capacity. A detection's events are counted before its last record
+leaves the angle engine.
 
 Report writer
 -------------
@@ -888,8 +922,8 @@ Frame header (16 words of 32 bits):
      - Saturation events in the ingest chain (calibration, range FFT and
        cube conversion)
    * - 9
-     - Saturation events in the post chain (Doppler FFT and output
-       conversion)
+     - Saturation events in the post chain (sum of statistics words 25 and
+       59)
    * - 10
      - Detections not forwarded by CFAR
    * - 11 to 15
@@ -916,7 +950,8 @@ Record (16 bytes):
      - Flags: bit 0 set on the second peak's record, bit 1 set on both
        records of a detection that has a kept second peak
    * - 12 to 15
-     - Azimuth power ``P[a]`` of the peak
+     - Azimuth power of the peak, ``P[a]`` with the block exponent undone
+       (Magnitude in Angle engine)
 
 Statistics block (64 words of 32 bits, counts saturate at 2**32 - 1):
 
@@ -984,7 +1019,9 @@ Statistics block (64 words of 32 bits, counts saturate at 2**32 - 1):
    * - 55 + m
      - Headers of MMIC ``m`` that joined a chirp (the headers counted in the
        skew histogram)
-   * - 59 to 63
+   * - 59
+     - Angle engine saturation events
+   * - 60 to 63
      - Zero
 
 The block covers its frame alone. Each event is charged to the frame that
@@ -1001,8 +1038,8 @@ in time, so words 0 to 27 and 34 to 58 add up to the frame's own events:
   the sample that raised them. An ingest event is charged only while its
   context is open, so a late fragment seen after the close of its frame's
   context is charged to no frame.
-* Doppler saturation, CFAR detections and records belong to the frame in
-  post.
+* Doppler and angle saturation, CFAR detections and records belong to the
+  frame in post.
 * Memory errors are charged as for header status bit 0 and split by AXI ID.
   Raw-capture errors (ID 1) are not counted in the block. The block is
   assembled when the last record has been taken, which is before the header
@@ -1635,12 +1672,20 @@ descriptor that breaks a limit in this table, or whose ``T D`` exceeds 1,024,
 is refused at load. The sequencer does not check ``RECIPROCAL``.
 ``RAW_FIRST`` must keep its limit even when ``RAW_COUNT`` is 0.
 
-Choose ``DOPPLER_SHIFT``, ``AZ_SHIFT`` and ``EL_SHIFT`` as small as the
-strongest target you expect allows without saturating ``z``, ``Z`` or ``H``
-or clamping ``P``, and ``ACC_PRESHIFT`` so that its accumulator stays below
-``2**32``. The elevation interpolation is sensitive to independent rounding
-errors at its three bins, so a target 50 dB below the strongest one (``H``
-near 100 LSB) needs every bit to stay within 0.05 bin of the float estimate.
+Choose ``DOPPLER_SHIFT`` as small as the strongest target you expect allows
+without saturating ``z``, and ``ACC_PRESHIFT`` so that its accumulator stays
+below ``2**32``. Because the angle engine scales every detection itself,
+``AZ_SCALE``, ``AZ_SHIFT``, ``EL_SCALE`` and ``EL_SHIFT`` depend on the
+antenna table and the calibration, not on the scene. With calibration gains
+of at most 1, a grid point that holds one channel has a magnitude of at most
+23,170 (16,384 sqrt(2)). Let ``nc`` be the most enabled channels in one row,
+``nr`` the occupied rows, and ``a`` and ``b`` the scaled stages in
+``AZ_SCALE`` and ``EL_SCALE``. Nothing saturates when
+``Zmax = 23,170 nc / 2**(a + AZ_SHIFT)`` and ``nr Zmax / 2**(b + EL_SHIFT)``
+stay below 32,768 and ``nr Zmax**2`` stays below ``2**32``. The smallest
+shifts that meet these bounds give the interpolation the most bits. For 16
+columns in 4 rows without scaled stages they are ``AZ_SHIFT`` 4 and
+``EL_SHIFT`` 2.
 
 Tables
 ======

@@ -189,5 +189,6 @@
 #define HR_STAT_FRAME_NUMBER     53u
 #define HR_STAT_DESC_TAG         54u
 #define HR_STAT_JOINED(m)        (55u + (m))
+#define HR_STAT_ANGLE_SAT        59u
 
 #endif
