@@ -7,37 +7,38 @@ module hr_angle
     parameter int unsigned AZIMUTH_LEN_MAX = 128,
     parameter int unsigned TX_MAX = 12
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           start,
-    input  logic                           abort_active,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             start,
+    input  logic                             abort_active,
     // The descriptor travels whole between the post units, and this one reads its angle fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  desc_t                          cfg,
+    input  desc_t                            cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [AxiAddrWidth-1:12] cube_base,
-    input  logic       [AxiAddrWidth-1:12] spare_base,
-    input  logic       [      NumTags-1:0] tag_readable,
-    input  logic                           det_valid,
-    output logic                           det_ready,
-    input  detection_t                     det,
-    input  logic                           cfar_done,
-    output logic                           rd_cmd_valid,
-    input  logic                           rd_cmd_ready,
-    output rd_cmd_t                        rd_cmd,
-    input  logic                           rd_beat_valid,
-    output logic                           rd_beat_ready,
-    input  rd_beat_t                       rd_beat,
-    input  logic                           table_req_valid,
-    output logic                           table_req_ready,
-    input  table_req_t                     table_req,
-    output logic                           table_rsp_valid,
-    output logic       [ ApbDataWidth-1:0] table_rsp_data,
-    output logic                           record_valid,
-    input  logic                           record_ready,
-    output record_t                        record,
-    output logic                           detections_end,
-    output logic                           busy
+    input  logic       [  AxiAddrWidth-1:12] cube_base,
+    input  logic       [  AxiAddrWidth-1:12] spare_base,
+    input  logic       [        NumTags-1:0] tag_readable,
+    input  logic                             det_valid,
+    output logic                             det_ready,
+    input  detection_t                       det,
+    input  logic                             cfar_done,
+    output logic                             rd_cmd_valid,
+    input  logic                             rd_cmd_ready,
+    output rd_cmd_t                          rd_cmd,
+    input  logic                             rd_beat_valid,
+    output logic                             rd_beat_ready,
+    input  rd_beat_t                         rd_beat,
+    input  logic                             table_req_valid,
+    output logic                             table_req_ready,
+    input  table_req_t                       table_req,
+    output logic                             table_rsp_valid,
+    output logic       [   ApbDataWidth-1:0] table_rsp_data,
+    output logic                             record_valid,
+    input  logic                             record_ready,
+    output record_t                          record,
+    output logic                             detections_end,
+    output logic                             busy,
+    output logic       [EventCountWidth-1:0] sat_event_count
 );
 
   localparam int unsigned Log2AzimuthMax = $clog2(AZIMUTH_LEN_MAX);
@@ -53,107 +54,116 @@ module hr_angle
   end
 
   // Frame configuration
-  logic                               busy_q;
-  logic                               done_seen_q;
-  logic                               end_q;
-  logic       [    InFlightWidth-1:0] in_flight_q;
-  logic       [          TxWidth-1:0] cfg_tx_count_q;
-  logic       [     Log2LenWidth-1:0] cfg_log2_doppler_q;
-  logic       [     Log2LenWidth-1:0] cfg_log2_azimuth_q;
-  logic       [   Log2AzimuthMax-1:0] cfg_az_scale_q;
-  logic       [                  3:0] cfg_az_shift_q;
-  logic       [                  3:0] cfg_el_scale_q;
-  logic       [                  3:0] cfg_el_shift_q;
-  logic       [                  7:0] cfg_second_threshold_q;
-  logic       [                 31:0] cfg_reciprocal_q;
-  logic                               cfg_bank_va_cal_q;
-  logic                               cfg_bank_antenna_q;
-  logic       [    AxiAddrWidth-1:12] cfg_cube_base_q;
-  logic       [    AxiAddrWidth-1:12] cfg_spare_base_q;
+  logic                                      busy_q;
+  logic                                      done_seen_q;
+  logic                                      end_q;
+  logic              [    InFlightWidth-1:0] in_flight_q;
+  logic              [          TxWidth-1:0] cfg_tx_count_q;
+  logic              [     Log2LenWidth-1:0] cfg_log2_doppler_q;
+  logic              [     Log2LenWidth-1:0] cfg_log2_azimuth_q;
+  logic              [   Log2AzimuthMax-1:0] cfg_az_scale_q;
+  logic              [                  3:0] cfg_az_shift_q;
+  logic              [                  3:0] cfg_el_scale_q;
+  logic              [                  3:0] cfg_el_shift_q;
+  logic              [                  7:0] cfg_second_threshold_q;
+  logic              [                 31:0] cfg_reciprocal_q;
+  logic                                      cfg_bank_va_cal_q;
+  logic                                      cfg_bank_antenna_q;
+  logic              [    AxiAddrWidth-1:12] cfg_cube_base_q;
+  logic              [    AxiAddrWidth-1:12] cfg_spare_base_q;
 
   // Gather to correction
-  logic                               gather_det_ready;
-  logic                               gather_rd_cmd_valid;
-  logic                               gather_rd_beat_ready;
-  logic                               record_out_valid;
-  logic                               gather_correct_info_valid;
-  logic                               gather_correct_info_ready;
-  detection_t                         gather_correct_info_detection;
-  logic       [                 31:0] gather_correct_info_step;
-  logic                               gather_correct_beat_valid;
-  logic                               gather_correct_beat_ready;
-  logic       [     AxiDataWidth-1:0] gather_correct_beat_data;
+  logic                                      gather_det_ready;
+  logic                                      gather_rd_cmd_valid;
+  logic                                      gather_rd_beat_ready;
+  logic                                      record_out_valid;
+  logic                                      gather_correct_info_valid;
+  logic                                      gather_correct_info_ready;
+  scaled_detection_t                         gather_correct_info_detection;
+  logic              [                 31:0] gather_correct_info_step;
+  logic                                      gather_correct_beat_valid;
+  logic                                      gather_correct_beat_ready;
+  logic              [     AxiDataWidth-1:0] gather_correct_beat_data;
 
   // Correction and tables
-  logic                               correct_tables_lookup_enable;
-  logic       [     ChannelWidth-1:0] correct_tables_lookup_channel;
-  logic                               tables_correct_lookup_blocked;
-  cal_t                               tables_correct_va_cal;
-  logic                               tables_correct_antenna_enable;
-  logic       [     AzimuthWidth-1:0] tables_correct_antenna_column;
-  logic       [   ElevationWidth-1:0] tables_correct_antenna_row;
+  logic                                      correct_tables_lookup_enable;
+  logic              [     ChannelWidth-1:0] correct_tables_lookup_channel;
+  logic                                      tables_correct_lookup_blocked;
+  cal_t                                      tables_correct_va_cal;
+  logic                                      tables_correct_antenna_enable;
+  logic              [     AzimuthWidth-1:0] tables_correct_antenna_column;
+  logic              [   ElevationWidth-1:0] tables_correct_antenna_row;
 
   // Correction to grid
-  logic                               correct_grid_claim_valid;
-  logic                               correct_grid_claim_buffer;
-  detection_t                         correct_grid_claim_detection;
-  logic                               correct_grid_acc_valid;
-  logic                               correct_grid_acc_buffer;
-  logic                               correct_grid_acc_enable;
-  logic       [   ElevationWidth-1:0] correct_grid_acc_row;
-  logic       [   Log2AzimuthMax-1:0] correct_grid_acc_column;
-  iq16_t                              correct_grid_acc_value;
-  logic                               correct_grid_acc_last;
-  logic       [                  1:0] grid_correct_free;
+  logic                                      correct_grid_claim_valid;
+  logic                                      correct_grid_claim_buffer;
+  scaled_detection_t                         correct_grid_claim_detection;
+  logic                                      correct_grid_acc_valid;
+  logic                                      correct_grid_acc_buffer;
+  logic                                      correct_grid_acc_enable;
+  logic              [   ElevationWidth-1:0] correct_grid_acc_row;
+  logic              [   Log2AzimuthMax-1:0] correct_grid_acc_column;
+  iq16_t                                     correct_grid_acc_value;
+  logic                                      correct_grid_acc_last;
+  logic              [                  1:0] grid_correct_free;
 
   // Grid to azimuth
-  logic       [                  1:0] grid_azimuth_full;
-  detection_t                         grid_azimuth_detection           [        2];
-  logic                               azimuth_grid_read_enable;
-  logic                               azimuth_grid_read_buffer;
-  logic       [    GridAddrWidth-1:0] azimuth_grid_read_address;
-  logic                               azimuth_grid_read_last;
-  iq16_t                              grid_azimuth_read_data           [GridLanes];
+  logic              [                  1:0] grid_azimuth_full;
+  scaled_detection_t                         grid_azimuth_detection           [        2];
+  logic                                      azimuth_grid_read_enable;
+  logic                                      azimuth_grid_read_buffer;
+  logic              [    GridAddrWidth-1:0] azimuth_grid_read_address;
+  logic                                      azimuth_grid_read_last;
+  iq16_t                                     grid_azimuth_read_data           [GridLanes];
 
   // Azimuth, profile and spectrum
-  logic                               azimuth_profile_z_valid;
-  logic                               azimuth_profile_z_first;
-  logic                               azimuth_profile_z_last;
-  logic                               azimuth_profile_z_half;
-  logic                               azimuth_profile_z_buffer;
-  logic       [   Log2AzimuthMax-1:0] azimuth_profile_z_bin;
-  iq16_t                              azimuth_profile_z_value          [GridLanes];
-  logic                               azimuth_spectrum_write_enable;
-  logic       [SpectrumAddrWidth-1:0] azimuth_spectrum_write_address;
-  logic       [     AxiDataWidth-1:0] azimuth_spectrum_write_data;
-  detection_t                         azimuth_elevation_detection      [        2];
+  logic                                      azimuth_profile_z_valid;
+  logic                                      azimuth_profile_z_first;
+  logic                                      azimuth_profile_z_last;
+  logic                                      azimuth_profile_z_half;
+  logic                                      azimuth_profile_z_buffer;
+  logic              [   Log2AzimuthMax-1:0] azimuth_profile_z_bin;
+  iq16_t                                     azimuth_profile_z_value          [GridLanes];
+  logic                                      azimuth_spectrum_write_enable;
+  logic              [SpectrumAddrWidth-1:0] azimuth_spectrum_write_address;
+  logic              [     AxiDataWidth-1:0] azimuth_spectrum_write_data;
+  scaled_detection_t                         azimuth_elevation_detection      [        2];
 
   // Profile to search
-  logic                               profile_search_valid;
-  logic                               profile_search_first;
-  logic                               profile_search_last;
-  logic                               profile_search_buffer;
-  logic       [   Log2AzimuthMax-1:0] profile_search_bin;
-  logic       [       PowerWidth-1:0] profile_search_power;
+  logic                                      profile_search_valid;
+  logic                                      profile_search_first;
+  logic                                      profile_search_last;
+  logic                                      profile_search_buffer;
+  logic              [   Log2AzimuthMax-1:0] profile_search_bin;
+  logic              [       PowerWidth-1:0] profile_search_power;
 
   // Handshake that only the bound checker reads
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                               profile_search_ready;
+  logic                                      profile_search_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Search to elevation to record
-  logic                               search_elevation_job_valid;
-  logic                               search_elevation_job_ready;
-  peak_job_t                          search_elevation_job;
-  logic                               elevation_spectrum_read_enable;
-  logic       [SpectrumAddrWidth-1:0] elevation_spectrum_read_address;
-  logic       [     AxiDataWidth-1:0] spectrum_elevation_read_data;
-  logic                               elevation_azimuth_release_valid;
-  logic                               elevation_azimuth_release_buffer;
-  logic                               elevation_record_item_valid;
-  logic                               elevation_record_item_ready;
-  peak_item_t                         elevation_record_item;
-  logic                               record_detection_done;
+  logic                                      search_elevation_job_valid;
+  logic                                      search_elevation_job_ready;
+  peak_job_t                                 search_elevation_job;
+  logic                                      elevation_spectrum_read_enable;
+  logic              [SpectrumAddrWidth-1:0] elevation_spectrum_read_address;
+  logic              [     AxiDataWidth-1:0] spectrum_elevation_read_data;
+  logic                                      elevation_azimuth_release_valid;
+  logic                                      elevation_azimuth_release_buffer;
+  logic                                      elevation_record_item_valid;
+  logic                                      elevation_record_item_ready;
+  peak_item_t                                elevation_record_item;
+  logic                                      record_detection_done;
+
+  // Saturation events of every step
+  logic              [                  1:0] correct_sat_count;
+  logic                                      grid_sat_event;
+  logic              [  EventCountWidth-1:0] azimuth_sat_count;
+  logic                                      profile_sat_event;
+  logic              [                  4:0] elevation_sat_count;
+  logic                                      record_sat_event;
+  logic              [  EventCountWidth-1:0] sat_event_count_q;
 
   // Latch the frame configuration at start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -311,7 +321,8 @@ module hr_angle
       .acc_row              (correct_grid_acc_row),
       .acc_column           (correct_grid_acc_column),
       .acc_value            (correct_grid_acc_value),
-      .acc_last             (correct_grid_acc_last)
+      .acc_last             (correct_grid_acc_last),
+      .sat_count            (correct_sat_count)
   );
 
   hr_angle_grid #(
@@ -337,7 +348,8 @@ module hr_angle
       .feed_read_data   (grid_azimuth_read_data),
       .grid_free        (grid_correct_free),
       .grid_full        (grid_azimuth_full),
-      .grid_detection   (grid_azimuth_detection)
+      .grid_detection   (grid_azimuth_detection),
+      .sat_event        (grid_sat_event)
   );
 
   // Let the search take every profile value
@@ -374,7 +386,8 @@ module hr_angle
       .z_half                 (azimuth_profile_z_half),
       .z_buffer               (azimuth_profile_z_buffer),
       .z_bin                  (azimuth_profile_z_bin),
-      .z_value                (azimuth_profile_z_value)
+      .z_value                (azimuth_profile_z_value),
+      .sat_count              (azimuth_sat_count)
   );
 
   // Keep both spectrum buffers for the elevation columns
@@ -409,7 +422,8 @@ module hr_angle
       .profile_last  (profile_search_last),
       .profile_buffer(profile_search_buffer),
       .profile_bin   (profile_search_bin),
-      .profile_power (profile_search_power)
+      .profile_power (profile_search_power),
+      .sat_event     (profile_sat_event)
   );
 
   hr_angle_search #(
@@ -451,7 +465,8 @@ module hr_angle
       .spectrum_release_buffer(elevation_azimuth_release_buffer),
       .item_valid             (elevation_record_item_valid),
       .item_ready             (elevation_record_item_ready),
-      .item                   (elevation_record_item)
+      .item                   (elevation_record_item),
+      .sat_count              (elevation_sat_count)
   );
 
   hr_angle_record u_record (
@@ -465,7 +480,25 @@ module hr_angle
       .record_valid    (record_out_valid),
       .record_ready    (record_ready),
       .record          (record),
-      .detection_done  (record_detection_done)
+      .detection_done  (record_detection_done),
+      .sat_event       (record_sat_event)
   );
+
+  // Add up the saturation events of the cycle
+  // Each source is registered, and every event of a detection arrives here before its last
+  // record leaves, so the count is complete when the end of detections is signalled.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_event_count_q <= '0;
+    end else if (abort_active) begin
+      sat_event_count_q <= '0;
+    end else begin
+      sat_event_count_q <= EventCountWidth'(correct_sat_count) + EventCountWidth'(grid_sat_event) +
+          azimuth_sat_count + EventCountWidth'(profile_sat_event) +
+          EventCountWidth'(elevation_sat_count) + EventCountWidth'(record_sat_event);
+    end
+  end
+
+  assign sat_event_count = sat_event_count_q;
 
 endmodule

@@ -9,85 +9,89 @@ module hr_angle_azimuth
     localparam int unsigned GridAddrWidth = Log2AzimuthMax + 1,
     localparam int unsigned SpectrumAddrWidth = Log2AzimuthMax + 2
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               clear,
-    input  logic       [     Log2LenWidth-1:0] cfg_log2_azimuth,
-    input  logic       [   Log2AzimuthMax-1:0] cfg_az_scale,
-    input  logic       [                  3:0] cfg_az_shift,
-    input  logic       [                  1:0] grid_full,
-    input  detection_t                         grid_detection         [        2],
-    output logic                               feed_read_enable,
-    output logic                               feed_read_buffer,
-    output logic       [    GridAddrWidth-1:0] feed_read_address,
-    output logic                               feed_read_last,
-    input  iq16_t                              feed_read_data         [GridLanes],
-    input  logic                               spectrum_release_valid,
-    input  logic                               spectrum_release_buffer,
-    output detection_t                         spectrum_detection     [        2],
-    output logic                               spectrum_write_enable,
-    output logic       [SpectrumAddrWidth-1:0] spectrum_write_address,
-    output logic       [     AxiDataWidth-1:0] spectrum_write_data,
-    output logic                               z_valid,
-    output logic                               z_first,
-    output logic                               z_last,
-    output logic                               z_half,
-    output logic                               z_buffer,
-    output logic       [   Log2AzimuthMax-1:0] z_bin,
-    output iq16_t                              z_value                [GridLanes]
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      clear,
+    input  logic              [     Log2LenWidth-1:0] cfg_log2_azimuth,
+    input  logic              [   Log2AzimuthMax-1:0] cfg_az_scale,
+    input  logic              [                  3:0] cfg_az_shift,
+    input  logic              [                  1:0] grid_full,
+    input  scaled_detection_t                         grid_detection         [        2],
+    output logic                                      feed_read_enable,
+    output logic                                      feed_read_buffer,
+    output logic              [    GridAddrWidth-1:0] feed_read_address,
+    output logic                                      feed_read_last,
+    input  iq16_t                                     feed_read_data         [GridLanes],
+    input  logic                                      spectrum_release_valid,
+    input  logic                                      spectrum_release_buffer,
+    output scaled_detection_t                         spectrum_detection     [        2],
+    output logic                                      spectrum_write_enable,
+    output logic              [SpectrumAddrWidth-1:0] spectrum_write_address,
+    output logic              [     AxiDataWidth-1:0] spectrum_write_data,
+    output logic                                      z_valid,
+    output logic                                      z_first,
+    output logic                                      z_last,
+    output logic                                      z_half,
+    output logic                                      z_buffer,
+    output logic              [   Log2AzimuthMax-1:0] z_bin,
+    output iq16_t                                     z_value                [GridLanes],
+    output logic              [  EventCountWidth-1:0] sat_count
 );
 
   localparam int unsigned PathTagWidth = 2;
 
   // Feed sequencing
-  logic                            feeding_q;
-  logic                            read_buffer_q;
-  logic                            half_q;
-  logic       [Log2AzimuthMax-1:0] column_q;
-  logic       [Log2AzimuthMax-1:0] last_column;
-  logic                            last_read;
-  logic                            advance;
-  logic                            issue;
-  logic                            claim;
-  logic                            claim_buffer;
-  logic       [               1:0] spectrum_free_q;
-  detection_t                      spectrum_detection_q[        2];
+  logic                                    feeding_q;
+  logic                                    read_buffer_q;
+  logic                                    half_q;
+  logic              [ Log2AzimuthMax-1:0] column_q;
+  logic              [ Log2AzimuthMax-1:0] last_column;
+  logic                                    last_read;
+  logic                                    advance;
+  logic                                    issue;
+  logic                                    claim;
+  logic                                    claim_buffer;
+  logic              [                1:0] spectrum_free_q;
+  scaled_detection_t                       spectrum_detection_q[            2];
 
   // Feed stages
-  logic                            valid_f1_q;
-  logic                            first_f1_q;
-  logic                            half_f1_q;
-  logic                            buffer_f1_q;
-  logic                            valid_f2_q;
-  logic                            first_f2_q;
-  logic       [  PathTagWidth-1:0] tag_f2_q;
-  iq16_t                           data_f2_q           [GridLanes];
+  logic                                    valid_f1_q;
+  logic                                    first_f1_q;
+  logic                                    half_f1_q;
+  logic                                    buffer_f1_q;
+  logic                                    valid_f2_q;
+  logic                                    first_f2_q;
+  logic              [   PathTagWidth-1:0] tag_f2_q;
+  iq16_t                                   data_f2_q           [    GridLanes];
 
   // Transform bank
-  logic       [     GridLanes-1:0] path_in_ready;
-  cplx24_t                         path_out_data       [GridLanes];
+  logic              [      GridLanes-1:0] path_in_ready;
+  cplx24_t                                 path_out_data       [    GridLanes];
 
   // Paths 1 to 7 repeat the framing of path 0, and only the bound checker compares them
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [     GridLanes-1:0] path_out_valid;
-  logic       [     GridLanes-1:0] path_out_first;
-  logic       [     GridLanes-1:0] path_out_last;
-  logic       [Log2AzimuthMax-1:0] path_out_bin        [GridLanes];
-  logic       [  PathTagWidth-1:0] path_out_tag        [GridLanes];
+  logic              [      GridLanes-1:0] path_out_valid;
+  logic              [      GridLanes-1:0] path_out_first;
+  logic              [      GridLanes-1:0] path_out_last;
+  logic              [ Log2AzimuthMax-1:0] path_out_bin        [    GridLanes];
+  logic              [   PathTagWidth-1:0] path_out_tag        [    GridLanes];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Saturation counts are not reported for the angle transforms
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [               3:0] path_sat_count      [GridLanes];
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Saturation events of the transforms and the rounding
+  logic              [                3:0] path_sat_count      [    GridLanes];
+  logic              [      GridLanes-1:0] z_sat;
+  logic              [                4:0] path_pair_q         [GridLanes / 2];
+  logic              [$clog2(GridLanes):0] z_sat_q;
+  logic              [EventCountWidth-1:0] sat_total;
+  logic              [EventCountWidth-1:0] sat_count_q;
 
   // Rounded outputs
-  logic                            valid_z_q;
-  logic                            first_z_q;
-  logic                            last_z_q;
-  logic       [  PathTagWidth-1:0] tag_z_q;
-  logic       [Log2AzimuthMax-1:0] bin_z_q;
-  iq16_t                           value_z_q           [GridLanes];
+  logic                                    valid_z_q;
+  logic                                    first_z_q;
+  logic                                    last_z_q;
+  logic              [   PathTagWidth-1:0] tag_z_q;
+  logic              [ Log2AzimuthMax-1:0] bin_z_q;
+  iq16_t                                   value_z_q           [    GridLanes];
 
   // Feed both halves of the grid, all eight lanes at once
   // Lane l carries row l in the first half and row l + 8 in the second, so each transform
@@ -237,6 +241,8 @@ module hr_angle_azimuth
 
   for (genvar lane = 0; lane < GridLanes; lane++) begin : g_round
     iq16_t rounded;
+    logic  sat_re;
+    logic  sat_im;
 
     hr_round_sat #(
         .IN_WIDTH   (FftDataWidth),
@@ -246,10 +252,7 @@ module hr_angle_azimuth
         .value_in (path_out_data[lane].re),
         .shift    (cfg_az_shift),
         .value_out(rounded.i),
-        /* verilator lint_off PINCONNECTEMPTY */
-        // The angle engine keeps no saturation count.
-        .saturated()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .saturated(sat_re)
     );
 
     hr_round_sat #(
@@ -260,10 +263,7 @@ module hr_angle_azimuth
         .value_in (path_out_data[lane].im),
         .shift    (cfg_az_shift),
         .value_out(rounded.q),
-        /* verilator lint_off PINCONNECTEMPTY */
-        // The angle engine keeps no saturation count.
-        .saturated()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .saturated(sat_im)
     );
 
     always_ff @(posedge clk) begin
@@ -273,7 +273,40 @@ module hr_angle_azimuth
     end
 
     assign spectrum_write_data[32*lane+:32] = value_z_q[lane];
+    assign z_sat[lane] = path_out_valid[0] && (sat_re || sat_im);
   end
+
+  // Sum the events of the eight paths and their outputs over two stages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      z_sat_q     <= '0;
+      sat_count_q <= '0;
+      for (int pair = 0; pair < GridLanes / 2; pair++) begin
+        path_pair_q[pair] <= '0;
+      end
+    end else if (clear) begin
+      z_sat_q     <= '0;
+      sat_count_q <= '0;
+      for (int pair = 0; pair < GridLanes / 2; pair++) begin
+        path_pair_q[pair] <= '0;
+      end
+    end else begin
+      z_sat_q <= $bits(z_sat_q)'($countones(z_sat));
+      for (int pair = 0; pair < GridLanes / 2; pair++) begin
+        path_pair_q[pair] <= 5'(path_sat_count[2*pair]) + 5'(path_sat_count[2*pair+1]);
+      end
+      sat_count_q <= sat_total;
+    end
+  end
+
+  always_comb begin
+    sat_total = EventCountWidth'(z_sat_q);
+    for (int pair = 0; pair < GridLanes / 2; pair++) begin
+      sat_total = sat_total + EventCountWidth'(path_pair_q[pair]);
+    end
+  end
+
+  assign sat_count = sat_count_q;
 
   // Store the spectrum for the elevation columns
   assign spectrum_write_enable = valid_z_q;

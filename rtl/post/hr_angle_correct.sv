@@ -9,36 +9,37 @@ module hr_angle_correct
     localparam int unsigned Log2AzimuthMax = $clog2(AZIMUTH_LEN_MAX),
     localparam int unsigned ChannelWidth = $clog2(16 * TX_MAX)
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            clear,
-    input  logic       [       TxWidth-1:0] cfg_tx_count,
-    input  logic       [  Log2LenWidth-1:0] cfg_log2_azimuth,
-    input  logic                            info_valid,
-    output logic                            info_ready,
-    input  detection_t                      info_detection,
-    input  logic       [              31:0] info_step,
-    input  logic                            beat_valid,
-    output logic                            beat_ready,
-    input  logic       [  AxiDataWidth-1:0] beat_data,
-    output logic                            lookup_enable,
-    output logic       [  ChannelWidth-1:0] lookup_channel,
-    input  logic                            lookup_blocked,
-    input  cal_t                            lookup_va_cal,
-    input  logic                            lookup_antenna_enable,
-    input  logic       [  AzimuthWidth-1:0] lookup_antenna_column,
-    input  logic       [ElevationWidth-1:0] lookup_antenna_row,
-    input  logic       [               1:0] grid_free,
-    output logic                            claim_valid,
-    output logic                            claim_buffer,
-    output detection_t                      claim_detection,
-    output logic                            acc_valid,
-    output logic                            acc_buffer,
-    output logic                            acc_enable,
-    output logic       [ElevationWidth-1:0] acc_row,
-    output logic       [Log2AzimuthMax-1:0] acc_column,
-    output iq16_t                           acc_value,
-    output logic                            acc_last
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   clear,
+    input  logic              [       TxWidth-1:0] cfg_tx_count,
+    input  logic              [  Log2LenWidth-1:0] cfg_log2_azimuth,
+    input  logic                                   info_valid,
+    output logic                                   info_ready,
+    input  scaled_detection_t                      info_detection,
+    input  logic              [              31:0] info_step,
+    input  logic                                   beat_valid,
+    output logic                                   beat_ready,
+    input  logic              [  AxiDataWidth-1:0] beat_data,
+    output logic                                   lookup_enable,
+    output logic              [  ChannelWidth-1:0] lookup_channel,
+    input  logic                                   lookup_blocked,
+    input  cal_t                                   lookup_va_cal,
+    input  logic                                   lookup_antenna_enable,
+    input  logic              [  AzimuthWidth-1:0] lookup_antenna_column,
+    input  logic              [ElevationWidth-1:0] lookup_antenna_row,
+    input  logic              [               1:0] grid_free,
+    output logic                                   claim_valid,
+    output logic                                   claim_buffer,
+    output scaled_detection_t                      claim_detection,
+    output logic                                   acc_valid,
+    output logic                                   acc_buffer,
+    output logic                                   acc_enable,
+    output logic              [ElevationWidth-1:0] acc_row,
+    output logic              [Log2AzimuthMax-1:0] acc_column,
+    output iq16_t                                  acc_value,
+    output logic                                   acc_last,
+    output logic              [               1:0] sat_count
 );
 
   localparam int unsigned Stages = 10;
@@ -71,6 +72,7 @@ module hr_angle_correct
   logic        [           Stages:1] last_q;
   logic        [           Stages:1] buffer_q;
   iq16_t                             sample_s1_q;
+  logic signed [  ExponentWidth-1:0] exponent_s1_q;
   logic        [                1:0] quadrant_s1_q;
   logic                              swap_s1_q;
   iq16_t                             sample_s2_q;
@@ -88,6 +90,25 @@ module hr_angle_correct
   iq16_t                             calibrated_s9;
   iq16_t                             calibrated_s10_q;
   logic        [   AzimuthWidth-1:0] column_mask;
+
+  // Saturation events
+  logic                              turn_sat_re;
+  logic                              turn_sat_im;
+  logic                              calibrate_sat_re;
+  logic                              calibrate_sat_im;
+  logic        [                1:0] sat_count_q;
+
+  // Scale one part by the block exponent
+  // A right shift is by one bit at most, where rnd(u, 1) rounds a tie up exactly when bit 1 is set.
+  function automatic logic [SampleWidth-1:0] scale_part(
+      input logic signed [SampleWidth-1:0] part, input logic signed [ExponentWidth-1:0] exponent);
+    logic signed [SampleWidth-1:0] half;
+    half = part >>> 1;
+    if (exponent < 0) begin
+      return half + SampleWidth'(part[0] && part[1]);
+    end
+    return part << exponent[ExponentWidth-2:0];
+  endfunction
 
   // Issue one channel per cycle
   // The first channel of a detection claims a cleared grid buffer. A table read from the
@@ -162,6 +183,7 @@ module hr_angle_correct
   // Pick the channel from its beat
   always_ff @(posedge clk) begin
     sample_s1_q   <= beat_data[32*channel_q[LaneWidth-1:0]+:32];
+    exponent_s1_q <= info_detection.exponent;
     quadrant_s1_q <= phase_index[9:8];
     swap_s1_q     <= fold_swap;
   end
@@ -191,9 +213,11 @@ module hr_angle_correct
     endcase
   end
 
+  // Apply the block exponent
   always_ff @(posedge clk) begin
-    sample_s2_q  <= sample_s1_q;
-    twiddle_s2_q <= twiddle_s1;
+    sample_s2_q.i <= scale_part(sample_s1_q.i, exponent_s1_q);
+    sample_s2_q.q <= scale_part(sample_s1_q.q, exponent_s1_q);
+    twiddle_s2_q  <= twiddle_s1;
   end
 
   // Delay the table entries to their use
@@ -236,10 +260,7 @@ module hr_angle_correct
       .value_in (turned_re_s5),
       .shift    (5'(TwiddleFracBits)),
       .value_out(turned_s5.i),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The angle engine keeps no saturation count.
-      .saturated()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .saturated(turn_sat_re)
   );
 
   hr_round_sat #(
@@ -250,10 +271,7 @@ module hr_angle_correct
       .value_in (turned_im_s5),
       .shift    (5'(TwiddleFracBits)),
       .value_out(turned_s5.q),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The angle engine keeps no saturation count.
-      .saturated()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .saturated(turn_sat_im)
   );
 
   always_ff @(posedge clk) begin
@@ -283,10 +301,7 @@ module hr_angle_correct
       .value_in (calibrated_re_s9),
       .shift    (5'(CalFracBits)),
       .value_out(calibrated_s9.i),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The angle engine keeps no saturation count.
-      .saturated()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .saturated(calibrate_sat_re)
   );
 
   hr_round_sat #(
@@ -297,10 +312,7 @@ module hr_angle_correct
       .value_in (calibrated_im_s9),
       .shift    (5'(CalFracBits)),
       .value_out(calibrated_s9.q),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The angle engine keeps no saturation count.
-      .saturated()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .saturated(calibrate_sat_im)
   );
 
   always_ff @(posedge clk) begin
@@ -317,5 +329,19 @@ module hr_angle_correct
   assign acc_row     = antenna_row_q[Stages];
   assign acc_column  = Log2AzimuthMax'(antenna_column_q[Stages] & column_mask);
   assign acc_value   = calibrated_s10_q;
+
+  // Count the events of both roundings
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_count_q <= '0;
+    end else if (clear) begin
+      sat_count_q <= '0;
+    end else begin
+      sat_count_q <= 2'(valid_q[5] && (turn_sat_re || turn_sat_im)) +
+          2'(valid_q[9] && (calibrate_sat_re || calibrate_sat_im));
+    end
+  end
+
+  assign sat_count = sat_count_q;
 
 endmodule

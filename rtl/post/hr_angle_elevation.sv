@@ -8,23 +8,24 @@ module hr_angle_elevation
     localparam int unsigned Log2AzimuthMax = $clog2(AZIMUTH_LEN_MAX),
     localparam int unsigned SpectrumAddrWidth = Log2AzimuthMax + 2
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               clear,
-    input  logic       [                  3:0] cfg_el_scale,
-    input  logic       [                  3:0] cfg_el_shift,
-    input  logic                               job_valid,
-    output logic                               job_ready,
-    input  peak_job_t                          job,
-    input  detection_t                         spectrum_detection     [2],
-    output logic                               spectrum_read_enable,
-    output logic       [SpectrumAddrWidth-1:0] spectrum_read_address,
-    input  logic       [     AxiDataWidth-1:0] spectrum_read_data,
-    output logic                               spectrum_release_valid,
-    output logic                               spectrum_release_buffer,
-    output logic                               item_valid,
-    input  logic                               item_ready,
-    output peak_item_t                         item
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      clear,
+    input  logic              [                  3:0] cfg_el_scale,
+    input  logic              [                  3:0] cfg_el_shift,
+    input  logic                                      job_valid,
+    output logic                                      job_ready,
+    input  peak_job_t                                 job,
+    input  scaled_detection_t                         spectrum_detection     [2],
+    output logic                                      spectrum_read_enable,
+    output logic              [SpectrumAddrWidth-1:0] spectrum_read_address,
+    input  logic              [     AxiDataWidth-1:0] spectrum_read_data,
+    output logic                                      spectrum_release_valid,
+    output logic                                      spectrum_release_buffer,
+    output logic                                      item_valid,
+    input  logic                                      item_ready,
+    output peak_item_t                                item,
+    output logic              [                  4:0] sat_count
 );
 
   localparam int unsigned Rows = ElevationLen;
@@ -41,61 +42,62 @@ module hr_angle_elevation
   } phase_e;
 
   // Job state
-  phase_e                          phase_q;
-  peak_job_t                       job_q;
-  detection_t                      detection_q;
-  logic                            last_peak_q;
-  logic       [               1:0] read_step_q;
-  logic                            read_pending_q;
-  logic       [               1:0] read_slot_q;
-  logic                            read_last_q;
-  logic       [  AxiDataWidth-1:0] column_q       [Words];
+  phase_e                                 phase_q;
+  peak_job_t                              job_q;
+  scaled_detection_t                      detection_q;
+  logic                                   last_peak_q;
+  logic              [               1:0] read_step_q;
+  logic                                   read_pending_q;
+  logic              [               1:0] read_slot_q;
+  logic                                   read_last_q;
+  logic              [  AxiDataWidth-1:0] column_q       [Words];
 
   // Transform input
-  logic                            feed_peak_q;
-  logic       [ElevationWidth-1:0] feed_sample_q;
-  logic                            in_ready;
-  logic                            in_take;
-  iq16_t                           in_sample;
-  cplx24_t                         in_data;
+  logic                                   feed_peak_q;
+  logic              [ElevationWidth-1:0] feed_sample_q;
+  logic                                   in_ready;
+  logic                                   in_take;
+  iq16_t                                  in_sample;
+  cplx24_t                                in_data;
 
   // Transform output
-  logic                            out_valid;
-  logic                            out_last;
-  logic       [ElevationWidth-1:0] out_bin;
-  cplx24_t                         out_data;
-  logic                            out_tag;
+  logic                                   out_valid;
+  logic                                   out_last;
+  logic              [ElevationWidth-1:0] out_bin;
+  cplx24_t                                out_data;
+  logic                                   out_tag;
 
-  logic                            out_first;
+  logic                                   out_first;
 
-  // Saturation counts are not reported for the angle transforms
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [               3:0] sat_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Saturation events of the transform and the rounding
+  logic              [               3:0] fft_sat_count;
+  logic                                   round_sat_re;
+  logic                                   round_sat_im;
+  logic              [               4:0] sat_count_q;
 
   // Power per row
-  logic       [               3:1] valid_q;
-  logic       [               3:1] first_q;
-  logic       [               3:1] last_q;
-  logic       [               3:1] peak_q;
-  logic       [ElevationWidth-1:0] bin_q          [  3:1];
-  iq16_t                           rounded;
-  iq16_t                           rounded_h1_q;
-  logic       [   SquareWidth-1:0] square_re_h2_q;
-  logic       [   SquareWidth-1:0] square_im_h2_q;
-  logic       [    PowerWidth-1:0] power_h3_q;
-  logic       [    PowerWidth-1:0] row_power_q    [Peaks] [Rows];
-  logic       [    PowerWidth-1:0] best_power_q   [Peaks];
-  logic       [ElevationWidth-1:0] best_row_q     [Peaks];
-  logic                            best_update;
-  logic                            drained_q;
+  logic              [               3:1] valid_q;
+  logic              [               3:1] first_q;
+  logic              [               3:1] last_q;
+  logic              [               3:1] peak_q;
+  logic              [ElevationWidth-1:0] bin_q          [  3:1];
+  iq16_t                                  rounded;
+  iq16_t                                  rounded_h1_q;
+  logic              [   SquareWidth-1:0] square_re_h2_q;
+  logic              [   SquareWidth-1:0] square_im_h2_q;
+  logic              [    PowerWidth-1:0] power_h3_q;
+  logic              [    PowerWidth-1:0] row_power_q    [Peaks] [Rows];
+  logic              [    PowerWidth-1:0] best_power_q   [Peaks];
+  logic              [ElevationWidth-1:0] best_row_q     [Peaks];
+  logic                                   best_update;
+  logic                                   drained_q;
 
   // Items
-  logic                            item_valid_q;
-  logic                            item_peak_q;
-  logic                            item_load;
-  logic                            load_peak;
-  peak_item_t                      item_q;
+  logic                                   item_valid_q;
+  logic                                   item_peak_q;
+  logic                                   item_load;
+  logic                                   load_peak;
+  peak_item_t                             item_q;
 
   // Take a job when the previous one has left
   assign job_ready = phase_q == PhaseIdle;
@@ -237,7 +239,7 @@ module hr_angle_elevation
       .out_bin        (out_bin),
       .out_data       (out_data),
       .out_tag        (out_tag),
-      .sat_event_count(sat_count)
+      .sat_event_count(fft_sat_count)
   );
 
   // Round, square and sum each output row
@@ -249,10 +251,7 @@ module hr_angle_elevation
       .value_in (out_data.re),
       .shift    (cfg_el_shift),
       .value_out(rounded.i),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The angle engine keeps no saturation count.
-      .saturated()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .saturated(round_sat_re)
   );
 
   hr_round_sat #(
@@ -263,11 +262,21 @@ module hr_angle_elevation
       .value_in (out_data.im),
       .shift    (cfg_el_shift),
       .value_out(rounded.q),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The angle engine keeps no saturation count.
-      .saturated()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .saturated(round_sat_im)
   );
+
+  // Count the events of the transform and of H
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_count_q <= '0;
+    end else if (clear) begin
+      sat_count_q <= '0;
+    end else begin
+      sat_count_q <= 5'(fft_sat_count) + 5'(out_valid && (round_sat_re || round_sat_im));
+    end
+  end
+
+  assign sat_count = sat_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -4,34 +4,34 @@ module hr_angle_gather
   import hr_pkg::*;
   import hr_angle_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           clear,
-    input  logic       [      TxWidth-1:0] cfg_tx_count,
-    input  logic       [ Log2LenWidth-1:0] cfg_log2_doppler,
-    input  logic       [             31:0] cfg_reciprocal,
-    input  logic       [AxiAddrWidth-1:12] cfg_cube_base,
-    input  logic       [AxiAddrWidth-1:12] cfg_spare_base,
-    input  logic       [      NumTags-1:0] tag_readable,
-    input  logic                           det_valid,
-    output logic                           det_ready,
-    input  detection_t                     det,
-    output logic                           rd_cmd_valid,
-    input  logic                           rd_cmd_ready,
-    output rd_cmd_t                        rd_cmd,
-    input  logic                           rd_beat_valid,
-    output logic                           rd_beat_ready,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  clear,
+    input  logic              [      TxWidth-1:0] cfg_tx_count,
+    input  logic              [ Log2LenWidth-1:0] cfg_log2_doppler,
+    input  logic              [             31:0] cfg_reciprocal,
+    input  logic              [AxiAddrWidth-1:12] cfg_cube_base,
+    input  logic              [AxiAddrWidth-1:12] cfg_spare_base,
+    input  logic              [      NumTags-1:0] tag_readable,
+    input  logic                                  det_valid,
+    output logic                                  det_ready,
+    input  detection_t                            det,
+    output logic                                  rd_cmd_valid,
+    input  logic                                  rd_cmd_ready,
+    output rd_cmd_t                               rd_cmd,
+    input  logic                                  rd_beat_valid,
+    output logic                                  rd_beat_ready,
     // Beats are used as returned, and a read error is marked on the frame by the memory port
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rd_beat_t                       rd_beat,
+    input  rd_beat_t                              rd_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                           info_valid,
-    input  logic                           info_ready,
-    output detection_t                     info_detection,
-    output logic       [             31:0] info_step,
-    output logic                           beat_valid,
-    input  logic                           beat_ready,
-    output logic       [ AxiDataWidth-1:0] beat_data
+    output logic                                  info_valid,
+    input  logic                                  info_ready,
+    output scaled_detection_t                     info_detection,
+    output logic              [             31:0] info_step,
+    output logic                                  beat_valid,
+    input  logic                                  beat_ready,
+    output logic              [ AxiDataWidth-1:0] beat_data
 );
 
   localparam int unsigned CellWidth = 4 + DopplerWidth;
@@ -115,6 +115,10 @@ module hr_angle_gather
 
   // Credits and queues
   logic        [   BeatCreditWidth-1:0] credit_q;
+  detection_t                           info_pop_detection;
+  logic                                 info_pop_valid;
+  logic                                 exponent_pop_valid;
+  logic                                 info_pop;
 
   // Fill level that only the bound checker reads
   /* verilator lint_off UNUSEDSIGNAL */
@@ -123,7 +127,21 @@ module hr_angle_gather
   logic                                 info_push_ready;
   logic        [         InfoWidth-1:0] info_pop_data;
   logic                                 beat_push_ready;
+  logic                                 beat_push;
   logic                                 beat_pop;
+
+  // Block exponent, folded in as the beats arrive
+  logic        [   BurstBeatsWidth-1:0] beat_count_q;
+  logic                                 beat_last;
+  logic        [     MagnitudeBits-1:0] beat_bits;
+  logic                                 fold_valid_q;
+  logic                                 fold_last_q;
+  logic        [     MagnitudeBits-1:0] fold_bits_q;
+  logic                                 block_fresh_q;
+  logic                                 block_done_q;
+  logic        [     MagnitudeBits-1:0] block_bits_q;
+  logic signed [     ExponentWidth-1:0] block_exponent;
+  logic signed [     ExponentWidth-1:0] exponent_pop_data;
 
   // Leave reset before taking detections
   always_ff @(posedge clk or negedge rst_n) begin
@@ -301,6 +319,10 @@ module hr_angle_gather
   end
 
   // Queue the detection with its phase step
+  // A detection leaves only once its block exponent is known, which is after its last beat.
+  assign info_valid = info_pop_valid && exponent_pop_valid;
+  assign info_pop   = info_valid && info_ready;
+
   hr_fifo #(
       .WIDTH(InfoWidth),
       .DEPTH(InfoDepth)
@@ -311,8 +333,8 @@ module hr_angle_gather
       .push_valid(reserve),
       .push_ready(info_push_ready),
       .push_data ({detection_s5_q, step_s5_q}),
-      .pop_valid (info_valid),
-      .pop_ready (info_ready),
+      .pop_valid (info_pop_valid),
+      .pop_ready (info_pop),
       .pop_data  (info_pop_data),
       /* verilator lint_off PINCONNECTEMPTY */
       // A detection enters only with room here, so the fill level is not needed.
@@ -320,10 +342,13 @@ module hr_angle_gather
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign {info_detection, info_step} = info_pop_data;
+  assign {info_pop_detection, info_step} = info_pop_data;
+  assign info_detection.detection = info_pop_detection;
+  assign info_detection.exponent = exponent_pop_data;
 
   // Buffer the returned beats
   // Every read holds credits for all of its beats, so the buffer never refuses one.
+  assign beat_push = rd_beat_valid && beat_push_ready;
   assign beat_pop = beat_valid && beat_ready;
 
   hr_fifo #(
@@ -343,5 +368,86 @@ module hr_angle_gather
   );
 
   assign rd_beat_ready = beat_push_ready;
+
+  // Count the beats of each detection, 2 T in order
+  assign beat_last = beat_count_q == BurstBeatsWidth'({cfg_tx_count, 1'b0}) - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count_q  <= '0;
+      fold_valid_q  <= 1'b0;
+      fold_last_q   <= 1'b0;
+      block_fresh_q <= 1'b1;
+      block_done_q  <= 1'b0;
+    end else if (clear) begin
+      beat_count_q  <= '0;
+      fold_valid_q  <= 1'b0;
+      fold_last_q   <= 1'b0;
+      block_fresh_q <= 1'b1;
+      block_done_q  <= 1'b0;
+    end else begin
+      if (beat_push) begin
+        beat_count_q <= beat_last ? '0 : beat_count_q + 1'b1;
+      end
+      fold_valid_q <= beat_push;
+      fold_last_q  <= beat_push && beat_last;
+      if (fold_valid_q) begin
+        block_fresh_q <= fold_last_q;
+      end
+      block_done_q <= fold_valid_q && fold_last_q;
+    end
+  end
+
+  // Merge the magnitude bits of the sixteen parts of a beat
+  // The leading one of the OR over all parts is that of the largest part, which is all the
+  // exponent needs, so no comparison tree is built.
+  always_comb begin
+    beat_bits = '0;
+    for (int part = 0; part < 2 * GridLanes; part++) begin
+      logic [SampleWidth-1:0] value;
+      value = rd_beat.data[SampleWidth*part+:SampleWidth];
+      beat_bits = beat_bits | (value[MagnitudeBits-1:0] ^ {MagnitudeBits{value[SampleWidth-1]}});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_push) begin
+      fold_bits_q <= beat_bits;
+    end
+    if (fold_valid_q) begin
+      block_bits_q <= (block_fresh_q ? '0 : block_bits_q) | fold_bits_q;
+    end
+  end
+
+  // Find the exponent that puts the leading one at the scaled top bit
+  always_comb begin
+    block_exponent = '0;
+    for (int position = 0; position < MagnitudeBits; position++) begin
+      if (block_bits_q[position]) begin
+        block_exponent = ExponentWidth'(ScaledTopBit) - ExponentWidth'(position);
+      end
+    end
+  end
+
+  hr_fifo #(
+      .WIDTH(ExponentWidth),
+      .DEPTH(InfoDepth)
+  ) u_exponent_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .push_valid(block_done_q),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Every exponent belongs to a queued detection, so there is always room for it.
+      .push_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .push_data (block_exponent),
+      .pop_valid (exponent_pop_valid),
+      .pop_ready (info_pop),
+      .pop_data  (exponent_pop_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .fill_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
 endmodule

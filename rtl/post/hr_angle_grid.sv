@@ -8,27 +8,28 @@ module hr_angle_grid
     localparam int unsigned Log2AzimuthMax  = $clog2(AZIMUTH_LEN_MAX),
     localparam int unsigned GridAddrWidth   = Log2AzimuthMax + 1
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            clear,
-    input  logic                            claim_valid,
-    input  logic                            claim_buffer,
-    input  detection_t                      claim_detection,
-    input  logic                            acc_valid,
-    input  logic                            acc_buffer,
-    input  logic                            acc_enable,
-    input  logic       [ElevationWidth-1:0] acc_row,
-    input  logic       [Log2AzimuthMax-1:0] acc_column,
-    input  iq16_t                           acc_value,
-    input  logic                            acc_last,
-    input  logic                            feed_read_enable,
-    input  logic                            feed_read_buffer,
-    input  logic       [ GridAddrWidth-1:0] feed_read_address,
-    input  logic                            feed_read_last,
-    output iq16_t                           feed_read_data   [GridLanes],
-    output logic       [               1:0] grid_free,
-    output logic       [               1:0] grid_full,
-    output detection_t                      grid_detection   [        2]
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   clear,
+    input  logic                                   claim_valid,
+    input  logic                                   claim_buffer,
+    input  scaled_detection_t                      claim_detection,
+    input  logic                                   acc_valid,
+    input  logic                                   acc_buffer,
+    input  logic                                   acc_enable,
+    input  logic              [ElevationWidth-1:0] acc_row,
+    input  logic              [Log2AzimuthMax-1:0] acc_column,
+    input  iq16_t                                  acc_value,
+    input  logic                                   acc_last,
+    input  logic                                   feed_read_enable,
+    input  logic                                   feed_read_buffer,
+    input  logic              [ GridAddrWidth-1:0] feed_read_address,
+    input  logic                                   feed_read_last,
+    output iq16_t                                  feed_read_data   [GridLanes],
+    output logic              [               1:0] grid_free,
+    output logic              [               1:0] grid_full,
+    output scaled_detection_t                      grid_detection   [        2],
+    output logic                                   sat_event
 );
 
   localparam int unsigned GridDepth = 2 * AZIMUTH_LEN_MAX;
@@ -38,61 +39,64 @@ module hr_angle_grid
   localparam logic signed [SampleWidth:0] SampleMin = {2'b11, {(SampleWidth - 1) {1'b0}}};
 
   // Buffer state
-  logic       [              1:0] free_q;
-  logic       [              1:0] full_q;
-  detection_t                     detection_q     [Buffers];
-  logic                           sweep_active_q;
-  logic       [GridAddrWidth-1:0] sweep_address_q;
+  logic              [              1:0] free_q;
+  logic              [              1:0] full_q;
+  scaled_detection_t                     detection_q     [Buffers];
+  logic                                  sweep_active_q;
+  logic              [GridAddrWidth-1:0] sweep_address_q;
 
   // Accumulation, read stage
-  logic       [     KeyWidth-1:0] key_r;
-  logic                           collide_r;
-  logic                           read_r;
+  logic              [     KeyWidth-1:0] key_r;
+  logic                                  collide_r;
+  logic                                  read_r;
 
   // Accumulation, data stage
-  logic                           write_d_q;
-  logic                           last_d_q;
-  logic       [     KeyWidth-1:0] key_d_q;
-  iq16_t                          value_d_q;
-  logic       [    LaneWidth-1:0] lane_d;
+  logic                                  write_d_q;
+  logic                                  last_d_q;
+  logic              [     KeyWidth-1:0] key_d_q;
+  iq16_t                                 value_d_q;
+  logic              [    LaneWidth-1:0] lane_d;
 
   // Accumulation, write stage and the two writes before it
-  logic                           write_w_q;
-  logic                           last_w_q;
-  logic       [     KeyWidth-1:0] key_w_q;
-  iq16_t                          value_w_q;
-  iq16_t                          stored_w_q;
-  iq16_t                          base_w;
-  iq16_t                          sum_w;
-  logic       [    LaneWidth-1:0] lane_w;
-  logic                           write_w1_q;
-  logic       [     KeyWidth-1:0] key_w1_q;
-  iq16_t                          sum_w1_q;
-  logic                           write_w2_q;
-  logic       [     KeyWidth-1:0] key_w2_q;
-  iq16_t                          sum_w2_q;
+  logic                                  write_w_q;
+  logic                                  last_w_q;
+  logic              [     KeyWidth-1:0] key_w_q;
+  iq16_t                                 value_w_q;
+  iq16_t                                 stored_w_q;
+  iq16_t                                 base_w;
+  iq16_t                                 sum_w;
+  logic                                  sum_sat_re;
+  logic                                  sum_sat_im;
+  logic                                  sat_event_q;
+  logic              [    LaneWidth-1:0] lane_w;
+  logic                                  write_w1_q;
+  logic              [     KeyWidth-1:0] key_w1_q;
+  iq16_t                                 sum_w1_q;
+  logic                                  write_w2_q;
+  logic              [     KeyWidth-1:0] key_w2_q;
+  iq16_t                                 sum_w2_q;
 
   // Clearing behind the feed
-  logic                           clear_q;
-  logic                           clear_buffer_q;
-  logic                           clear_last_q;
-  logic       [GridAddrWidth-1:0] clear_address_q;
-  logic                           feed_buffer_q;
+  logic                                  clear_q;
+  logic                                  clear_buffer_q;
+  logic                                  clear_last_q;
+  logic              [GridAddrWidth-1:0] clear_address_q;
+  logic                                  feed_buffer_q;
 
-  iq16_t                          read_data       [Buffers] [GridLanes];
+  iq16_t                                 read_data       [Buffers] [GridLanes];
 
-  // Add with saturation per part
-  function automatic logic [SampleWidth-1:0] add_saturate(input logic signed [SampleWidth-1:0] a,
-                                                          input logic signed [SampleWidth-1:0] b);
+  // Add with saturation per part, flagging a clamp in the top bit
+  function automatic logic [SampleWidth:0] add_saturate(input logic signed [SampleWidth-1:0] a,
+                                                        input logic signed [SampleWidth-1:0] b);
     logic signed [SampleWidth:0] sum;
     sum = (SampleWidth + 1)'(a) + (SampleWidth + 1)'(b);
     if (sum > SampleMax) begin
-      return SampleMax[SampleWidth-1:0];
+      return {1'b1, SampleMax[SampleWidth-1:0]};
     end
     if (sum < SampleMin) begin
-      return SampleMin[SampleWidth-1:0];
+      return {1'b1, SampleMin[SampleWidth-1:0]};
     end
-    return sum[SampleWidth-1:0];
+    return {1'b0, sum[SampleWidth-1:0]};
   endfunction
 
   // Track claims, fills and clears of both buffers
@@ -195,9 +199,22 @@ module hr_angle_grid
     end else begin
       base_w = stored_w_q;
     end
-    sum_w.i = add_saturate(base_w.i, value_w_q.i);
-    sum_w.q = add_saturate(base_w.q, value_w_q.q);
+    {sum_sat_re, sum_w.i} = add_saturate(base_w.i, value_w_q.i);
+    {sum_sat_im, sum_w.q} = add_saturate(base_w.q, value_w_q.q);
   end
+
+  // Flag each clamped addition
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_event_q <= 1'b0;
+    end else if (clear) begin
+      sat_event_q <= 1'b0;
+    end else begin
+      sat_event_q <= write_w_q && (sum_sat_re || sum_sat_im);
+    end
+  end
+
+  assign sat_event = sat_event_q;
 
   // Clear each word one cycle after the feed has read it
   always_ff @(posedge clk or negedge rst_n) begin

@@ -13,10 +13,24 @@ package hr_angle_pkg;
   localparam int unsigned PageBeats = 4096 / BeatBytes;
   localparam int unsigned ElevationLog2 = 4;
 
+  // Block exponent of a detection, -1 to 13, and the bit that its largest part reaches
+  localparam int unsigned ExponentWidth = 5;
+  localparam int unsigned MagnitudeBits = SampleWidth - 1;
+  localparam int unsigned ScaledTopBit = SampleWidth - 3;
+
+  // Angle events counted in one cycle
+  localparam int unsigned EventCountWidth = 8;
+
   // Interpolation operands
   localparam int unsigned DividendWidth = 43;
   localparam int unsigned DivisorWidth = 36;
   localparam int unsigned QuotientWidth = 8;
+
+  // Detection with its block exponent
+  typedef struct packed {
+    detection_t                      detection;
+    logic signed [ExponentWidth-1:0] exponent;
+  } scaled_detection_t;
 
   // Power at a peak and at its two neighbours
   typedef struct packed {
@@ -37,7 +51,7 @@ package hr_angle_pkg;
 
   // One peak with its elevation, ready for interpolation
   typedef struct packed {
-    detection_t                detection;
+    scaled_detection_t         detection;
     logic                      second;
     logic                      keep_second;
     logic                      last;

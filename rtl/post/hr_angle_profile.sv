@@ -22,7 +22,8 @@ module hr_angle_profile
     output logic                       profile_last,
     output logic                       profile_buffer,
     output logic  [Log2AzimuthMax-1:0] profile_bin,
-    output logic  [    PowerWidth-1:0] profile_power
+    output logic  [    PowerWidth-1:0] profile_power,
+    output logic                       sat_event
 );
 
   localparam int unsigned Stages = 8;
@@ -51,6 +52,7 @@ module hr_angle_profile
   logic     [HalfSumWidth-1:0] partial_read_data;
   logic     [  TotalWidth-1:0] total_s7_q;
   logic     [  PowerWidth-1:0] power_s8_q;
+  logic                        sat_event_q;
 
   // Advance the framing with the data
   always_ff @(posedge clk or negedge rst_n) begin
@@ -119,6 +121,19 @@ module hr_angle_profile
       power_s8_q <= total_s7_q[TotalWidth-1:PowerWidth] != '0 ? '1 : total_s7_q[PowerWidth-1:0];
     end
   end
+
+  // Flag a clamped power of the second pass, which holds the whole sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_event_q <= 1'b0;
+    end else if (clear) begin
+      sat_event_q <= 1'b0;
+    end else begin
+      sat_event_q <= valid_q[7] && framing_q[7].half && total_s7_q[TotalWidth-1:PowerWidth] != '0;
+    end
+  end
+
+  assign sat_event = sat_event_q;
 
   // Keep the first pass per bin until the second pass adds to it
   // Both passes emit bins in the same order, at least A cycles apart, so the read of a bin never

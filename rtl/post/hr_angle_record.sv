@@ -14,7 +14,8 @@ module hr_angle_record
     output logic                          record_valid,
     input  logic                          record_ready,
     output record_t                       record,
-    output logic                          detection_done
+    output logic                          detection_done,
+    output logic                          sat_event
 );
 
   localparam int unsigned OutDepth = 4;
@@ -23,6 +24,7 @@ module hr_angle_record
   localparam int unsigned TwiceWidth = PowerWidth + 2;
   localparam int unsigned BinFieldWidth = 16;
   localparam logic [QuotientWidth-1:0] FractionMax = QuotientWidth'(127);
+  localparam int unsigned UnscaleWidth = PowerWidth + 1;
 
   // Fields that travel beside the division
   typedef struct packed {
@@ -46,35 +48,47 @@ module hr_angle_record
     logic [PowerWidth-1:0]        above;
   } terms_t;
 
-  logic                           awake_q;
-  logic       [   CountWidth-1:0] in_flight_q;
-  logic                           accept;
-  logic                           valid_r1_q;
-  peak_item_t                     item_r1_q;
-  logic                           valid_r2_q;
-  pending_t                       pending_r2_q;
-  terms_t                         azimuth_r2_q;
-  terms_t                         elevation_r2_q;
-  logic                           valid_r3_q;
-  pending_t                       pending_r3_q;
-  logic       [DividendWidth-1:0] azimuth_dividend_r3_q;
-  logic       [ DivisorWidth-1:0] azimuth_divisor_r3_q;
-  logic       [DividendWidth-1:0] elevation_dividend_r3_q;
-  logic       [ DivisorWidth-1:0] elevation_divisor_r3_q;
-  logic                           divided_valid;
-  pending_t                       divided;
-  logic       [QuotientWidth-1:0] azimuth_quotient;
-  logic       [QuotientWidth-1:0] elevation_quotient;
-  record_t                        record_out;
-  logic                           pop_last;
+  logic                            awake_q;
+  logic        [   CountWidth-1:0] in_flight_q;
+  logic                            accept;
+  logic                            valid_r1_q;
+  peak_item_t                      item_r1_q;
+  logic                            valid_r2_q;
+  pending_t                        pending_r2_q;
+  terms_t                          azimuth_r2_q;
+  terms_t                          elevation_r2_q;
+  logic                            valid_r3_q;
+  pending_t                        pending_r3_q;
+  logic        [DividendWidth-1:0] azimuth_dividend_r3_q;
+  logic        [ DivisorWidth-1:0] azimuth_divisor_r3_q;
+  logic        [DividendWidth-1:0] elevation_dividend_r3_q;
+  logic        [ DivisorWidth-1:0] elevation_divisor_r3_q;
+  logic                            divided_valid;
+  pending_t                        divided;
+  logic        [QuotientWidth-1:0] azimuth_quotient;
+  logic        [QuotientWidth-1:0] elevation_quotient;
+  record_t                         record_out;
+  logic                            pop_last;
+
+  // Magnitude with the block exponent undone
+  logic signed [ExponentWidth-1:0] exponent_r2_q;
+  logic        [   PowerWidth-1:0] magnitude_rounded;
+  logic        [   PowerWidth-1:0] magnitude_r2;
+  logic                            magnitude_clamp_r2;
+  logic                            sat_event_q;
+
+  // The rounded power never exceeds its input, so the rounding cannot saturate
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            rounding_saturated;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Timing of the elevation divider equals that of the azimuth divider, and the output FIFO
   // always has room by the admission count, which the bound checker confirms
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           push_ready;
-  logic                           elevation_valid;
-  logic                           elevation_tag;
-  logic       [   CountWidth-1:0] out_fill;
+  logic                            push_ready;
+  logic                            elevation_valid;
+  logic                            elevation_tag;
+  logic        [   CountWidth-1:0] out_fill;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Form num = Pp - Pm and 2 P0 - Pm
@@ -150,7 +164,8 @@ module hr_angle_record
     end
     if (valid_r1_q) begin
       pending_r2_q                 <= '0;
-      pending_r2_q.detection       <= item_r1_q.detection;
+      pending_r2_q.detection       <= item_r1_q.detection.detection;
+      exponent_r2_q                <= item_r1_q.detection.exponent;
       pending_r2_q.second          <= item_r1_q.second;
       pending_r2_q.keep_second     <= item_r1_q.keep_second;
       pending_r2_q.last            <= item_r1_q.last;
@@ -161,6 +176,45 @@ module hr_angle_record
       elevation_r2_q               <= parabola_terms(item_r1_q.elevation_power);
     end
   end
+
+  // Undo the block exponent on the power field
+  // A power of the scaled detection is 4**s times that of the gathered values, so it is rounded
+  // by 2 s bits, or multiplied by 4 and clamped for the one right shift.
+  hr_round_sat #(
+      .IN_WIDTH   (UnscaleWidth),
+      .OUT_WIDTH  (PowerWidth),
+      .SHIFT_WIDTH(ExponentWidth)
+  ) u_unscale (
+      .value_in ({1'b0, pending_r2_q.magnitude}),
+      .shift    ({exponent_r2_q[ExponentWidth-2:0], 1'b0}),
+      .value_out(magnitude_rounded),
+      .saturated(rounding_saturated)
+  );
+
+  assign magnitude_clamp_r2 = exponent_r2_q < 0 &&
+      pending_r2_q.magnitude[PowerWidth-1:PowerWidth-2] != '0;
+
+  always_comb begin
+    if (exponent_r2_q >= 0) begin
+      magnitude_r2 = magnitude_rounded;
+    end else if (magnitude_clamp_r2) begin
+      magnitude_r2 = '1;
+    end else begin
+      magnitude_r2 = {pending_r2_q.magnitude[PowerWidth-3:0], 2'b00};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_event_q <= 1'b0;
+    end else if (clear) begin
+      sat_event_q <= 1'b0;
+    end else begin
+      sat_event_q <= valid_r2_q && magnitude_clamp_r2;
+    end
+  end
+
+  assign sat_event = sat_event_q;
 
   // Form 256 |num| and den = 2 (2 P0 - Pm - Pp)
   // A peak is never below its neighbours, so den is never negative.
@@ -175,6 +229,7 @@ module hr_angle_record
       azimuth_divisor_r3_q <= DivisorWidth'({azimuth_half_den, 1'b0});
       elevation_divisor_r3_q <= DivisorWidth'({elevation_half_den, 1'b0});
       pending_r3_q <= pending_r2_q;
+      pending_r3_q.magnitude <= magnitude_r2;
       pending_r3_q.azimuth_negative <= azimuth_r2_q.num < 0;
       pending_r3_q.azimuth_flat <= azimuth_half_den == '0;
       pending_r3_q.elevation_negative <= elevation_r2_q.num < 0;

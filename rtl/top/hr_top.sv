@@ -301,6 +301,7 @@ module hr_top
   logic doppler_group_done_valid;
   logic [GroupWidth-1:0] doppler_group_done_group;
   logic [5:0] doppler_sat_event_count;
+  logic [7:0] angle_sat_event_count;
   logic doppler_done_q;
   logic cfar_angle_valid;
   logic angle_cfar_ready;
@@ -717,7 +718,8 @@ module hr_top
       .record_ready   (report_angle_ready),
       .record         (angle_report_record),
       .detections_end (angle_detections_end),
-      .busy           (angle_busy)
+      .busy           (angle_busy),
+      .sat_event_count(angle_sat_event_count)
   );
 
   // The angle engine owns both angle-side tables and answers for each
@@ -969,6 +971,7 @@ module hr_top
       .cube_saturation         (writer_saturation),
       .cube_saturation_ctx     (writer_saturation_ctx),
       .doppler_saturation      (doppler_sat_event_count),
+      .angle_saturation        (angle_sat_event_count),
       .post_start              (seq_post_start),
       .post_buffer             (seq_post_buffer),
       .records_dropped         (report_records_dropped),

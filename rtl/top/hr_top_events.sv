@@ -54,6 +54,7 @@ module hr_top_events
 
     // Post stage
     input logic [ 5:0] doppler_saturation,
+    input logic [ 7:0] angle_saturation,
     input logic        post_start,
     input logic        post_buffer,
     input logic [31:0] records_dropped,
@@ -127,6 +128,7 @@ module hr_top_events
   localparam int unsigned StatFlaggedLane = 49;
   localparam int unsigned StatFlaggedAdcLane = 51;
   localparam int unsigned StatJoined = 55;
+  localparam int unsigned StatAngleSaturation = 59;
 
   // Interrupt status bits
   localparam int unsigned IrqFrameDone = 0;
@@ -155,6 +157,8 @@ module hr_top_events
   logic [   Buffers-1:0]                     ingest_error;
   logic                                      post_error;
   logic [          31:0]                     post_saturation_q;
+  logic [          31:0]                     doppler_saturation_q;
+  logic [          31:0]                     angle_saturation_q;
   logic [          31:0]                     dropped_q;
   logic [          31:0]                     not_forwarded_q;
   logic                                      dropped_step;
@@ -488,7 +492,8 @@ module hr_top_events
     end
     stats_words[StatAlignerLate] = post_stats.aligner_late;
     stats_words[StatRangeSaturation] = post_stats.range_saturation;
-    stats_words[StatDopplerSaturation] = post_saturation_q;
+    stats_words[StatDopplerSaturation] = doppler_saturation_q;
+    stats_words[StatAngleSaturation] = angle_saturation_q;
     stats_words[StatFlagged] = post_stats.flagged;
     stats_words[StatFlaggedAdc] = post_stats.flagged_adc;
     stats_words[StatMemoryErrors] = post_stats.cube_memory_errors;
@@ -504,14 +509,22 @@ module hr_top_events
     end
   end
 
-  // Count post saturation events of the frame in post
+  // Count post saturation events of the frame in post, Doppler and angle apart and together
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      post_saturation_q <= '0;
+      post_saturation_q    <= '0;
+      doppler_saturation_q <= '0;
+      angle_saturation_q   <= '0;
     end else if (post_start) begin
-      post_saturation_q <= '0;
+      post_saturation_q    <= '0;
+      doppler_saturation_q <= '0;
+      angle_saturation_q   <= '0;
     end else begin
-      post_saturation_q <= post_saturation_q + 32'(doppler_saturation);
+      post_saturation_q <= sat_add32(
+          post_saturation_q, 32'(doppler_saturation) + 32'(angle_saturation)
+      );
+      doppler_saturation_q <= sat_add32(doppler_saturation_q, 32'(doppler_saturation));
+      angle_saturation_q <= sat_add32(angle_saturation_q, 32'(angle_saturation));
     end
   end
 

@@ -60,6 +60,7 @@ module tb_angle
     output logic [             31:0] record_magnitude,
     output logic                     detections_end,
     output logic                     busy,
+    output logic [              7:0] sat_event_count,
     output logic                     feed_issue
 );
 
@@ -129,7 +130,8 @@ module tb_angle
       .record_ready   (record_ready),
       .record         (record),
       .detections_end (detections_end),
-      .busy           (busy)
+      .busy           (busy),
+      .sat_event_count(sat_event_count)
   );
 
   // Show grid reads of the azimuth feed for the throughput measurement
