@@ -500,12 +500,27 @@ std::vector<Detection> cfar(const std::vector<uint16_t> &map, const Descriptor &
 }
 
 std::vector<Record> angle(const std::vector<Cplx> &channels, const Detection &det,
-                          const Descriptor &desc, const Tables &tables) {
+                          const Descriptor &desc, const Tables &tables, uint64_t *saturation) {
   const uint32_t count = desc.channels();
   const uint32_t length = desc.doppler();
   const uint32_t columns = desc.azimuth();
   require(channels.size() == count, "angle: channel count differs from V");
   require(det.doppler_bin < length, "angle: Doppler bin out of range");
+  uint64_t events = 0;
+
+  // Find the block exponent over every gathered part, disabled channels included
+  int64_t largest_part = 0;
+  for (const Cplx &value : channels) {
+    for (const int64_t part : {value.re, value.im}) {
+      require(part == sat(part, kSampleWidth), "angle: channel value wider than 16 bits");
+      largest_part = std::max(largest_part, part >= 0 ? part : -1 - part);
+    }
+  }
+  const int exponent =
+      largest_part == 0 ? 0 : 13 - static_cast<int>(floor_log2(static_cast<uint32_t>(largest_part)));
+  auto block_scale = [exponent](int64_t part) {
+    return exponent >= 0 ? part * (int64_t{1} << exponent) : rnd(part, 1);
+  };
 
   // Correct the Doppler phase of each slot position
   const int64_t signed_doppler =
@@ -517,9 +532,10 @@ std::vector<Record> angle(const std::vector<Cplx> &channels, const Detection &de
     const Cplx rotation = twiddle(1024, phase >> 22);
     for (uint32_t rx = 0; rx < 16; ++rx) {
       const uint32_t v = 16 * p + rx;
-      const Cplx y = round_sat(cmul(channels[v], rotation), 16, kSampleWidth, nullptr);
+      const Cplx scaled{block_scale(channels[v].re), block_scale(channels[v].im)};
+      const Cplx y = round_sat(cmul(scaled, rotation), 16, kSampleWidth, &events);
       corrected[v] =
-          round_sat(cmul(y, tables.va_cal[desc.bank_va_cal][v]), 14, kSampleWidth, nullptr);
+          round_sat(cmul(y, tables.va_cal[desc.bank_va_cal][v]), 14, kSampleWidth, &events);
     }
     phase += step;
   }
@@ -535,8 +551,10 @@ std::vector<Record> angle(const std::vector<Cplx> &channels, const Detection &de
     // Keep the low log2 A bits of a column beyond A
     const uint32_t column = ((entry >> 4) & 0x7F) & (columns - 1);
     Cplx &point = grid[row][column];
-    point.re = sat(point.re + corrected[v].re, kSampleWidth);
-    point.im = sat(point.im + corrected[v].im, kSampleWidth);
+    bool clamped = false;
+    point.re = sat(point.re + corrected[v].re, kSampleWidth, &clamped);
+    point.im = sat(point.im + corrected[v].im, kSampleWidth, &clamped);
+    if (clamped) ++events;
     occupied[row] = true;
   }
 
@@ -547,14 +565,19 @@ std::vector<Record> angle(const std::vector<Cplx> &channels, const Detection &de
   for (uint32_t e = 0; e < kElevationLength; ++e) {
     if (!occupied[e]) continue;
     const FftResult row = fft(grid[e], log2a, desc.az_scale);
+    events += row.sat_events;
     for (uint32_t a = 0; a < columns; ++a) {
       const Cplx z = round_sat(row.out[bitrev(a, log2a)], static_cast<int>(desc.az_shift),
-                               kSampleWidth, nullptr);
+                               kSampleWidth, &events);
       spectrum[e][a] = z;
       power[a] += z.re * z.re + z.im * z.im;
     }
   }
-  for (int64_t &value : power) value = usat(value, 32);
+  for (int64_t &value : power) {
+    bool clamped = false;
+    value = usat(value, 32, &clamped);
+    if (clamped) ++events;
+  }
 
   // Find the first peak and the strongest separate local peak
   const uint32_t first = largest(power);
@@ -580,13 +603,20 @@ std::vector<Record> angle(const std::vector<Cplx> &channels, const Detection &de
     std::vector<Cplx> column(kElevationLength);
     for (uint32_t e = 0; e < kElevationLength; ++e) column[e] = spectrum[e][peak];
     const FftResult lifted = fft(column, kElevationLog2, desc.el_scale);
+    events += lifted.sat_events;
     std::vector<int64_t> elevation_power(kElevationLength);
     for (uint32_t e = 0; e < kElevationLength; ++e) {
       const Cplx h = round_sat(lifted.out[bitrev(e, kElevationLog2)],
-                               static_cast<int>(desc.el_shift), kSampleWidth, nullptr);
+                               static_cast<int>(desc.el_shift), kSampleWidth, &events);
       elevation_power[e] = h.re * h.re + h.im * h.im;
     }
     const uint32_t row = largest(elevation_power);
+
+    // Undo the block exponent in the power field
+    bool clamped = false;
+    const int64_t magnitude_field =
+        exponent >= 0 ? rnd(power[peak], 2 * exponent) : usat(4 * power[peak], 32, &clamped);
+    if (clamped) ++events;
 
     Record rec;
     rec.range_bin = static_cast<uint16_t>(det.range_bin);
@@ -596,9 +626,10 @@ std::vector<Record> angle(const std::vector<Cplx> &channels, const Detection &de
                                          interpolate(elevation_power, row));
     rec.snr = static_cast<uint16_t>(det.snr);
     rec.flags = static_cast<uint16_t>((i == 1 ? 1 : 0) | (keep_second ? 2 : 0));
-    rec.magnitude = static_cast<uint32_t>(power[peak]);
+    rec.magnitude = static_cast<uint32_t>(magnitude_field);
     records.push_back(rec);
   }
+  if (saturation) *saturation += events;
   return records;
 }
 
@@ -620,7 +651,7 @@ ReportResult report(const DopplerOut &out, const Descriptor &desc, const Tables 
   for (size_t i = 0; i < forwarded; ++i) {
     const Detection &det = detections[i];
     for (uint32_t v = 0; v < channels; ++v) gathered[v] = out.at(v, det.range_bin, det.doppler_bin);
-    for (const Record &rec : angle(gathered, det, desc, tables)) {
+    for (const Record &rec : angle(gathered, det, desc, tables, &result.angle_saturation)) {
       if (result.records.size() < capacity) {
         result.records.push_back(rec);
       } else {

@@ -161,9 +161,11 @@ struct Record {
 };
 
 // Angle estimation of one detection from its V channel values (Doppler
-// output order v = 0 .. V-1); one or two records
+// output order v = 0 .. V-1); one or two records. The detection's saturation
+// events are added to *saturation.
 std::vector<Record> angle(const std::vector<Cplx> &channels, const Detection &det,
-                          const Descriptor &desc, const Tables &tables);
+                          const Descriptor &desc, const Tables &tables,
+                          uint64_t *saturation = nullptr);
 
 // Records of a frame after the capacity rule, and the overflow count
 struct ReportResult {
@@ -171,6 +173,7 @@ struct ReportResult {
   uint32_t detections = 0;       // CFAR detections including those not forwarded
   uint32_t not_forwarded = 0;    // beyond capacity at CFAR
   uint32_t dropped = 0;          // records dropped at the list capacity
+  uint64_t angle_saturation = 0; // events of every forwarded detection
 };
 ReportResult report(const DopplerOut &out, const Descriptor &desc, const Tables &tables);
 

@@ -31,6 +31,7 @@ struct FrameCounts {
   uint64_t range_fft_saturation = 0;
   uint64_t cube_saturation = 0;
   uint64_t doppler_saturation = 0;
+  uint64_t angle_saturation = 0;
   std::array<uint64_t, 2> flagged{};
   std::array<uint64_t, 2> adc_flagged{};
   uint64_t detections = 0;

@@ -1015,6 +1015,7 @@ void test_angle() {
   Descriptor grid_desc = angle_descriptor();
   grid_desc.log2_azimuth = 4;
   grid_desc.az_scale = 0xF;
+  grid_desc.el_shift = 2;
   for (double rise : {2.0, -3.0}) {
     std::vector<std::complex<double>> values(64);
     for (uint32_t v = 0; v < 64; ++v) {
@@ -1060,9 +1061,9 @@ void test_angle() {
   }
 
   // Clamp the fraction at 127 when two bins saturate the profile together.
-  // Twelve rows of a tone at bin 5.5 give |Z|**2 near 4.2e8 per row at bins 5
-  // and 6 but only 4.6e7 at bins 4 and 7, so P[5] = P[6] = 2**32 - 1 and
-  // q = 256 (P[5] - P[4]) / (2 (P[5] - P[4])) = 128.
+  // Twelve rows of a tone at bin 5.5, scaled from 2,000 to 16,000, give
+  // |Z|**2 near 4.2e8 per row at bins 5 and 6 but only 4.6e7 at bins 4 and 7,
+  // so P[5] = P[6] = 2**32 - 1 and q = 256 (P[5] - P[4]) / (2 (P[5] - P[4])) = 128.
   Tables wide_tables = unit_tables();
   for (uint16_t v = 0; v < 192; ++v)
     wide_tables.antenna[0][v] = uint16_t(0x8000 | (v % 16) << 4 | v / 16);
@@ -1070,38 +1071,144 @@ void test_angle() {
   wide_desc.tx_count = 12;
   wide_desc.log2_azimuth = 4;
   wide_desc.az_scale = 0;
+  wide_desc.az_shift = 3;
   wide_desc.el_scale = 0xF;
   wide_desc.second_threshold = 0;
   std::vector<std::complex<double>> wide(192);
   for (uint32_t v = 0; v < 192; ++v)
     wide[v] = std::polar(2000.0, 2.0 * kPi * 5.5 * (v % 16) / 16.0);
-  records = hr::angle(quantize(wide), det, wide_desc, wide_tables);
-  check(records.size() == 1 && records[0].magnitude == 0xFFFFFFFFu, "saturated azimuth power");
+  uint64_t events = 0;
+  records = hr::angle(quantize(wide), det, wide_desc, wide_tables, &events);
+  check(records.size() == 1 && records[0].magnitude == 67108864u,
+        "saturated azimuth power with the exponent 3 undone");
   if (!records.empty()) check_equal(records[0].azimuth, 5 * 256 + 127, "fraction clamped at 127");
+  check_equal(int64_t(events), 2, "saturation events of two clamped powers");
+}
 
-  // Sum every channel into one grid point (64 * 300 = 19200, a flat spectrum of 300)
-  Tables point_tables = unit_tables();
-  point_tables.antenna[0].fill(0x8000);
-  records = hr::angle(std::vector<Cplx>(64, Cplx{300, 0}), det, desc, point_tables);
-  check(records.size() == 1 && records[0].azimuth == 0 && records[0].elevation == 0 &&
-            records[0].magnitude == 90000,
-        "summed grid point gives a flat profile");
+// One detection on a grid of a single point, every channel at the fill value unless given
+struct PointCase {
+  std::string name;
+  Cplx fill;
+  std::vector<std::pair<uint32_t, Cplx>> values;
+  std::vector<std::pair<uint32_t, uint16_t>> antenna;
+  uint16_t other_entry;
+  uint32_t az_scale;
+  uint32_t az_shift;
+  int64_t magnitude;
+  int64_t events;
+};
 
-  // Saturate the grid sum at 32767, which halves six times to 512
-  records = hr::angle(std::vector<Cplx>(64, Cplx{600, 0}), det, desc, point_tables);
-  check(records.size() == 1 && records[0].magnitude == 512 * 512, "saturated grid point");
+void test_block_scaling() {
+  section("angle block scaling");
+  hr::Detection det;
+  det.range_bin = 3;
 
-  // Ignore disabled channels
-  point_tables.antenna[0].fill(0x0000);
-  records = hr::angle(std::vector<Cplx>(64, Cplx{300, 0}), det, desc, point_tables);
-  check(records.size() == 1 && records[0].magnitude == 0 && records[0].azimuth == 0,
-        "disabled channels leave the grid empty");
+  // Exponent from the largest part, the rounding at -1, the power field and the grid sums
+  const std::vector<PointCase> cases = {
+      {"largest part 32767 and -32768", {}, {{0, {32767, -32768}}}, {{0, 0x8000}}, 0, 0, 0, 2147483648, 0},
+      {"part -16385 halves to -8192", {}, {{0, {-16385, 0}}}, {{0, 0x8000}}, 0, 0, 0, 268435456, 0},
+      {"part -16383 keeps exponent 0", {}, {{0, {-16383, 0}}}, {{0, 0x8000}}, 0, 0, 0, 268402689, 0},
+      {"part 1 takes exponent 13", {}, {{0, {1, 0}}}, {{0, 0x8000}}, 0, 0, 0, 1, 0},
+      {"part -1 alone takes exponent 0", {}, {{0, {0, -1}}}, {{0, 0x8000}}, 0, 0, 0, 1, 0},
+      {"part -2 takes exponent 13", {}, {{0, {0, -2}}}, {{0, 0x8000}}, 0, 0, 0, 4, 0},
+      {"power field rounds a tie to even", {}, {{0, {4097, 4097}}}, {{0, 0x8000}}, 0, 0, 1, 8392704, 0},
+      {"disabled channel sets the exponent", {}, {{0, {101, 0}}, {1, {20000, 0}}}, {{0, 0x8000}}, 0, 0, 0, 10000, 0},
+      {"two channels on one point", {}, {{0, {300, 0}}, {1, {100, 0}}}, {{0, 0x8000}, {1, 0x8000}}, 0, 0, 0,
+       160000, 0},
+      {"column 64 folds onto column 0", {}, {{0, {300, 0}}, {1, {300, 0}}},
+       {{0, uint16_t(0x8000 | 64 << 4)}, {1, 0x8000}}, 0, 0, 0, 360000, 0},
+      {"disabled channels leave the grid empty", {}, {{0, {300, 0}}}, {}, 0, 0, 0, 0, 0},
+      {"64 channels clamp the grid point 61 times", {600, 0}, {}, {}, 0x8000, 0, 0, 4194048, 61},
+      {"power field clamps at exponent -1", {32767, 32767}, {}, {}, 0x8000, 0, 0, 0xFFFFFFFF, 64},
+  };
+  for (const PointCase &point : cases) {
+    Tables tables = unit_tables();
+    tables.antenna[0].fill(point.other_entry);
+    for (const auto &[v, entry] : point.antenna) tables.antenna[0][v] = entry;
+    std::vector<Cplx> values(64, point.fill);
+    for (const auto &[v, value] : point.values) values[v] = value;
+    Descriptor desc = angle_descriptor();
+    desc.az_scale = point.az_scale;
+    desc.az_shift = point.az_shift;
+    uint64_t events = 0;
+    const std::vector<hr::Record> records = hr::angle(values, det, desc, tables, &events);
+    check_equal(int64_t(records.size()), 1, point.name + " record count");
+    if (!records.empty()) {
+      check_equal(records[0].magnitude, point.magnitude, point.name + " power field");
+      check_equal(records[0].azimuth, 0, point.name + " flat profile azimuth");
+    }
+    check_equal(int64_t(events), point.events, point.name + " saturation events");
+  }
 
-  // Fold a column beyond A into the low log2 A bits
-  point_tables.antenna[0].fill(uint16_t(0x8000 | 67 << 4));
-  records = hr::angle(std::vector<Cplx>(64, Cplx{300, 0}), det, desc, point_tables);
-  check(!records.empty() && std::fabs(records[0].magnitude - 90000.0) < 1800.0,
-        "column 67 folds onto column 3");
+  // Count a calibration clamp, also on a channel that the antenna table disables
+  for (const uint16_t entry : {uint16_t(0x8000), uint16_t(0x0000)}) {
+    Tables tables = unit_tables();
+    tables.antenna[0].fill(entry);
+    tables.va_cal[0][0] = Cplx{32767, 32767};
+    std::vector<Cplx> values(64);
+    values[0] = Cplx{16383, 16383};
+    uint64_t events = 0;
+    hr::angle(values, det, angle_descriptor(), tables, &events);
+    check_equal(int64_t(events), 1, std::string("calibration clamp, channel ") +
+                                        (entry ? "enabled" : "disabled"));
+  }
+
+  // Sixteen rows of one value: clamp Z at the DC bin, then H and P
+  Tables rows_tables = unit_tables();
+  for (uint16_t v = 0; v < 16; ++v) rows_tables.antenna[0][v] = uint16_t(0x8000 | v);
+  Descriptor rows_desc = angle_descriptor();
+  rows_desc.tx_count = 1;
+  rows_desc.log2_azimuth = 4;
+  rows_desc.az_scale = 0;
+  rows_desc.reciprocal = 268435456;  // 2**32 / 16
+  struct RowsCase {
+    std::string name;
+    Cplx value;
+    uint32_t el_shift;
+    int64_t events;
+  };
+  for (const RowsCase &rows : std::vector<RowsCase>{{"H of 16 rows", {16383, 0}, 0, 1},
+                                                    {"H of 16 rows shifted", {16383, 0}, 3, 0},
+                                                    {"P and H of 16 rows", {16383, 16383}, 0, 17},
+                                                    {"P of 16 rows", {16383, 16383}, 4, 16}}) {
+    rows_desc.el_shift = rows.el_shift;
+    uint64_t events = 0;
+    const std::vector<hr::Record> records =
+        hr::angle(std::vector<Cplx>(16, rows.value), det, rows_desc, rows_tables, &events);
+    check_equal(int64_t(records.size()), 1, rows.name + " record count");
+    check_equal(int64_t(events), rows.events, rows.name + " saturation events");
+  }
+
+  // Clamp Z of one row of 16 equal channels at the DC bin
+  Tables row_tables = unit_tables();
+  for (uint16_t v = 0; v < 16; ++v) row_tables.antenna[0][v] = uint16_t(0x8000 | v << 4);
+  uint64_t events = 0;
+  hr::angle(std::vector<Cplx>(16, Cplx{16383, 0}), det, rows_desc, row_tables, &events);
+  check_equal(int64_t(events), 1, "Z of one row at the DC bin");
+
+  // Count H of a second peak only when it is kept. Twelve rows sum to 60,000 and 48,000 at
+  // elevation 0, so each kept peak clamps exactly one H value.
+  Tables grid_tables = unit_tables();
+  for (uint16_t v = 0; v < 192; ++v)
+    grid_tables.antenna[0][v] = uint16_t(0x8000 | (v % 16) << 4 | v / 16);
+  Descriptor grid_desc = angle_descriptor();
+  grid_desc.tx_count = 12;
+  grid_desc.log2_azimuth = 4;
+  grid_desc.az_scale = 0xF;
+  std::vector<std::complex<double>> pair(192);
+  for (uint32_t v = 0; v < 192; ++v) {
+    pair[v] = std::polar(5000.0, 2.0 * kPi * 3.0 * (v % 16) / 16.0) +
+              std::polar(4000.0, 2.0 * kPi * 9.0 * (v % 16) / 16.0);
+  }
+  uint64_t one_peak = 0;
+  uint64_t two_peaks = 0;
+  grid_desc.second_threshold = 0;
+  const size_t first_count = hr::angle(quantize(pair), det, grid_desc, grid_tables, &one_peak).size();
+  grid_desc.second_threshold = 64;
+  const size_t second_count = hr::angle(quantize(pair), det, grid_desc, grid_tables, &two_peaks).size();
+  check(first_count == 1 && second_count == 2, "second peak kept only with a threshold");
+  check_equal(int64_t(one_peak), 1, "H events of the first peak alone");
+  check_equal(int64_t(two_peaks), 2, "H events of two kept peaks");
 }
 
 Descriptor scene_descriptor() {
@@ -1229,6 +1336,24 @@ void test_report() {
   check_records(result.records, {{5, 7, 4, 2}, {5, 7, -8, 3}}, "capacity 2");
   check_equal(result.not_forwarded, 0, "capacity 2 not forwarded");
   check_equal(result.dropped, 2, "capacity 2 dropped");
+
+  // Count the angle events of every forwarded detection, dropped records included
+  desc.az_scale = 0;
+  desc.az_shift = 0;
+  uint64_t events = 0;
+  std::vector<Cplx> gathered(desc.channels());
+  for (const hr::Detection &det : hr::cfar(out.map, desc)) {
+    for (uint32_t v = 0; v < desc.channels(); ++v) gathered[v] = out.at(v, det.range_bin, det.doppler_bin);
+    hr::angle(gathered, det, desc, tables, &events);
+  }
+  desc.list_capacity = 2;
+  result = hr::report(out, desc, tables);
+  check(events > 0, "unscaled azimuth transform saturates");
+  check_equal(result.dropped, 2, "records dropped while the events count");
+  check_equal(int64_t(result.angle_saturation), int64_t(events), "angle events with records dropped");
+  desc.list_capacity = 16;
+  result = hr::report(out, desc, tables);
+  check_equal(int64_t(result.angle_saturation), int64_t(events), "angle events with every record kept");
 }
 
 void test_pack() {
@@ -1339,6 +1464,7 @@ int main() {
     test_doppler();
     test_cfar();
     test_angle();
+    test_block_scaling();
     test_report();
     test_pack();
     test_frame();

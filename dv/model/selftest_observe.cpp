@@ -32,6 +32,7 @@ void test_statistics() {
   counts.range_fft_saturation = 3;
   counts.cube_saturation = 4;
   counts.cal_saturation = 9;
+  counts.angle_saturation = 11;
   counts.bad_header[2] = uint64_t{1} << 33;
   counts.frame = 0x1FFFF;
   counts.tag = 0x5A01;
@@ -51,7 +52,16 @@ void test_statistics() {
   check_equal(words[52], 2, "ADC flagged lane 1");
   check_equal(words[53], 0xFFFF, "frame number");
   check_equal(words[54], 0x5A01, "descriptor tag");
-  for (uint32_t word = 59; word < 64; ++word) check_equal(words[word], 0, "reserved word " + std::to_string(word));
+  check_equal(words[59], 11, "angle saturation");
+  for (uint32_t word = 60; word < 64; ++word) check_equal(words[word], 0, "reserved word " + std::to_string(word));
+
+  // Add the angle events of a report to the frame
+  hr::FrameCounts added;
+  hr::ReportResult report;
+  report.angle_saturation = uint64_t{1} << 32;
+  hr::add_chain_counts(hr::ChainCounts{}, hr::ChainCounts{}, report, &added);
+  hr::add_chain_counts(hr::ChainCounts{}, hr::ChainCounts{}, report, &added);
+  check_equal(hr::statistics_block(added)[59], 0xFFFFFFFF, "angle saturation saturates");
 }
 
 void test_logs() {
