@@ -439,7 +439,8 @@ class ModelDump : public Probe {
     put32(out, plan.report.detections);
     put32(out, static_cast<uint32_t>(plan.ingest_counts.cal_saturation + plan.ingest_counts.range_saturation));
     put32(out, static_cast<uint32_t>(plan.post_counts.doppler_saturation));
-    for (int i = 12; i < 16; ++i) put32(out, 0);
+    put32(out, static_cast<uint32_t>(plan.report.angle_saturation));
+    for (int i = 13; i < 16; ++i) put32(out, 0);
     for (uint32_t word : words) put32(out, word);
 
     // Tables of the bank

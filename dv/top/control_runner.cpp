@@ -591,6 +591,7 @@ std::array<uint32_t, 64> ControlRunner::expected_stats(uint32_t index,
   words[46] = saturate32(plan.ingest_counts.cal_saturation);
   words[53] = plan.number & 0xFFFF;
   words[54] = plan.desc.tag & 0xFFFF;
+  words[59] = saturate32(plan.report.angle_saturation);
   return words;
 }
 

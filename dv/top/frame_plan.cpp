@@ -1,6 +1,8 @@
 // Frame plan and its predicted results
 #include "frame_plan.h"
 
+#include <algorithm>
+
 #include "hr_model_observe.h"
 
 namespace top_tb {
@@ -62,7 +64,7 @@ uint32_t FramePlan::expected_irq(bool memory_error) const {
 std::array<uint32_t, 16> FramePlan::expected_header(bool memory_error) const {
   std::array<uint32_t, 16> words{};
   const uint64_t ingest_saturation = ingest_counts.cal_saturation + ingest_counts.range_saturation;
-  const uint64_t post_saturation = post_counts.doppler_saturation;
+  const uint64_t post_saturation = post_counts.doppler_saturation + report.angle_saturation;
   const bool overflow = report.not_forwarded > 0 || report.dropped > 0;
   words[0] = kHeaderMagic;
   words[1] = number & 0xFFFF;
@@ -75,7 +77,7 @@ std::array<uint32_t, 16> FramePlan::expected_header(bool memory_error) const {
              (overflow ? 16u : 0u);
   words[7] = missing;
   words[8] = static_cast<uint32_t>(ingest_saturation);
-  words[9] = static_cast<uint32_t>(post_saturation);
+  words[9] = static_cast<uint32_t>(std::min<uint64_t>(post_saturation, 0xFFFFFFFFu));
   words[10] = report.not_forwarded;
   return words;
 }
