@@ -39,7 +39,12 @@ constexpr uint32_t kTargetCycles = 256;
 constexpr double kPi = 3.14159265358979323846;
 
 enum class TableKind { Random, SixteenRows, SharedPoints, Line };
-enum class SceneKind { Noise, TwoTargets, Zero, Small, Threshold };
+enum class SceneKind { Noise, TwoTargets, Zero, Small, Threshold, Scaling, Saturating };
+
+// Classes of block exponent that the scaling scenes must reach
+enum ExponentClass { kRightShift, kNoShift, kLargestShift, kNoBits, kExponentClasses };
+const char *const kExponentClassNames[kExponentClasses] = {"right shift (-1)", "no shift (0)",
+                                                           "largest shift (13)", "no magnitude bits"};
 
 // One frame of detections
 struct FrameCase {
@@ -84,6 +89,7 @@ struct Expected {
   hr::Record record;
   uint32_t detection;
   bool last;
+  uint64_t saturation;  // model events of this and every earlier detection of the frame
 };
 
 class Bench {
@@ -211,8 +217,10 @@ class Bench {
       feed_reads_++;
       last_feed_cycle_ = cycle_;
     }
+    saturation_seen_ += top_->sat_event_count;
     if (top_->detections_end) {
       end_seen_++;
+      saturation_at_end_ = saturation_seen_;
       checker_.check(expected_.empty() && pending_detections_.empty() && !det_offered_,
                      "end of detections with %zu records and %zu detections still due",
                      expected_.size(), pending_detections_.size());
@@ -366,6 +374,15 @@ class Bench {
     records_++;
     if (rec.flags & 1) second_records_++;
     if (exp.last) done_cycle_[exp.detection] = cycle_;
+
+    // Every event of a detection is out before its last record, and later detections may add more
+    if (exp.last) {
+      checker_.check(saturation_seen_ >= exp.saturation,
+                     "%s detection %u: %llu saturation events when its last record left, "
+                     "expected at least %llu", frame_.name, exp.detection,
+                     static_cast<unsigned long long>(saturation_seen_),
+                     static_cast<unsigned long long>(exp.saturation));
+    }
   }
 
   // ---------------------------------------------------------------------------
@@ -422,13 +439,14 @@ class Bench {
 
   void program_tables(const FrameCase &frame, uint32_t va_bank, uint32_t antenna_bank) {
     uint32_t columns = 1u << frame.log2_azimuth;
-    bool identity = frame.scene == SceneKind::TwoTargets;
+    bool identity = frame.scene == SceneKind::TwoTargets || frame.scene == SceneKind::Scaling;
+    bool full_scale = frame.scene == SceneKind::Saturating;
     for (uint32_t v = 0; v < kEntries; v++) {
       uint32_t re, im;
       if (identity) {
         re = 16384;
         im = 0;
-      } else if (random_.chance(0.1)) {
+      } else if (full_scale || random_.chance(0.1)) {
         re = random_.chance(0.5) ? 0x7FFF : 0x8000;
         im = random_.chance(0.5) ? 0x7FFF : 0x8000;
       } else {
@@ -490,6 +508,18 @@ class Bench {
     uint32_t channels = 16 * frame.tx;
     std::vector<hr::Cplx> values(channels);
     if (frame.scene == SceneKind::Zero) return values;
+    if (frame.scene == SceneKind::Scaling) return scaling_channels(values);
+    if (frame.scene == SceneKind::Saturating) {
+      // Parts near full scale, and now and then one full-scale part among small ones
+      bool lone = random_.chance(0.3);
+      for (auto &value : values) {
+        int bits = lone ? 6 : 16;
+        value.re = hr_unit::sign_extend(random_.bits(bits), bits);
+        value.im = hr_unit::sign_extend(random_.bits(bits), bits);
+      }
+      if (lone) values[random_.below(channels)].re = random_.chance(0.5) ? 32767 : -32768;
+      return values;
+    }
     if (frame.scene == SceneKind::Threshold) {
       // Search small scenes for a second peak exactly at the threshold, 256 P[a2] = T P[a1]
       hr::Descriptor loose = desc_;
@@ -573,6 +603,89 @@ class Bench {
     return values;
   }
 
+  // Cycle through the edges of the block exponent, one pattern per detection
+  std::vector<hr::Cplx> scaling_channels(std::vector<hr::Cplx> values) {
+    uint32_t pattern = scaling_pattern_++ % 10;
+    size_t pick = size_t(random_.below(values.size()));
+    auto small = [&](int bits) {
+      for (auto &value : values) {
+        value.re = hr_unit::sign_extend(random_.bits(bits), bits);
+        value.im = hr_unit::sign_extend(random_.bits(bits), bits);
+      }
+    };
+    switch (pattern) {
+      case 0:
+        // Largest part at positive full scale
+        small(10);
+        values[pick].re = 32767;
+        break;
+      case 1:
+        // Largest part at negative full scale
+        small(10);
+        values[pick].im = -32768;
+        break;
+      case 2:
+        // Largest part just below the scaled top bit, positive and negative
+        small(12);
+        values[pick].re = 16383;
+        break;
+      case 3:
+        small(12);
+        values[pick].im = -16384;
+        break;
+      case 4:
+        // Largest part one above the scaled top bit
+        small(12);
+        values[pick].re = 16384;
+        break;
+      case 5:
+        // Parts of 0 and -1 only, which hold no magnitude bits
+        for (auto &value : values) {
+          value.re = -int64_t(random_.bits(1));
+          value.im = -int64_t(random_.bits(1));
+        }
+        break;
+      case 6:
+        // A very small detection, one part of 1 or -2 among zeros
+        for (auto &value : values) value = {};
+        values[pick].re = random_.chance(0.5) ? 1 : -2;
+        break;
+      case 7:
+        // A very large detection, every part at full scale
+        for (auto &value : values) {
+          value.re = random_.chance(0.5) ? 32767 : -32768;
+          value.im = random_.chance(0.5) ? 32767 : -32768;
+        }
+        break;
+      case 8:
+        // All zeros
+        for (auto &value : values) value = {};
+        break;
+      default:
+        small(1 + int(random_.below(16)));
+        break;
+    }
+    count_exponent_class(values);
+    return values;
+  }
+
+  // Tally the exponent class of a stimulus from its largest magnitude, to show that each is reached
+  void count_exponent_class(const std::vector<hr::Cplx> &values) {
+    int64_t largest = 0;
+    for (const auto &value : values) {
+      for (int64_t part : {value.re, value.im}) largest = std::max(largest, part >= 0 ? part : -1 - part);
+    }
+    if (largest == 0) {
+      exponent_classes_[kNoBits]++;
+    } else if (largest >= 16384) {
+      exponent_classes_[kRightShift]++;
+    } else if (largest >= 8192) {
+      exponent_classes_[kNoShift]++;
+    } else if (largest == 1) {
+      exponent_classes_[kLargestShift]++;
+    }
+  }
+
   uint64_t cell_address(const hr::Detection &det) const {
     uint32_t channels = desc_.channels();
     uint32_t doppler = desc_.doppler();
@@ -615,6 +728,9 @@ class Bench {
   // Write the cells, queue the reads and records that they must produce
   void build_frame(const FrameCase &frame, const std::vector<hr::Detection> &detections) {
     memory_.clear();
+    expected_saturation_ = 0;
+    saturation_seen_ = 0;
+    saturation_at_end_ = 0;
     uint32_t channels = desc_.channels();
     for (uint32_t i = 0; i < detections.size(); i++) {
       const hr::Detection &det = detections[i];
@@ -638,9 +754,9 @@ class Bench {
             {address + room, uint32_t((bytes - room) / kBeatBytes), group});
       }
 
-      std::vector<hr::Record> records = hr::angle(values, det, desc_, tables_);
+      std::vector<hr::Record> records = hr::angle(values, det, desc_, tables_, &expected_saturation_);
       for (size_t j = 0; j < records.size(); j++) {
-        expected_.push_back({records[j], i, j + 1 == records.size()});
+        expected_.push_back({records[j], i, j + 1 == records.size(), expected_saturation_});
       }
       pending_detections_.push_back(det);
     }
@@ -678,6 +794,19 @@ class Bench {
     uint32_t chirps = frame.tx << frame.log2_doppler;
     desc_.reciprocal = uint32_t(std::llround(4294967296.0 / chirps));
     if (frame.scene == SceneKind::Small || frame.scene == SceneKind::Threshold) {
+      // Scaled parts of a few LSB become about 4,096 times larger, so every azimuth stage is
+      // scaled and Z shifted back to a few LSB, where powers tie and meet the threshold exactly.
+      desc_.az_scale = (1u << frame.log2_azimuth) - 1;
+      desc_.az_shift = 8;
+      desc_.el_scale = 0;
+      desc_.el_shift = 0;
+    } else if (frame.scene == SceneKind::Scaling) {
+      // Shifts that keep a sixteen-row table below full scale, as the descriptor section advises
+      desc_.az_scale = 0;
+      desc_.az_shift = 4;
+      desc_.el_scale = 0;
+      desc_.el_shift = 4;
+    } else if (frame.scene == SceneKind::Saturating) {
       desc_.az_scale = 0;
       desc_.az_shift = 0;
       desc_.el_scale = 0;
@@ -745,12 +874,26 @@ class Bench {
     checker_.check(expected_commands_.empty(), "%s: %zu reads never issued", frame.name,
                    expected_commands_.size());
     checker_.check(!top_->busy, "%s: still busy after the end of detections", frame.name);
+    check_saturation(frame.name);
     drain_tables();
     checker_.progress("%s: %zu records (%zu second peaks) of %zu expected in %llu cycles, "
                       "%zu table accesses beside them",
                       frame.name, records_ - record_base, second_records_ - second_base,
                       expected_records, static_cast<unsigned long long>(cycle_ - started),
                       table_traffic_ - traffic_base);
+
+    if (frame.scene == SceneKind::Saturating) {
+      checker_.check(expected_saturation_ > 0, "%s: the model counts no saturation event", frame.name);
+    }
+    if (frame.scene == SceneKind::Scaling) {
+      for (int index = 0; index < kExponentClasses; index++) {
+        checker_.progress("%s: %llu detections with %s", frame.name,
+                          static_cast<unsigned long long>(exponent_classes_[index]),
+                          kExponentClassNames[index]);
+        checker_.check(exponent_classes_[index] > 0, "%s: no detection with %s", frame.name,
+                       kExponentClassNames[index]);
+      }
+    }
 
     if (frame.scene == SceneKind::Threshold) {
       size_t found = threshold_scenes_ - threshold_base;
@@ -801,6 +944,21 @@ class Bench {
     }
   }
 
+  // Compare the saturation events of a frame with the model, at the end pulse and after it
+  void check_saturation(const char *name) {
+    checker_.progress("%s: %llu saturation events, model %llu", name,
+                      static_cast<unsigned long long>(saturation_seen_),
+                      static_cast<unsigned long long>(expected_saturation_));
+    checker_.check(saturation_seen_ == expected_saturation_,
+                   "%s: %llu saturation events, expected %llu", name,
+                   static_cast<unsigned long long>(saturation_seen_),
+                   static_cast<unsigned long long>(expected_saturation_));
+    checker_.check(saturation_at_end_ == expected_saturation_,
+                   "%s: %llu saturation events by the end of detections, expected %llu", name,
+                   static_cast<unsigned long long>(saturation_at_end_),
+                   static_cast<unsigned long long>(expected_saturation_));
+  }
+
   // Reset in mid-traffic, then run a frame whose accesses start in the first cycle after reset
   // Table RAM contents are undefined after reset and the frame's banks are locked while it runs,
   // so that frame carries zero cells, whose records do not depend on the tables. Both banks are
@@ -842,6 +1000,7 @@ class Bench {
     drain_tables();
     checker_.check(end_seen_ == 1 && expected_.empty(), "%s: %zu records missing, %u end pulses",
                    after.name, expected_.size(), end_seen_);
+    check_saturation(after.name);
     checker_.progress("%s: %zu records of %zu expected", after.name, records_ - record_base,
                       expected_records);
     write_all_banks();
@@ -957,6 +1116,11 @@ class Bench {
   bool det_offered_ = false;
   bool table_offered_ = false;
   uint32_t end_seen_ = 0;
+  uint64_t expected_saturation_ = 0;
+  uint64_t saturation_seen_ = 0;
+  uint64_t saturation_at_end_ = 0;
+  uint32_t scaling_pattern_ = 0;
+  std::array<uint64_t, kExponentClasses> exponent_classes_{};
   uint64_t detections_taken_ = 0;
   uint64_t table_responses_ = 0;
   size_t table_traffic_ = 0;
@@ -1008,6 +1172,12 @@ std::vector<FrameCase> cases() {
        0.9, 0.8, 0.2, 0, false, false, 0},
       {"second peak at threshold", 1, 4, 4, TableKind::Line, SceneKind::Threshold, 12, 128, 5, 60,
        0.9, 0.8, 0.2, 0, false, false, 0},
+      {"block scaling edges", kTx, 6, kLog2AzimuthMax, TableKind::SixteenRows, SceneKind::Scaling, 60,
+       64, 10, 120, 0.8, 0.7, 0.2, 0, false, false, 0},
+      {"saturation counts", kTx, 5, kLog2AzimuthMax, TableKind::SixteenRows, SceneKind::Saturating,
+       40, 64, 10, 120, 0.8, 0.7, 0.2, 0, false, false, 0},
+      {"saturation counts T2 A16", 2, 4, 4, TableKind::SharedPoints, SceneKind::Saturating, 40, 32, 5,
+       60, 0.9, 0.3, 0.2, 0, false, false, 0},
       {"throughput", kTx, 6, kLog2AzimuthMax, TableKind::SixteenRows, SceneKind::Noise, 96, 64, 300,
        600, 1.0, 1.0, 0.0, 0, false, true, 0},
       {"reset", kTx, 6, kLog2AzimuthMax, TableKind::Random, SceneKind::Noise, 24, 64, 20, 200, 0.8,
