@@ -717,6 +717,8 @@ Doppler phase correction
 Virtual-array calibration
   ``y2 = sat(rnd(cmul(y, vacal[v]), 14), 16)`` per part, with ``vacal[v]``
   the virtual-array calibration entry (Q2.14). Saturation events are counted.
+  Both this step and the phase correction apply to all ``V`` channels, so a
+  channel that the antenna table disables still raises its events here.
 
 Grid mapping
   The antenna-table entry of ``v`` gives an enable bit, an azimuth column
@@ -922,8 +924,8 @@ Frame header (16 words of 32 bits):
      - Saturation events in the ingest chain (calibration, range FFT and
        cube conversion)
    * - 9
-     - Saturation events in the post chain (sum of statistics words 25 and
-       59)
+     - Saturation events in the post chain, the sum of the unclamped counts of
+       statistics words 25 and 59, clamped to ``2**32 - 1``
    * - 10
      - Detections not forwarded by CFAR
    * - 11 to 15
