@@ -358,14 +358,15 @@ Opening and closing chirps
 --------------------------
 
 A chirp opens when the first accepted header of any of its fragments reaches
-the aligner, or when a later chirp opens while it has not. Opening starts the
-chirp's timer, which runs for the descriptor's chirp timeout in cycles.
-Chirps open and close in sequence order. A chirp is ready to close when:
+the aligner, or when a later chirp opens while it has not. Chirps open and
+close in sequence order. A chirp is ready to close when:
 
 * all four fragments have ended (good or bad);
-* its timer has expired;
-* a fragment of a later chirp needs its slot (the chirp is closed as timed
-  out);
+* its deadline has passed and the aligner holds the end of every fragment
+  whose trailer met the deadline (see Chirp deadline);
+* a header of the chirp three places later in the sequence, or of a chirp
+  beyond it, reaches the aligner and needs its slot (the chirp is closed as
+  timed out);
 * the frame-end timer of its frame has expired.
 
 A ready chirp closes once every earlier chirp has closed. A fragment that
@@ -376,6 +377,47 @@ the aligner, and the first fragment stays. A fragment cut by the close of its
 chirp is taken to its end and dropped. Once a later frame has opened, a chirp
 of an older frame at or beyond that frame's trigger count can never be sent,
 so it closes at once as empty.
+
+Chirp deadline
+--------------
+
+The chirp timeout is measured on the cycle stamps of the ingress beats (see
+Logs and histograms under Registers). Each beat carries the stamp of the
+cycle in which it was accepted on its port, so the outcome of a fragment
+depends only on when its beats crossed the AXI4-Stream handshake, and not on
+skid FIFO occupancy, on the delay of the ingress pipeline or on the order in
+which the aligner sees the ports.
+
+The first stamp ``F(c)`` of chirp ``c`` is the earliest stamp among the
+header beats of chirp ``c`` and of every later chirp in the sequence, over
+all ports, counting only headers that pass every ingress check (neither a
+bad header nor late or duplicate at the port). Later chirps take part because
+a header of a later chirp opens every earlier chirp that has not yet opened.
+The deadline of chirp ``c`` is
+
+``D(c) = F(c) + TIMEOUT``
+
+where ``TIMEOUT`` is the chirp timeout of the descriptor of the frame that
+contains ``c``. A fragment of chirp ``c`` meets the deadline when the stamp
+of its trailer beat (the beat with ``tlast``) is ``D(c) - 1`` or earlier. In
+other words, the trailer's handshake takes place at most ``TIMEOUT - 1``
+cycles after the earliest header handshake. Stamps are compared modulo
+2**32, as for arrival offsets.
+
+For example, with a chirp timeout of 1000 cycles and the first header of
+chirp 5 accepted at stamp 4000 on port 2, a trailer of chirp 5 accepted at
+stamp 4999 on any port meets the deadline, and one accepted at stamp 5000
+does not.
+
+The deadline has passed once the cycle counter has reached ``D(c)``. The
+aligner then waits until every beat stamped before ``D(c)`` has left the skid
+FIFOs and the ingress checkers, and until the end of each fragment among them
+has reached the event builder, before it closes the chirp as timed out. The
+close therefore follows the deadline by the ingress and aligner pipeline
+delay, and comes later while a skid FIFO still holds beats stamped before the
+deadline. A fragment whose trailer is accepted at or after the deadline is
+cut by the close, or recorded missing if its end reaches the aligner before
+the close.
 
 Frame end
 ---------
@@ -395,10 +437,16 @@ a chirp.
 Fragment map
 ------------
 
-Each context keeps one bit per (chirp, MMIC). A bit is set exactly when the
-fragment arrived complete, with ``N`` payload beats and a good CRC, before its
-chirp closed. When a chirp closes, every fragment that is not set is counted once
-as missing. The map is written with the detection list of the frame.
+Each context keeps one bit per (chirp, MMIC). When the chirp closes because
+all fragments have ended or by its deadline, a bit is set exactly when the
+first fragment of that (chirp, MMIC) passed the header checks, arrived
+complete with ``N`` payload beats and a good CRC, and met the chirp deadline.
+When the chirp is closed by a later chirp that needs its slot or by the
+frame-end timer, the bit is set only for such a fragment whose end reached the
+aligner before the close. These two closes are meant for stalled links and
+frames whose triggers stop early, and the stamps alone do not decide them.
+When a chirp closes, every fragment that is not set is counted once as
+missing. The map is written with the detection list of the frame.
 
 Readout
 -------
