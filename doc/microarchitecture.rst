@@ -205,3 +205,27 @@ closes, because only then is the earliest header of the chirp known on every
 port, whatever the skid FIFOs held. The arrival-time logs and skew histograms
 therefore sit in the aligner (``hr_aligner_skew``), next to the close
 pipeline that feeds them.
+
+Chirp deadline
+--------------
+
+The chirp timer runs on stamps, not on a counter in the aligner. Every beat
+keeps its stamp up to the aligner, and each ingress port also passes a lower
+bound on the stamps of the beats it still holds (``oldest_stamp_q``): the
+stamp of the first valid stage counted back from its output, the previous
+bound while a RAM FIFO has not yet shown its head, or the current cycle
+stamp when the port is empty. The aligner port lowers that bound further to
+the stamp of a trailer whose end report has not yet reached the builder, or
+of a header that waits for its decision. Beats leave each port in stamp
+order, so the bound is a choice between three registers, not a compare.
+
+The builder keeps one deadline per slot. While a header waits for its
+decision, every open slot at or before its chirp lowers its deadline to the
+header stamp plus that slot's chirp timeout, and a slot that opens takes the
+lowest such value of the waiting headers. The header stamp plus the timeout
+of each context is added when the request arrives, so the per-cycle work is
+a compare and select per port. The oldest open chirp closes on its deadline
+once every port's bound has reached it. Each end report carries the trailer
+stamp, and the close keeps a fragment as good only if that stamp is before
+the deadline. A chirp that closes because every fragment has ended is judged
+the same way.

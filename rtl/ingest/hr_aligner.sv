@@ -20,9 +20,10 @@ module hr_aligner
     input logic                          chirp_trigger,
 
     // Fragment streams of the ingress checkers
-    input  logic       [NUM_MMIC-1:0] frag_valid,
-    output logic       [NUM_MMIC-1:0] frag_ready,
-    input  frag_beat_t [NUM_MMIC-1:0] frag_beat,
+    input  logic       [NUM_MMIC-1:0]                 frag_valid,
+    output logic       [NUM_MMIC-1:0]                 frag_ready,
+    input  frag_beat_t [NUM_MMIC-1:0]                 frag_beat,
+    input  logic       [NUM_MMIC-1:0][StampWidth-1:0] frag_oldest_stamp,
 
     // Lane streams
     output logic  [NumLanes-1:0] lane_valid,
@@ -82,6 +83,8 @@ module hr_aligner
   logic          [   NUM_MMIC-1:0]                                   port_builder_end;
   logic          [   NUM_MMIC-1:0][    SlotWidth-1:0]                port_builder_end_slot;
   logic          [   NUM_MMIC-1:0]                                   port_builder_end_good;
+  logic          [   NUM_MMIC-1:0][   StampWidth-1:0]                port_builder_end_stamp;
+  logic          [   NUM_MMIC-1:0][   StampWidth-1:0]                port_builder_oldest;
   logic                                                              builder_close;
   logic          [  SlotWidth-1:0]                                   builder_close_slot;
 
@@ -117,6 +120,7 @@ module hr_aligner
         .frag_valid               (frag_valid[mmic]),
         .frag_ready               (frag_ready[mmic]),
         .frag_beat                (frag_beat[mmic]),
+        .frag_oldest_stamp        (frag_oldest_stamp[mmic]),
         .port_builder_request_q   (port_builder_request[mmic]),
         .port_builder_ctx_q       (port_builder_ctx[mmic]),
         .port_builder_chirp_q     (port_builder_chirp[mmic]),
@@ -128,6 +132,8 @@ module hr_aligner
         .port_builder_end_q       (port_builder_end[mmic]),
         .port_builder_end_slot_q  (port_builder_end_slot[mmic]),
         .port_builder_end_good_q  (port_builder_end_good[mmic]),
+        .port_builder_end_stamp_q (port_builder_end_stamp[mmic]),
+        .port_builder_oldest_q    (port_builder_oldest[mmic]),
         .builder_close            (builder_close),
         .builder_close_slot       (builder_close_slot),
         .port_bank_write          (port_bank_write[mmic]),
@@ -170,6 +176,8 @@ module hr_aligner
       .port_builder_end         (port_builder_end),
       .port_builder_end_slot    (port_builder_end_slot),
       .port_builder_end_good    (port_builder_end_good),
+      .port_builder_end_stamp   (port_builder_end_stamp),
+      .port_builder_oldest      (port_builder_oldest),
       .builder_close            (builder_close),
       .builder_close_slot       (builder_close_slot),
       .builder_readout_valid    (builder_readout_valid),

@@ -26,9 +26,13 @@ module hr_aligner_builder
     output logic [NUM_MMIC-1:0][Log2LenWidth-1:0] builder_port_log2_samples,
 
     // Fragment ends
-    input logic [NUM_MMIC-1:0]                port_builder_end,
-    input logic [NUM_MMIC-1:0][SlotWidth-1:0] port_builder_end_slot,
-    input logic [NUM_MMIC-1:0]                port_builder_end_good,
+    input logic [NUM_MMIC-1:0]                 port_builder_end,
+    input logic [NUM_MMIC-1:0][ SlotWidth-1:0] port_builder_end_slot,
+    input logic [NUM_MMIC-1:0]                 port_builder_end_good,
+    input logic [NUM_MMIC-1:0][StampWidth-1:0] port_builder_end_stamp,
+
+    // Oldest stamp each port has not yet resolved
+    input logic [NUM_MMIC-1:0][StampWidth-1:0] port_builder_oldest,
 
     // Chirp close broadcast to the ports
     output logic                 builder_close,
@@ -102,7 +106,8 @@ module hr_aligner_builder
   logic      [     RingSlots-1:0][      MaskWidth-1:0]                 seen_q;
   logic      [     RingSlots-1:0][      MaskWidth-1:0]                 ended_q;
   logic      [     RingSlots-1:0][      MaskWidth-1:0]                 good_q;
-  logic      [     RingSlots-1:0][ChirpTimerWidth-1:0]                 chirp_timer_q;
+  logic      [     RingSlots-1:0][     StampWidth-1:0]                 deadline_q;
+  logic      [     RingSlots-1:0][       NUM_MMIC-1:0][StampWidth-1:0] end_stamp_q;
   logic      [     RingSlots-1:0][   ContextWidth-1:0]                 slot_ctx_q;
   logic      [     RingSlots-1:0][       NUM_MMIC-1:0][StampWidth-1:0] slot_stamp_q;
 
@@ -111,6 +116,7 @@ module hr_aligner_builder
   distance_t [      NUM_MMIC-1:0]                                      dist_q;
   logic      [      NUM_MMIC-1:0][   ContextWidth-1:0]                 pend_ctx_q;
   logic      [      NUM_MMIC-1:0][     StampWidth-1:0]                 pend_stamp_q;
+  logic      [      NUM_MMIC-1:0][    NumContexts-1:0][StampWidth-1:0] pend_deadline_q;
   logic      [      NUM_MMIC-1:0]                                      dist_negative;
   logic      [      NUM_MMIC-1:0]                                      dist_in_window;
   logic      [      NUM_MMIC-1:0][      SlotWidth-1:0]                 dist_slot;
@@ -127,6 +133,8 @@ module hr_aligner_builder
   logic                                                                close_queued;
   logic                                                                close_untriggered;
   logic      [     MaskWidth-1:0]                                      close_good;
+  logic      [     MaskWidth-1:0]                                      close_in_time;
+  logic                                                                close_drained;
   logic                                                                force_close;
   logic      [      ChirpWidth:0]                                      open_index;
   logic                                                                open_in_next;
@@ -134,6 +142,14 @@ module hr_aligner_builder
   logic                                                                open_exists;
   logic      [     SlotWidth-1:0]                                      open_slot;
   logic                                                                open_fire;
+
+  // Compare stamps modulo the counter wrap
+  function automatic logic stamp_before(input logic [StampWidth-1:0] stamp,
+                                        input logic [StampWidth-1:0] reference);
+    logic [StampWidth-1:0] difference;
+    difference = stamp - reference;
+    return difference[StampWidth-1];
+  endfunction
 
   // Distance of a header's chirp from the oldest unclosed chirp
   function automatic distance_t header_distance(input logic [ContextWidth-1:0] ctx,
@@ -144,6 +160,11 @@ module hr_aligner_builder
       return distance_t'(ctx_chirps_q[cur_ctx_q]) - distance_t'(close_chirp_q) + distance_t'(chirp);
     end
     return '1;
+  endfunction
+
+  // Distance of an open slot from the oldest unclosed chirp
+  function automatic logic [SlotWidth-1:0] slot_distance(input logic [SlotWidth-1:0] slot);
+    return slot >= close_slot_q ? slot - close_slot_q : slot + SlotWidth'(RingSlots) - close_slot_q;
   endfunction
 
   // Capture a context's parameters at its frame start
@@ -229,7 +250,24 @@ module hr_aligner_builder
   assign close_opened = open_count_q != '0;
   assign close_last = close_chirp_q == ctx_last_q[cur_ctx_q];
   assign close_queued = close_opened || close_last;
-  assign close_good = close_opened ? ended_q[close_slot_q] & good_q[close_slot_q] : '0;
+  assign close_good = close_opened ? ended_q[close_slot_q] & good_q[close_slot_q] & close_in_time : '0;
+
+  // Judge each fragment end against the deadline
+  always_comb begin
+    for (int port = 0; port < NUM_MMIC; port++) begin
+      close_in_time[port] = stamp_before(end_stamp_q[close_slot_q][port], deadline_q[close_slot_q]);
+    end
+  end
+
+  // Pass the deadline once no port holds an unresolved beat stamped before it
+  always_comb begin
+    close_drained = 1'b1;
+    for (int port = 0; port < NUM_MMIC; port++) begin
+      if (stamp_before(port_builder_oldest[port], deadline_q[close_slot_q])) begin
+        close_drained = 1'b0;
+      end
+    end
+  end
 
   // Close an untriggered chirp of an older frame without opening it
   // The ingress refuses a header at or above its context's trigger count, and an older context
@@ -242,8 +280,8 @@ module hr_aligner_builder
     close_want = 1'b0;
     if (cur_valid_q) begin
       if (close_opened) begin
-        close_want = &ended_q[close_slot_q] || (slot_open_q[close_slot_q] &&
-            chirp_timer_q[close_slot_q] == '0) || force_close || frame_expired_q[cur_ctx_q];
+        close_want = &ended_q[close_slot_q] || (slot_open_q[close_slot_q] && close_drained) ||
+            force_close || frame_expired_q[cur_ctx_q];
       end else begin
         close_want = force_close || frame_expired_q[cur_ctx_q] || close_untriggered;
       end
@@ -365,16 +403,41 @@ module hr_aligner_builder
       end
     end
 
-    // Time the chirp from its opening
+    // Lower the deadline for every pending header of this chirp or a later one
+    // The opening header is pending in the same cycle, so a slot never opens without a deadline.
+    logic [SlotWidth-1:0] distance;
+    logic [ContextWidth-1:0] deadline_ctx;
+    logic deadline_valid;
+    logic [StampWidth-1:0] deadline_next;
+
+    assign distance = opening ? SlotWidth'(open_count_q) : slot_distance(SlotWidth'(slot));
+    assign deadline_ctx = opening ? open_ctx : slot_ctx_q[slot];
+
+    always_comb begin
+      deadline_valid = !opening;
+      deadline_next  = deadline_q[slot];
+      for (int port = 0; port < NUM_MMIC; port++) begin
+        if (pend_q[port] && !dist_negative[port] && dist_q[port] >= distance_t'(distance) &&
+            (!deadline_valid || stamp_before(
+                pend_deadline_q[port][deadline_ctx], deadline_next
+            ))) begin
+          deadline_valid = 1'b1;
+          deadline_next  = pend_deadline_q[port][deadline_ctx];
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        chirp_timer_q[slot] <= '0;
-        slot_ctx_q[slot]    <= '0;
-      end else if (opening) begin
-        chirp_timer_q[slot] <= ctx_chirp_timeout_q[open_ctx];
-        slot_ctx_q[slot]    <= open_ctx;
-      end else if (slot_open_q[slot] && chirp_timer_q[slot] != '0) begin
-        chirp_timer_q[slot] <= chirp_timer_q[slot] - 1'b1;
+        deadline_q[slot] <= '0;
+        slot_ctx_q[slot] <= '0;
+      end else begin
+        if (opening || slot_open_q[slot]) begin
+          deadline_q[slot] <= deadline_next;
+        end
+        if (opening) begin
+          slot_ctx_q[slot] <= open_ctx;
+        end
       end
     end
 
@@ -383,6 +446,16 @@ module hr_aligner_builder
       for (int port = 0; port < NUM_MMIC; port++) begin
         if (decide_accept[port] && dist_slot[port] == SlotWidth'(slot)) begin
           slot_stamp_q[slot][port] <= pend_stamp_q[port];
+        end
+      end
+    end
+
+    // Keep the trailer stamp of every fragment end
+    always_ff @(posedge clk) begin
+      for (int port = 0; port < NUM_MMIC; port++) begin
+        if (slot_open_q[slot] && port_builder_end[port] &&
+            port_builder_end_slot[port] == SlotWidth'(slot)) begin
+          end_stamp_q[slot][port] <= port_builder_end_stamp[port];
         end
       end
     end
@@ -440,6 +513,10 @@ module hr_aligner_builder
       if (port_builder_request[port]) begin
         pend_ctx_q[port]   <= port_builder_ctx[port];
         pend_stamp_q[port] <= port_builder_stamp[port];
+        for (int ctx = 0; ctx < NumContexts; ctx++) begin
+          pend_deadline_q[port][ctx] <= port_builder_stamp[port] +
+              StampWidth'(ctx_chirp_timeout_q[ctx]);
+        end
       end
     end
   end

@@ -14,9 +14,10 @@ module hr_aligner_port
     input logic discard,
 
     // Fragment beats from the ingress checker
-    input  logic       frag_valid,
-    output logic       frag_ready,
-    input  frag_beat_t frag_beat,
+    input  logic                        frag_valid,
+    output logic                        frag_ready,
+    input  frag_beat_t                  frag_beat,
+    input  logic       [StampWidth-1:0] frag_oldest_stamp,
 
     // Header request and decision
     output logic                    port_builder_request_q,
@@ -29,9 +30,13 @@ module hr_aligner_port
     input  logic [Log2LenWidth-1:0] builder_port_log2_samples,
 
     // Fragment end
-    output logic                 port_builder_end_q,
-    output logic [SlotWidth-1:0] port_builder_end_slot_q,
-    output logic                 port_builder_end_good_q,
+    output logic                  port_builder_end_q,
+    output logic [ SlotWidth-1:0] port_builder_end_slot_q,
+    output logic                  port_builder_end_good_q,
+    output logic [StampWidth-1:0] port_builder_end_stamp_q,
+
+    // Oldest stamp not yet resolved at the builder
+    output logic [StampWidth-1:0] port_builder_oldest_q,
 
     // Chirp close broadcast
     input logic                 builder_close,
@@ -88,6 +93,7 @@ module hr_aligner_port
   rx_index_t                                         mean_rx_q;
   logic      [     SlotWidth-1:0]                    mean_slot_q;
   logic      [  Log2LenWidth-1:0]                    mean_shift_q;
+  logic      [    StampWidth-1:0]                    mean_stamp_q;
   logic                                              mean_write_q;
   rx_index_t                                         mean_write_rx_q;
   iq16_t                                             mean_value_q;
@@ -320,6 +326,7 @@ module hr_aligner_port
       final_q_q    <= sum_q_q;
       mean_slot_q  <= frag_slot_q;
       mean_shift_q <= frag_log2_samples_q;
+      mean_stamp_q <= frag_beat.stamp;
     end
   end
 
@@ -411,6 +418,27 @@ module hr_aligner_port
         port_builder_end_slot_q <= mean_slot_q;
         port_builder_end_good_q <= mean_good_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mean_last_q) begin
+      port_builder_end_stamp_q <= mean_stamp_q;
+    end
+  end
+
+  // Bound the stamps the builder has not yet seen
+  // A trailer counts until its end report has reached the builder, and a header until its
+  // decision. Both are older than anything still in the ingress, so no compare is needed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_builder_oldest_q <= '0;
+    end else if (!mean_idle || port_builder_end_q) begin
+      port_builder_oldest_q <= mean_stamp_q;
+    end else if (mode_q == ModeDeciding) begin
+      port_builder_oldest_q <= port_builder_stamp_q;
+    end else begin
+      port_builder_oldest_q <= frag_oldest_stamp;
     end
   end
 

@@ -24,6 +24,7 @@ module hr_ingress
     output logic                              frag_valid,
     input  logic                              frag_ready,
     output frag_beat_t                        frag_beat,
+    output logic        [     StampWidth-1:0] oldest_stamp_q,
     output logic                              bad_header_pulse,
     output logic                              late_duplicate_pulse,
     output logic                              sequence_gap_pulse,
@@ -550,6 +551,39 @@ module hr_ingress
       skid_high_water <= '0;
     end else if (fifo_fill_count > skid_high_water) begin
       skid_high_water <= fifo_fill_count;
+    end
+  end
+
+  // Bound the stamps of beats not yet taken by the aligner
+  // Beats leave in stamp order, so the first valid stage from the output back holds the oldest. A
+  // RAM FIFO can hold beats before its head is shown, and then the previous bound still holds.
+  logic [StampWidth-1:0] oldest_stamp_d;
+
+  always_comb begin
+    if (frag_valid) begin
+      oldest_stamp_d = frag_beat.stamp;
+    end else if (valid_s4_q) begin
+      oldest_stamp_d = word_s4_q.stamp;
+    end else if (valid_s3_q) begin
+      oldest_stamp_d = word_s3_q.stamp;
+    end else if (valid_s2_q) begin
+      oldest_stamp_d = word_s2_q.stamp;
+    end else if (valid_s1_q) begin
+      oldest_stamp_d = word_s1_q.stamp;
+    end else if (fifo_pop_valid) begin
+      oldest_stamp_d = fifo_pop_word.stamp;
+    end else if (fifo_fill_count != '0) begin
+      oldest_stamp_d = oldest_stamp_q;
+    end else begin
+      oldest_stamp_d = cycle_stamp;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_stamp_q <= '0;
+    end else begin
+      oldest_stamp_q <= oldest_stamp_d;
     end
   end
 

@@ -15,18 +15,19 @@ module hr_aligner_chk
     input logic discard,
 
     // Block ports
-    input logic       [NumContexts-1:0] ctx_open_pulse,
-    input logic       [   NUM_MMIC-1:0] frag_valid,
-    input logic       [   NUM_MMIC-1:0] frag_ready,
-    input frag_beat_t [   NUM_MMIC-1:0] frag_beat,
-    input logic       [   NumLanes-1:0] lane_valid,
-    input logic       [   NumLanes-1:0] lane_ready,
-    input lane_t      [   NumLanes-1:0] lane_data,
-    input logic                         map_write_valid,
-    input logic                         chirp_closed,
-    input logic                         chirp_missing,
-    input logic                         chirp_empty,
-    input logic       [    MmicWidth:0] missing_count,
+    input logic       [NumContexts-1:0]                 ctx_open_pulse,
+    input logic       [   NUM_MMIC-1:0]                 frag_valid,
+    input logic       [   NUM_MMIC-1:0]                 frag_ready,
+    input frag_beat_t [   NUM_MMIC-1:0]                 frag_beat,
+    input logic       [   NUM_MMIC-1:0][StampWidth-1:0] frag_oldest_stamp,
+    input logic       [   NumLanes-1:0]                 lane_valid,
+    input logic       [   NumLanes-1:0]                 lane_ready,
+    input lane_t      [   NumLanes-1:0]                 lane_data,
+    input logic                                         map_write_valid,
+    input logic                                         chirp_closed,
+    input logic                                         chirp_missing,
+    input logic                                         chirp_empty,
+    input logic       [    MmicWidth:0]                 missing_count,
 
     // Ring traffic
     input logic [NUM_MMIC-1:0]                      port_bank_write,
@@ -77,6 +78,17 @@ module hr_aligner_chk
     endproperty
     a_frag_hold :
     assert property (p_frag_hold);
+
+    // Offer no beat stamped before the bound the ingress gives
+    logic [StampWidth-1:0] stamp_margin;
+    assign stamp_margin = frag_beat[port].stamp - frag_oldest_stamp[port];
+
+    property p_frag_stamp_bound;
+      @(posedge clk) disable iff (!rst_n || discard) frag_valid[port] |-> !stamp_margin[StampWidth-1];
+    endproperty
+    a_frag_stamp_bound :
+    assert property (p_frag_stamp_bound)
+    else $error("port %0d offers a beat stamped before its oldest-stamp bound", port);
 
     // Write only into open chirps
     property p_write_open;

@@ -26,7 +26,11 @@ module hr_aligner_map_chk
     input logic [     NumMmic-1:0] map_write_bits,
     input logic [ContextWidth-1:0] chirp_ctx,
     input logic                    ctx_end,
-    input logic [ContextWidth-1:0] ctx_end_ctx
+    input logic [ContextWidth-1:0] ctx_end_ctx,
+
+    // Close taken by a later chirp, the frame-end timer or an untriggered chirp
+    input logic close_fire,
+    input logic close_cut
 );
 
   // Chirps of each open frame and the next one to record
@@ -62,8 +66,18 @@ module hr_aligner_map_chk
   end
 
   // Cycle at which each (chirp, MMIC) of each context was delivered good, zero when not
+  // Only the first fragment of a (chirp, MMIC) counts, because a second one is dropped as late.
   longint unsigned cycle_q;
   longint unsigned delivered_q[NumContexts][ChirpsMax][NUM_MMIC];
+  logic [StampWidth-1:0] trailer_stamp_q[NumContexts][ChirpsMax][NUM_MMIC];
+  logic seen_q[NumContexts][ChirpsMax][NUM_MMIC];
+  logic [NUM_MMIC-1:0] first_q;
+
+  // Earliest header stamp of each chirp or a later one, as the chirp deadline counts it
+  logic first_valid_q[NumContexts][ChirpsMax];
+  logic [StampWidth-1:0] first_stamp_q[NumContexts][ChirpsMax];
+  logic [ContextWidth-1:0] newest_q;
+  logic [NumContexts-1:0][StampWidth-1:0] timeout_q;
   logic [NUM_MMIC-1:0] in_frag_q;
   logic [NUM_MMIC-1:0][ContextWidth-1:0] frag_ctx_q;
   logic [NUM_MMIC-1:0][ChirpWidth-1:0] frag_chirp_q;
@@ -74,15 +88,27 @@ module hr_aligner_map_chk
     assign log2_samples[ctx] = ctx_info[ctx].desc.log2_samples;
   end
 
+  function automatic logic stamp_before(input logic [StampWidth-1:0] stamp,
+                                        input logic [StampWidth-1:0] reference);
+    logic [StampWidth-1:0] difference;
+    difference = stamp - reference;
+    return difference[StampWidth-1];
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q   <= 1;
       in_frag_q <= '0;
       payload_q <= '0;
+      first_q   <= '0;
+      newest_q  <= '0;
+      timeout_q <= '0;
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
         for (int chirp = 0; chirp < ChirpsMax; chirp++) begin
+          first_valid_q[ctx][chirp] <= 1'b0;
           for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
             delivered_q[ctx][chirp][mmic] <= 0;
+            seen_q[ctx][chirp][mmic] <= 1'b0;
           end
         end
       end
@@ -91,8 +117,35 @@ module hr_aligner_map_chk
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
         if (ctx_open_pulse[ctx] || discard) begin
           for (int chirp = 0; chirp < ChirpsMax; chirp++) begin
+            first_valid_q[ctx][chirp] <= 1'b0;
             for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
               delivered_q[ctx][chirp][mmic] <= 0;
+              seen_q[ctx][chirp][mmic] <= 1'b0;
+            end
+          end
+        end
+        if (ctx_open_pulse[ctx]) begin
+          newest_q <= ContextWidth'(ctx);
+          timeout_q[ctx] <= StampWidth'(ctx_info[ctx].desc.chirp_timeout);
+        end
+      end
+
+      // Lower the first stamp of this chirp, the earlier ones and every chirp of an older frame
+      for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+        if (!discard && frag_valid[mmic] && frag_ready[mmic] && frag_beat[mmic].kind == BeatHeader &&
+            !ctx_open_pulse[frag_beat[mmic].ctx]) begin
+          for (int ctx = 0; ctx < NumContexts; ctx++) begin
+            for (int chirp = 0; chirp < ChirpsMax; chirp++) begin
+              if ((ctx == int'(frag_beat[mmic].ctx) && chirp <= int'(frag_beat[mmic].chirp)) ||
+                  (ctx != int'(frag_beat[mmic].ctx) && frag_beat[mmic].ctx == newest_q &&
+                   ctx_info[ctx].open)) begin
+                if (!first_valid_q[ctx][chirp] || stamp_before(
+                        frag_beat[mmic].stamp, first_stamp_q[ctx][chirp]
+                    )) begin
+                  first_valid_q[ctx][chirp] <= 1'b1;
+                  first_stamp_q[ctx][chirp] <= frag_beat[mmic].stamp;
+                end
+              end
             end
           end
         end
@@ -102,17 +155,21 @@ module hr_aligner_map_chk
           in_frag_q[mmic] <= 1'b0;
         end else if (frag_valid[mmic] && frag_ready[mmic]) begin
           if (frag_beat[mmic].kind == BeatHeader) begin
-            in_frag_q[mmic]    <= 1'b1;
-            frag_ctx_q[mmic]   <= frag_beat[mmic].ctx;
+            in_frag_q[mmic] <= 1'b1;
+            frag_ctx_q[mmic] <= frag_beat[mmic].ctx;
             frag_chirp_q[mmic] <= frag_beat[mmic].chirp;
-            payload_q[mmic]    <= '0;
+            payload_q[mmic] <= '0;
+            first_q[mmic] <= !seen_q[frag_beat[mmic].ctx][frag_beat[mmic].chirp][mmic];
+            seen_q[frag_beat[mmic].ctx][frag_beat[mmic].chirp][mmic] <= 1'b1;
           end else if (frag_beat[mmic].kind == BeatPayload) begin
             payload_q[mmic] <= payload_q[mmic] + 1'b1;
           end else begin
             in_frag_q[mmic] <= 1'b0;
-            if (in_frag_q[mmic] && frag_beat[mmic].good && !ctx_open_pulse[frag_ctx_q[mmic]] &&
+            if (in_frag_q[mmic] && first_q[mmic] && frag_beat[mmic].good &&
+                !ctx_open_pulse[frag_ctx_q[mmic]] &&
                 payload_q[mmic] == (ChirpWidth + 1)'(1) << log2_samples[frag_ctx_q[mmic]]) begin
               delivered_q[frag_ctx_q[mmic]][frag_chirp_q[mmic]][mmic] <= cycle_q;
+              trailer_stamp_q[frag_ctx_q[mmic]][frag_chirp_q[mmic]][mmic] <= frag_beat[mmic].stamp;
             end
           end
         end
@@ -120,20 +177,42 @@ module hr_aligner_map_chk
     end
   end
 
-  // Compare each map write with the deliveries of its chirp
+  // Register the close cause for the map write that follows it
+  logic cut_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q <= 1'b0;
+    end else if (close_fire) begin
+      cut_q <= close_cut;
+    end
+  end
+
+  // Compare each map write with the deliveries of its chirp and their deadline
   logic received_ok;
   logic missing_ok;
+  logic deadline_ok;
+  logic [StampWidth-1:0] deadline;
+  logic [NUM_MMIC-1:0] in_time;
 
   always_comb begin
     received_ok = 1'b1;
     missing_ok  = 1'b1;
+    deadline_ok = 1'b1;
+    deadline    = first_stamp_q[chirp_ctx][map_write_chirp] + timeout_q[chirp_ctx];
     for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+      in_time[mmic] = delivered_q[chirp_ctx][map_write_chirp][mmic] != 0 &&
+          first_valid_q[chirp_ctx][map_write_chirp] &&
+          stamp_before(trailer_stamp_q[chirp_ctx][map_write_chirp][mmic], deadline);
       if (map_write_bits[mmic] && delivered_q[chirp_ctx][map_write_chirp][mmic] == 0) begin
         received_ok = 1'b0;
       end
-      if (!map_write_bits[mmic] && delivered_q[chirp_ctx][map_write_chirp][mmic] != 0 &&
+      if (!map_write_bits[mmic] && in_time[mmic] &&
           cycle_q >= delivered_q[chirp_ctx][map_write_chirp][mmic] + 64'(ReceivedMargin)) begin
         missing_ok = 1'b0;
+      end
+      if (map_write_bits[mmic] != in_time[mmic]) begin
+        deadline_ok = 1'b0;
       end
     end
   end
@@ -157,9 +236,14 @@ module hr_aligner_map_chk
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    !(map_write_valid) || (received_ok));
 
-  // Mark a fragment delivered well before its chirp closed as received
+  // Mark a fragment that met its deadline and was delivered well before the close as received
   a_map_missing :
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    !(map_write_valid) || (missing_ok));
+
+  // Decide a chirp closed by its fragments or its deadline on the trailer stamps alone
+  a_map_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n || discard)
+                   !(map_write_valid && !cut_q) || (deadline_ok));
 
 endmodule

@@ -14,7 +14,7 @@ bind hr_aligner_builder hr_aligner_builder_cover u_cover (
     .close_fire         (close_fire),
     .close_opened       (close_opened),
     .close_ended        (&ended_q[close_slot_q]),
-    .close_timer_expired(slot_open_q[close_slot_q] && chirp_timer_q[close_slot_q] == '0),
+    .close_timer_expired(slot_open_q[close_slot_q] && close_drained),
     .force_close        (force_close),
     .frame_expired      (frame_expired_q[cur_ctx_q])
 );

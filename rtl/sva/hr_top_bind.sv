@@ -49,6 +49,7 @@ bind hr_aligner hr_aligner_chk #(
     .frag_valid               (frag_valid),
     .frag_ready               (frag_ready),
     .frag_beat                (frag_beat),
+    .frag_oldest_stamp        (frag_oldest_stamp),
     .lane_valid               (lane_valid),
     .lane_ready               (lane_ready),
     .lane_data                (lane_data),
@@ -522,21 +523,45 @@ bind hr_regs hr_regs_chk u_chk (
 bind hr_aligner hr_aligner_map_chk #(
     .NUM_MMIC(NUM_MMIC)
 ) u_map_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .discard         (discard),
-    .ctx_info        (ctx_info),
-    .ctx_open_pulse  (ctx_open_pulse),
-    .frag_valid      (frag_valid),
-    .frag_ready      (frag_ready),
-    .frag_beat       (frag_beat),
-    .map_write_valid (map_write_valid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .discard(discard),
+    .ctx_info(ctx_info),
+    .ctx_open_pulse(ctx_open_pulse),
+    .frag_valid(frag_valid),
+    .frag_ready(frag_ready),
+    .frag_beat(frag_beat),
+    .map_write_valid(map_write_valid),
     .map_write_buffer(map_write_buffer),
-    .map_write_chirp (map_write_chirp),
-    .map_write_bits  (map_write_bits),
-    .chirp_ctx       (chirp_ctx),
-    .ctx_end         (ctx_end),
-    .ctx_end_ctx     (ctx_end_ctx)
+    .map_write_chirp(map_write_chirp),
+    .map_write_bits(map_write_bits),
+    .chirp_ctx(chirp_ctx),
+    .ctx_end(ctx_end),
+    .ctx_end_ctx(ctx_end_ctx),
+    .close_fire(u_builder.close_fire),
+    .close_cut       (u_builder.force_close || u_builder.frame_expired_q[u_builder.cur_ctx_q] ||
+        !u_builder.close_opened)
+);
+
+// Aligner lane readout
+bind hr_aligner hr_aligner_lane_chk #(
+    .NUM_MMIC(NUM_MMIC)
+) u_lane_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .discard        (discard),
+    .ctx_info       (ctx_info),
+    .ctx_open_pulse (ctx_open_pulse),
+    .frag_valid     (frag_valid),
+    .frag_ready     (frag_ready),
+    .frag_beat      (frag_beat),
+    .map_write_valid(map_write_valid),
+    .map_write_chirp(map_write_chirp),
+    .map_write_bits (map_write_bits),
+    .chirp_ctx      (chirp_ctx),
+    .lane_valid     (lane_valid),
+    .lane_ready     (lane_ready),
+    .lane_data      (lane_data)
 );
 
 // Cube buffer ownership

@@ -31,6 +31,7 @@ module hr_aligner_tb
     input  logic [NumMmic-1:0]                   frag_good,
     input  logic [NumMmic-1:0][ StreamWidth-1:0] frag_data,
     input  logic [NumMmic-1:0][  StampWidth-1:0] frag_stamp,
+    input  logic [NumMmic-1:0][  StampWidth-1:0] frag_oldest_stamp,
 
     // Lanes
     output logic [NumLanes-1:0]                       lane_valid,
@@ -74,8 +75,8 @@ module hr_aligner_tb
     output logic [ContextWidth-1:0]                   ctx_end_ctx,
 
     // Arrival-time logs and skew histograms
-    input  logic [             4:0]      skew_shift,
-    input  logic [             3:0]      read_index,
+    input  logic [             4:0]       skew_shift,
+    input  logic [             3:0]       read_index,
     output logic [     NumMmic-1:0][31:0] arrival_data,
     output logic [     NumMmic-1:0][31:0] histogram_data,
     output logic [     NumMmic-1:0][ 4:0] arrival_pointer,
@@ -89,15 +90,15 @@ module hr_aligner_tb
 
   // Offsets themselves are checked through the logs
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumMmic-1:0][StampWidth-1:0] offset;
+  logic        [    NumMmic-1:0][StampWidth-1:0] offset;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ingest_ctx_t [NumContexts-1:0] ctx_info;
-  frag_beat_t  [    NumMmic-1:0] frag_beat;
-  lane_t       [   NumLanes-1:0] lane_data;
-  logic                          map_limit_valid;
-  logic                          map_limit_buffer;
-  logic        [   ChirpWidth:0] map_limit_chirps;
+  ingest_ctx_t [NumContexts-1:0]                 ctx_info;
+  frag_beat_t  [    NumMmic-1:0]                 frag_beat;
+  lane_t       [   NumLanes-1:0]                 lane_data;
+  logic                                          map_limit_valid;
+  logic                                          map_limit_buffer;
+  logic        [   ChirpWidth:0]                 map_limit_chirps;
 
   // Build the context records
   always_comb begin
@@ -132,43 +133,44 @@ module hr_aligner_tb
       .NUM_MMIC     (NumMmic),
       .RANGE_LEN_MAX(RANGE_LEN_MAX)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .discard         (discard),
-      .ctx_info        (ctx_info),
-      .ctx_open_pulse  (ctx_open_pulse),
-      .chirp_trigger   (chirp_trigger),
-      .frag_valid      (frag_valid),
-      .frag_ready      (frag_ready),
-      .frag_beat       (frag_beat),
-      .lane_valid      (lane_valid),
-      .lane_ready      (lane_ready),
-      .lane_data       (lane_data),
-      .map_write_valid (map_write_valid),
-      .map_write_buffer(map_write_buffer),
-      .map_write_chirp (map_write_chirp),
-      .map_write_bits  (map_write_bits),
-      .map_limit_valid (map_limit_valid),
-      .map_limit_buffer(map_limit_buffer),
-      .map_limit_chirps(map_limit_chirps),
-      .chirp_closed    (chirp_closed),
-      .chirp_missing   (chirp_missing),
-      .chirp_empty     (chirp_empty),
-      .missing_count   (missing_count),
-      .chirp_ctx       (chirp_ctx),
-      .late_fragment   (late_fragment),
-      .late_ctx        (late_ctx),
-      .ctx_end         (ctx_end),
-      .ctx_end_ctx     (ctx_end_ctx),
-      .skew_shift      (skew_shift),
-      .offset_valid    (offset_valid),
-      .offset_ctx      (offset_ctx),
-      .offset_joined   (offset_joined),
-      .offset          (offset),
-      .read_index      (read_index),
-      .arrival_data    (arrival_data),
-      .histogram_data  (histogram_data),
-      .arrival_pointer (arrival_pointer)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .discard          (discard),
+      .ctx_info         (ctx_info),
+      .ctx_open_pulse   (ctx_open_pulse),
+      .chirp_trigger    (chirp_trigger),
+      .frag_valid       (frag_valid),
+      .frag_ready       (frag_ready),
+      .frag_beat        (frag_beat),
+      .frag_oldest_stamp(frag_oldest_stamp),
+      .lane_valid       (lane_valid),
+      .lane_ready       (lane_ready),
+      .lane_data        (lane_data),
+      .map_write_valid  (map_write_valid),
+      .map_write_buffer (map_write_buffer),
+      .map_write_chirp  (map_write_chirp),
+      .map_write_bits   (map_write_bits),
+      .map_limit_valid  (map_limit_valid),
+      .map_limit_buffer (map_limit_buffer),
+      .map_limit_chirps (map_limit_chirps),
+      .chirp_closed     (chirp_closed),
+      .chirp_missing    (chirp_missing),
+      .chirp_empty      (chirp_empty),
+      .missing_count    (missing_count),
+      .chirp_ctx        (chirp_ctx),
+      .late_fragment    (late_fragment),
+      .late_ctx         (late_ctx),
+      .ctx_end          (ctx_end),
+      .ctx_end_ctx      (ctx_end_ctx),
+      .skew_shift       (skew_shift),
+      .offset_valid     (offset_valid),
+      .offset_ctx       (offset_ctx),
+      .offset_joined    (offset_joined),
+      .offset           (offset),
+      .read_index       (read_index),
+      .arrival_data     (arrival_data),
+      .histogram_data   (histogram_data),
+      .arrival_pointer  (arrival_pointer)
   );
 
   hr_frag_map u_map (

@@ -50,6 +50,16 @@ int64_t blocked_between(const Observed &observed, int64_t from, int64_t to) {
   return at(to) - at(from);
 }
 
+// Cycle by which every beat accepted on the line before a stamp had been taken by the aligner
+int64_t drained_by(const Observed &observed, int64_t stamp) {
+  int64_t latest = 0;
+  for (const auto &beats : observed.taken) {
+    auto after = std::lower_bound(beats.begin(), beats.end(), std::make_pair(stamp, int64_t{-1}));
+    if (after != beats.begin()) latest = std::max(latest, std::prev(after)->second);
+  }
+  return latest;
+}
+
 }  // namespace
 
 // Apply the rules of the interface specification, section Event building, to the cycles at which
@@ -87,12 +97,14 @@ Result evaluate(const std::vector<Frame> &frames, const std::vector<Fragment> &f
   std::stable_sort(order.begin(), order.end(),
                    [&](size_t a, size_t b) { return fragments[a].header < fragments[b].header; });
   std::vector<int64_t> first_header(total + 1, kNever);
+  std::vector<int64_t> first_stamp(total + 1, kNever);
   std::vector<std::vector<int>> first(total, std::vector<int>(ports, -1));
   std::vector<bool> duplicate(fragments.size(), false);
   for (size_t i : order) {
     const Fragment &fragment = fragments[i];
     int s = base[fragment.frame] + fragment.chirp;
     first_header[s] = std::min(first_header[s], fragment.header);
+    first_stamp[s] = std::min(first_stamp[s], fragment.header_stamp);
     if (first[s][fragment.port] < 0) {
       first[s][fragment.port] = static_cast<int>(i);
     } else {
@@ -103,6 +115,10 @@ Result evaluate(const std::vector<Frame> &frames, const std::vector<Fragment> &f
   // A chirp opens at its own first header or when any later chirp opens
   std::vector<int64_t> later_header(total + 1, kNever);
   for (int s = total - 1; s >= 0; s--) later_header[s] = std::min(first_header[s], later_header[s + 1]);
+
+  // The deadline runs from the earliest line stamp of a header of the chirp or a later one
+  std::vector<int64_t> later_stamp(total + 1, kNever);
+  for (int s = total - 1; s >= 0; s--) later_stamp[s] = std::min(first_stamp[s], later_stamp[s + 1]);
 
   std::vector<int64_t> expiry(frames.size());
   for (size_t f = 0; f < frames.size(); f++) {
@@ -142,7 +158,17 @@ Result evaluate(const std::vector<Frame> &frames, const std::vector<Fragment> &f
       all_ended = std::max(all_ended, fragments[index].trailer);
     }
 
-    // Chirp timer, a later chirp needing the slot, and the frame-end timer
+    // Deadline, closed once every beat stamped before it has reached the builder
+    int64_t deadline = later_stamp[s] == kNever ? kNever : later_stamp[s] + frame.chirp_timeout;
+    chirp.deadline = deadline;
+    int64_t timer_lo = kNever;
+    int64_t timer_hi = kNever;
+    if (deadline != kNever && open_lo[s] != kNever) {
+      timer_lo = std::max(deadline, open_lo[s]);
+      timer_hi = std::max({deadline, open_hi[s], drained_by(observed, deadline) + allowance.end});
+    }
+
+    // A later chirp needing the slot and the frame-end timer cut the chirp at the block
     int64_t force = s + 3 < total ? later_header[s + 3] : kNever;
 
     // A chirp never triggered in its frame can receive no fragment once a later frame has opened,
@@ -151,25 +177,27 @@ Result evaluate(const std::vector<Frame> &frames, const std::vector<Fragment> &f
     if (c >= static_cast<int>(frame.triggers.size()) && f + 1 < static_cast<int>(frames.size())) {
       force = std::min(force, frames[f + 1].open_cycle);
     }
-    int64_t timer_lo = open_lo[s] == kNever ? kNever : open_lo[s] + frame.chirp_timeout;
-    int64_t timer_hi = open_hi[s] == kNever ? kNever : open_hi[s] + frame.chirp_timeout;
-    int64_t other_lo = std::min({timer_lo, force, expiry[f]});
-    int64_t other_hi = std::min({timer_hi, force, expiry[f]});
+    int64_t cut = std::min(force, expiry[f]);
+    int64_t exact_lo = std::min(all_ended, timer_lo);
+    int64_t exact_hi = std::min(all_ended == kNever ? kNever : all_ended + allowance.end, timer_hi);
     int64_t previous_lo = s > 0 ? close_lo[s - 1] : 0;
     int64_t previous_hi = s > 0 ? close_hi[s - 1] : 0;
     int64_t previous_seen = s > 0 ? close_seen[s - 1] : 0;
 
-    if (all_ended != kNever && all_ended + allowance.end + allowance.close < other_lo) {
-      chirp.complete = true;
-      close_lo[s] = std::max(previous_lo, all_ended);
-      close_hi[s] = std::max(previous_hi, all_ended + allowance.end) + allowance.close;
-    } else if (all_ended == kNever || all_ended > other_hi + allowance.close) {
-      close_lo[s] = std::max(previous_lo, other_lo);
-      close_hi[s] = std::max(previous_hi, other_hi) + allowance.close;
+    // Closes decided by stamps alone, and closes cut at the block
+    bool exact = false;
+    if (exact_hi != kNever && exact_hi + allowance.close < cut) {
+      exact = true;
+      chirp.complete = all_ended != kNever && all_ended <= timer_lo;
+      close_lo[s] = std::max(previous_lo, exact_lo);
+      close_hi[s] = std::max(previous_hi, exact_hi) + allowance.close;
+    } else if (exact_lo == kNever || exact_lo > cut + allowance.close) {
+      close_lo[s] = std::max(previous_lo, cut);
+      close_hi[s] = std::max(previous_hi, cut) + allowance.close;
     } else {
-      result.ambiguous.push_back(describe(f, c, "fragments end too close to another close cause"));
-      close_lo[s] = std::max(previous_lo, std::min(all_ended, other_lo));
-      close_hi[s] = std::max(previous_hi, std::max(all_ended + allowance.end, other_hi)) + allowance.close;
+      result.ambiguous.push_back(describe(f, c, "deadline or fragment ends too close to another close cause"));
+      close_lo[s] = std::max(previous_lo, std::min(exact_lo, cut));
+      close_hi[s] = std::max(previous_hi, std::max(exact_hi == kNever ? cut : exact_hi, cut)) + allowance.close;
     }
     if (close_lo[s] >= kNever) {
       result.timing.push_back(describe(f, c, "no rule ever closes this chirp"));
@@ -205,16 +233,23 @@ Result evaluate(const std::vector<Frame> &frames, const std::vector<Fragment> &f
       int index = first[s][port];
       if (index < 0) continue;
       const Fragment &fragment = fragments[index];
+      bool in_time = fragment.trailer_stamp != kNever && fragment.trailer_stamp < deadline;
       Outcome outcome;
-      if (fragment.header > window_hi) {
+      if (exact && deadline != kNever && fragment.header_stamp < deadline) {
+        // Taken before the close, because the close waits for every beat stamped before the deadline
+        chirp.opened = true;
+        outcome = fragment.good && in_time ? Outcome::Good : Outcome::Missing;
+      } else if (fragment.header > window_hi) {
         outcome = Outcome::Late;
       } else if (fragment.header + allowance.header < close_lo[s]) {
         chirp.opened = true;
-        if (chirp.complete) {
-          outcome = fragment.good ? Outcome::Good : Outcome::Missing;
+        if (exact) {
+          outcome = fragment.good && in_time ? Outcome::Good : Outcome::Missing;
         } else if (fragment.trailer != kNever && fragment.trailer + allowance.end < close_lo[s]) {
-          outcome = fragment.good ? Outcome::Good : Outcome::Missing;
+          outcome = fragment.good && in_time ? Outcome::Good : Outcome::Missing;
         } else if (fragment.trailer == kNever || fragment.trailer > window_hi) {
+          outcome = Outcome::Missing;
+        } else if (!fragment.good || !in_time) {
           outcome = Outcome::Missing;
         } else {
           result.ambiguous.push_back(describe(f, c, "trailer too close to the close"));

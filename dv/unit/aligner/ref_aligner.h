@@ -26,6 +26,8 @@ struct Fragment {
   int port = 0;
   int64_t header = kNever;   // cycle the header beat was taken
   int64_t trailer = kNever;  // cycle the trailer beat was taken
+  int64_t header_stamp = kNever;   // cycle the header beat was accepted on the line
+  int64_t trailer_stamp = kNever;  // cycle the trailer beat was accepted on the line
   bool good = false;         // good flag of the trailer beat
 };
 
@@ -34,6 +36,8 @@ struct Observed {
   std::vector<std::vector<int64_t>> close;        // [frame][chirp] map write cycle
   std::vector<std::vector<int64_t>> readout_end;  // [frame][chirp] last lane item cycle
   std::vector<int64_t> blocked_prefix;            // closes waiting for queue room, summed per cycle
+  // [port] line cycle of every beat taken, in order, and the cycle it was taken
+  std::vector<std::vector<std::pair<int64_t, int64_t>>> taken;
 };
 
 // Pipeline allowances of the block, in cycles
@@ -48,6 +52,7 @@ enum class Outcome { Good, Missing, Late };
 
 struct Chirp {
   unsigned good_mask = 0;
+  int64_t deadline = kNever;  // line cycle from which a trailer misses the chirp
   int64_t close_lo = 0;
   int64_t close_hi = 0;
   bool complete = false;  // closed because all fragments ended

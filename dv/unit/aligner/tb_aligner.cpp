@@ -95,6 +95,7 @@ struct Beat {
   std::array<uint32_t, kRxPerPort> data{};
   int fragment = -1;
   uint32_t stamp = 0;
+  int64_t line = 0;  // cycle the beat entered the bench skid
 };
 
 struct LaneItem {
@@ -205,6 +206,8 @@ class Bench {
     std::array<int, kPorts> late{};
     std::vector<int> ctx_ends;
     std::vector<int64_t> blocked_prefix;
+    std::vector<std::vector<std::pair<int64_t, int64_t>>> taken =
+        std::vector<std::vector<std::pair<int64_t, int64_t>>>(kPorts);
     int next_frame = 0;
     int newest = -1;
     int frames_done = 0;
@@ -371,6 +374,7 @@ class Bench {
           // The bench skid stands for the ingress FIFO, so a beat is stamped as it enters it
           Beat beat = make_beat(run, state.current, state.beat);
           beat.stamp = kStampBase + static_cast<uint32_t>(cycle_);
+          beat.line = cycle_;
           if (beat.kind == kHeader) run.header_stamp[state.current] = beat.stamp;
           state.skid.push_back(beat);
           double gap = run.plan[state.current].beat_cycles > 0 ? run.plan[state.current].beat_cycles : test.beat_cycles;
@@ -387,10 +391,12 @@ class Bench {
     }
 
 
-    // Present skid heads and random lane readiness
+    // Present skid heads, the oldest stamps the skids hold and random lane readiness
     uint32_t valid = 0;
     for (int port = 0; port < kPorts; port++) {
       Port &state = run.ports[port];
+      top_->frag_oldest_stamp[port] =
+          state.skid.empty() ? kStampBase + static_cast<uint32_t>(cycle_) : state.skid.front().stamp;
       if (!state.skid.empty() && state.hold == 0) {
         valid |= 1u << port;
         present(port, state.skid.front());
@@ -423,9 +429,14 @@ class Bench {
       Beat beat = state.skid.front();
       state.skid.pop_front();
       ref_aligner::Fragment &fragment = run.fragments[beat.fragment];
-      if (beat.kind == kHeader) fragment.header = cycle_;
+      run.taken[port].emplace_back(beat.line, cycle_);
+      if (beat.kind == kHeader) {
+        fragment.header = cycle_;
+        fragment.header_stamp = beat.line;
+      }
       if (beat.kind == kTrailer) {
         fragment.trailer = cycle_;
+        fragment.trailer_stamp = beat.line;
         fragment.good = beat.good;
       }
       if (test.input_gap > 0 && random_.chance(test.input_gap)) state.hold = 1 + static_cast<int>(random_.below(3));
@@ -541,7 +552,7 @@ class Bench {
     for (int index : order) {
       const PlanFragment &plan = run.plan[index];
       run.ports[plan.port].queue.push_back(index);
-      run.fragments[index] = {plan.frame, plan.chirp, plan.port, kNever, kNever, false};
+      run.fragments[index] = {plan.frame, plan.chirp, plan.port, kNever, kNever, kNever, kNever, false};
     }
 
     // Break into the traffic with a reset or a discard, then drain and stop
@@ -580,6 +591,7 @@ class Bench {
     ref_aligner::Observed observed;
     observed.close = run.close;
     observed.readout_end = run.readout_end;
+    observed.taken = run.taken;
     observed.blocked_prefix.assign(run.start, 0);
     observed.blocked_prefix.insert(observed.blocked_prefix.end(), run.blocked_prefix.begin(), run.blocked_prefix.end());
     ref_aligner::Result result =
@@ -1062,6 +1074,29 @@ std::vector<Case> build_cases() {
     remove_fragment(test, 0, 22, 3);
     test.intents = {{0, 5, 2, Outcome::Late}, {0, 9, 2, Outcome::Good}, {0, 12, 0, Outcome::Good},
                     {0, 20, 3, Outcome::Missing}, {0, 23, 3, Outcome::Good}};
+    cases.push_back(test);
+  }
+
+  // Trailers accepted on the line one cycle before the chirp deadline, at it and one cycle after,
+  // on each MMIC in turn while the other three arrive at the trigger
+  {
+    Case test;
+    test.name = "deadline_edge";
+    test.beat_cycles = 2;
+    test.input_gap = 0.1;
+    test.lane_ready = 0.7;
+    const int64_t timeout = 200;
+    Desc desc{4, 1, 4, timeout, 6000, 0, 0};
+    test.frames.push_back(regular_frame(desc, 10, 40, 600));
+    add_fragments(test, 0, {{0, 0, 0, 0}});
+    for (int chirp = 0; chirp < 12; chirp++) {
+      const int port = chirp % kPorts;
+      const int offset = chirp / kPorts - 1;
+      PlanFragment &late = fragment_of(test, 0, chirp, port);
+      late.beat_cycles = 1;
+      late.start = test.frames[0].triggers.at(chirp) + timeout + offset - (desc.samples() + 1);
+      test.intents.push_back({0, chirp, port, offset < 0 ? Outcome::Good : Outcome::Missing});
+    }
     cases.push_back(test);
   }
 

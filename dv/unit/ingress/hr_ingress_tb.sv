@@ -56,6 +56,10 @@ module hr_ingress_tb
 
   ingest_ctx_t [NumContexts-1:0] ctx_info;
   frag_beat_t                    frag_beat;
+  // Checked against the output beats by the aligner's checker at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [ StampWidth-1:0] oldest_stamp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Assemble the contexts
   always_comb begin
@@ -93,6 +97,7 @@ module hr_ingress_tb
       .frag_valid          (frag_valid),
       .frag_ready          (frag_ready),
       .frag_beat           (frag_beat),
+      .oldest_stamp_q      (oldest_stamp),
       .bad_header_pulse    (bad_header_pulse),
       .late_duplicate_pulse(late_duplicate_pulse),
       .sequence_gap_pulse  (sequence_gap_pulse),
