@@ -228,4 +228,6 @@ a compare and select per port. The oldest open chirp closes on its deadline
 once every port's bound has reached it. Each end report carries the trailer
 stamp, and the close keeps a fragment as good only if that stamp is before
 the deadline. A chirp that closes because every fragment has ended is judged
-the same way.
+the same way. The compare uses the low ``DEADLINE_WIDTH`` bits of each stamp,
+all 32 in the shipped build. The formal harness narrows it to 8 bits to keep
+its proofs small.

@@ -43,8 +43,10 @@ Unit tests
        wrap, the frame each event is charged to and the skid high-water mark
    * - ``aligner``
      - ``hr_aligner``
-     - Skewed ports, a stalled MMIC past the timeout, a gap, late and
-       duplicate fragments, a fragment needing an open slot, back-to-back
+     - Skewed ports, a stalled MMIC past the timeout, trailers accepted one
+       cycle before the chirp deadline, at it and one cycle after on each
+       MMIC, a gap, late and duplicate fragments, a fragment needing an open
+       slot, back-to-back
        frames with ``frame_start`` before the last trailer, triggers that stop
        early, one MMIC dead for a frame with the skids never full, skew
        histograms and arrival-time logs at seven ``SKEW_SHIFT`` values with
@@ -291,7 +293,7 @@ The cover points are ``cover property`` statements in the cover checkers of
      - Both ingest contexts open at once
    * - ``c_chirp_timeout``
      - ``hr_aligner_builder_cover``
-     - An opened chirp closed by its chirp timer, with fragments missing
+     - An opened chirp closed by its chirp deadline, with fragments missing
    * - ``c_frame_end_close``
      - ``hr_aligner_builder_cover``
      - A chirp closed by the frame-end timer
@@ -358,25 +360,51 @@ time-out or an undecided proof fails the target. Each harness in
 ``dv/formal/`` drives the unit from free inputs under assumptions and keeps
 shadow state of its own, and a cover task shows that the events the
 assertions talk about are reached. The same properties run in Verilator as
-concurrent assertions in ``rtl/sva/hr_aligner_map_chk.sv`` and
-``rtl/sva/hr_frame_seq_owner_chk.sv``, which every unit test and top-level
-case that contains the unit compiles.
+concurrent assertions, which every unit test and top-level case that
+contains the unit compiles: ``rtl/sva/hr_frame_seq_owner_chk.sv`` for the
+sequencer, ``a_map_order``, ``a_frame_end``, ``a_map_received`` and
+``a_map_deadline`` of ``rtl/sva/hr_aligner_map_chk.sv`` for the aligner's
+``order``, ``received`` and ``deadline`` tasks, and the four assertions of
+``rtl/sva/hr_aligner_lane_chk.sv`` for its ``lane`` task. The lane checker
+compares plain and position-weighted sums of each channel's samples with
+those of the fragment it came from, so a sample written into another
+chirp's slot fails it. The ring task's slot rule has no exact twin: in
+simulation ``a_write_open`` of ``rtl/sva/hr_aligner_chk.sv`` checks only
+that a ring write goes to an open slot.
 
 The aligner harness (``dv/formal/hr_aligner_formal.sv``) builds ``hr_aligner``
-with ``NUM_MMIC`` = 2 and ``RANGE_LEN_MAX`` = 16, the shortest chirps the
-descriptor allows. It models the ingest contexts of the sequencer: frame
-starts, trigger counts, a free buffer choice, chirp timeouts of 0 to 31
-cycles and frame-end timeouts of 0 to 63 cycles, and a context closes only
-after its end-of-frame marker has left both lanes. The fragment streams are
-those the ingress checkers deliver: a header, at most ``N`` payload beats
-and a trailer, a good trailer only after exactly ``N`` beats, beats held
-until taken, and a header offered only for an open context, below its
-trigger count and above the last chirp of the same port and context. Skew
-between the MMICs and lane back-pressure are unbounded. One (chirp, MMIC)
-is watched through free inputs held constant, so the shadow counters cover
-every (chirp, MMIC) at once. Every payload sample carries the MMIC, context,
-frame parity and chirp of its fragment in its low bits. No abort is
-applied.
+with ``NUM_MMIC`` = 2, ``RANGE_LEN_MAX`` = 16 and ``N`` = 8, the shortest
+fragment that fills a ring word. A fragment is therefore ten beats (header,
+eight payload beats, trailer), and its end report reaches the event builder
+seven cycles after the trailer. The harness models the ingest contexts of the
+sequencer: frame starts, trigger counts, a free buffer choice, a chirp
+timeout of 1 to 31 cycles and a frame-end timeout of 1 to 63 cycles chosen
+freely at each frame start, and a context that closes only after its
+end-of-frame marker has left both lanes. The fragment streams are those the
+ingress checkers deliver: a header, at most ``N`` payload beats and a
+trailer, a good trailer only after exactly ``N`` beats, beats held until
+taken, and a header offered only for an open context, below its trigger count
+and above the last chirp of the same port and context. Skew between the MMICs
+and lane back-pressure are free. One accepted header is picked at will, and
+its payload carries 1 in bit 0 of every sample while every other payload
+carries 0, so the origin of any sample in the ring or on a lane is known
+from one bit. No abort is applied. The deadline compare is narrowed to 8 bits
+(``DEADLINE_WIDTH``), which is exact while stamps differ by less than 128
+cycles, as they do within every bound below.
+
+The tasks cut what their properties do not depend on, each cut being a free
+value and therefore covering more behaviour than the block has:
+
+* ``order``, ``received`` and ``ring`` cut the builder's deadline compare
+  (``close_drained`` and ``close_in_time``), so every timing of the chirp
+  deadline is covered, and the lanes' side of the readout and the ring read
+  data. A context then closes on the readout's frame end. ``order`` also
+  leaves the ports' requests and end reports free.
+* ``lane`` cuts only the deadline compare.
+* ``deadline`` stamps each beat with the harness cycle count at its first
+  offer, as the ingress does, and passes the oldest stamp held (the beat on
+  offer, or the current cycle). It cuts the lanes' side of the readout. One
+  (chirp, MMIC) held over the run is checked in every frame of its context.
 
 The sequencer harness (``dv/formal/hr_frame_seq_formal.sv``) leaves every input
 of ``hr_frame_seq`` free, including the descriptor words, the tag readable
@@ -400,30 +428,57 @@ input of the sequencer free.
      - Result
    * - Every chirp of a frame is recorded once, in order, into the
        frame's buffer and only while its context is open; the end-of-frame
-       marker comes once, after the last chirp is recorded; the watched
-       (chirp, MMIC) is recorded exactly once by the end of its frame, as
-       received only if its fragment was delivered whole and good, and as
-       received if it was delivered at least 9 cycles before the close
-     - ``hr_aligner`` (task ``map``)
-     - 2 MMICs, N = 16, frames of 2, 4 or 6 chirps
-     - BMC, ``abc bmc3``
-     - 24 cycles
-     - Pass
-   * - Each fragment's samples are written into the ring slot of its own
-       chirp (sequence number modulo 3), for its own frame and MMIC, and
-       never after that chirp is recorded
+       marker comes once, after the last chirp is recorded (no duplicate or
+       lost record)
+     - ``hr_aligner`` (task ``order``)
+     - 2 MMICs, N = 8, frames of 2, 4 or 6 chirps
+     - BMC, ``smtbmc yices``
+     - 16 cycles
+     - Pass (19 s)
+   * - The watched fragment is recorded at most once, and as received only
+       if it was delivered whole and good
+     - ``hr_aligner`` (task ``received``)
+     - as above
+     - BMC, ``smtbmc yices``
+     - 21 cycles
+     - Pass (34 s)
+   * - Watched samples are written only into the ring slot of their own
+       chirp (sequence number modulo 3), only from their own MMIC and never
+       after that chirp is recorded, so a late fragment never reaches a
+       later chirp's slot
      - ``hr_aligner`` (task ``ring``)
      - as above
-     - BMC, ``abc bmc3``
-     - 21 cycles
-     - Pass
-   * - Reachability of a frame end, a received fragment and a ring write
-       of MMIC 1
+     - BMC, ``smtbmc yices``
+     - 17 cycles
+     - Pass (27 s)
+   * - A lane sample carries the watched bit exactly when it belongs to the
+       watched (frame, chirp, MMIC), appears only after that fragment was
+       recorded received, and the lane passes the chirp only after all
+       32 watched samples (4 RX of 8) have left it
+     - ``hr_aligner`` (task ``lane``)
+     - as above
+     - BMC, ``smtbmc yices``
+     - 17 cycles
+     - Pass (40 s), vacuous: no sample reaches a lane
+   * - When the checked chirp closes because its fragments ended or by its
+       deadline, the checked fragment is recorded received exactly when it
+       was delivered whole and good and its trailer stamp is before
+       ``F(c) + TIMEOUT`` (see Chirp deadline in the interface
+       specification)
+     - ``hr_aligner`` (task ``deadline``)
+     - as above, stamps from the cycle count
+     - BMC, ``smtbmc yices``
+     - 16 cycles
+     - Pass (43 s), missing side only
+   * - Reachability of a frame end (cycle 10), a delivered checked fragment
+       recorded missing (cycle 14), a received watched fragment (cycle 21),
+       and a chirp closed by its deadline with the checked fragment
+       received (cycle 22)
      - ``hr_aligner`` (task ``cover``)
      - as above
      - Cover, ``smtbmc yices``
-     - up to 40 cycles
-     - All reached
+     - up to 24 cycles
+     - All reached (74 s)
    * - Each cube buffer has exactly one owner, the one its events name;
        ingest and post never hold the same buffer; a buffer is taken only at
        an accepted ``frame_start``, passes to post only with its tag closed
@@ -457,17 +512,28 @@ input of the sequencer free.
      - up to 24 cycles
      - All reached
 
-The aligner proofs are bounded, and the bound leaves much out. A fragment
-takes 18 cycles at the aligner, so no good fragment reaches the close of its
-chirp within 24 cycles. The bound therefore checks the order of the map
-writes, the frame ends (the first is reached at cycle 10) and the missing
-side of the watched fragment, but not its received side, which the cover
-task first reaches at cycle 29. The readout side, that the lanes carry each
-sample under the chirp of its fragment, is not proved, because no sample
-reaches a lane within a depth that runs in five minutes. Frames of 2, 4 and
-6 chirps are shorter than the descriptor allows (``D`` of at least 16), so
-that frame ends fall inside the bound. The event builder uses the chirp
-count only to find the frame's last chirp and the place of the next frame's
-chirps in the sequence, and frames of 2, 4 and 6 chirps start the next frame
-in each of the three ring slots. An unbounded proof of the map properties with
-``abc pdr`` was stopped after 11 minutes without a result.
+The aligner proofs are bounded, and the bounds leave much out. The
+requirements ask for unbounded proofs of no loss and no duplication. The run
+times above were measured with ``make formal``'s command for this file while
+the build machine carried other jobs. IC3
+(``abc pdr``) was run on the ``order``, ``received``, ``ring`` and ``lane``
+properties, with the same cuts, and stopped without a result after 200 s
+(lane) and 400 s (the other three). K-induction was not tried, because no set of
+strengthening invariants was written. BMC of the whole block slows sharply
+once fragments complete: a step past cycle 21 took over a minute on the
+loaded build machine. Within the bounds a fragment's trailer is taken at
+cycle 12 at the earliest and its record is written at cycle 21, so the
+``received`` bound reaches the first record and no later one. The
+``order``, ``ring`` and ``deadline`` bounds reach no good fragment's record,
+so the ``deadline`` task checks only the missing side of the rule (a
+delivered fragment recorded missing is first reached at cycle 14) and the
+received side, first reachable at cycle 22, is shown only by the cover.
+No sample reaches a lane within the ``lane`` bound, so the lane properties
+hold there only vacuously, and the cover of a watched lane sample is not in
+the cover task. The lane readout is covered in simulation by the unit test
+and by the concurrent assertions of ``rtl/sva/hr_aligner_lane_chk.sv``.
+Frames of 2, 4 and 6 chirps are shorter than the descriptor allows (``D``
+of at least 16). The event builder uses the chirp count only to find the
+frame's last chirp and the place of the next frame's chirps in the sequence,
+and frames of 2, 4 and 6 chirps start the next frame in each of the three
+ring slots.

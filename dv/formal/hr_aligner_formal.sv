@@ -6,49 +6,52 @@ module hr_aligner_formal
 #(
     parameter  int unsigned NUM_MMIC      = 2,
     parameter  int unsigned RANGE_LEN_MAX = 16,
-    localparam int unsigned ChirpTagWidth = 3,
-    localparam int unsigned TagWidth      = ChirpTagWidth + 3,
-    localparam int unsigned CountWidth    = $clog2(RANGE_LEN_MAX + 1),
-    localparam int unsigned AgeWidth      = 4
+    localparam int unsigned Log2Samples   = 3,
+    localparam int unsigned Samples       = 1 << Log2Samples,
+    localparam int unsigned CountWidth    = Log2Samples + 1,
+    localparam int unsigned DopplerLog2   = 1,
+    localparam int unsigned FrameChirps   = 6,
+    localparam int unsigned ItemWidth     = $clog2(RxPerMmic * Samples + 1),
+    localparam int unsigned DeadlineWidth = 8
 ) (
     input logic clk,
 
     // Frame sequencer choices
-    input logic                    frame_start,
-    input logic                    trigger,
-    input logic                    open_buffer,
-    input logic [             1:0] open_tx_count,
-    input logic [             4:0] open_chirp_timeout,
-    input logic [             5:0] open_frame_timeout,
+    input logic                   frame_start,
+    input logic                   trigger,
+    input logic                   open_buffer,
+    input logic [            1:0] open_tx_count,
+    input logic [            4:0] open_chirp_timeout,
+    input logic [            5:0] open_frame_timeout,
     input logic [NumContexts-1:0] eof_go,
 
-    // Fragment streams
-    input logic       [NUM_MMIC-1:0] frag_valid,
-    input frag_beat_t [NUM_MMIC-1:0] frag_choice,
+    // Fragment streams and their stamps
+    input logic       [NUM_MMIC-1:0]                 frag_valid,
+    input frag_beat_t [NUM_MMIC-1:0]                 frag_choice,
+    input logic       [NUM_MMIC-1:0][StampWidth-1:0] oldest_choice,
 
     // Lane back-pressure
     input logic [NumLanes-1:0] lane_ready,
 
-    // Watched chirp and MMIC, held over the run
-    input logic [ChirpTagWidth-1:0] watch_chirp,
-    input logic                     watch_mmic
+    // Header to watch, taken at most once
+    input logic [NUM_MMIC-1:0] watch_pick,
+
+    // Chirp and MMIC whose deadline is checked, held over the run
+    input logic [  ChirpWidth-1:0] deadline_chirp,
+    input logic [ContextWidth-1:0] deadline_ctx,
+    input logic [   MmicWidth-1:0] deadline_mmic
 );
 
-  // Fragment tag carried in the low I bits of every payload sample
-  typedef struct packed {
-    logic                     mmic;
-    logic                     ctx;
-    logic                     parity;
-    logic [ChirpTagWidth-1:0] chirp;
-  } tag_t;
+  localparam int unsigned BankAddrWidth = SlotWidth + RxIndexWidth + $clog2(
+      RANGE_LEN_MAX / WordSamples
+  );
+  localparam int unsigned MmicPerLane = NUM_MMIC / NumLanes;
 
-  localparam int unsigned Samples = RANGE_LEN_MAX;
-  localparam int unsigned BankAddrWidth = SlotWidth + RxIndexWidth + $clog2(RANGE_LEN_MAX / WordSamples);
-  localparam int unsigned DopplerLog2 = 1;
-
-  // Open frames of two, four or six chirps
+  // Open frames of two, four or six chirps with a legal timeout
   always_comb begin
     assume (open_tx_count != 2'd0);
+    assume (open_chirp_timeout != '0);
+    assume (open_frame_timeout != '0);
   end
 
   // Hold reset in the first cycle
@@ -61,85 +64,79 @@ module hr_aligner_formal
 
   assign rst_n = !init_q;
 
-  // Hold the watched chirp and MMIC
-  logic [ChirpTagWidth-1:0] watch_chirp_q;
-  logic                     watch_mmic_q;
-
-  always_ff @(posedge clk) begin
-    watch_chirp_q <= watch_chirp;
-    watch_mmic_q  <= watch_mmic;
-  end
-
-  always_comb begin
-    if (!init_q) begin
-      assume (watch_chirp == watch_chirp_q && watch_mmic == watch_mmic_q);
-    end
-  end
-
   // DUT ports
-  ingest_ctx_t [NumContexts-1:0]                    ctx_info;
-  logic        [NumContexts-1:0]                    ctx_open_pulse_q;
+  ingest_ctx_t [ NumContexts-1:0]                   ctx_info;
+  logic        [ NumContexts-1:0]                   ctx_open_pulse_q;
   logic                                             chirp_trigger_q;
-  logic        [   NUM_MMIC-1:0]                    frag_ready;
-  frag_beat_t  [   NUM_MMIC-1:0]                    frag_beat;
-  logic        [   NumLanes-1:0]                    lane_valid;
-  lane_t       [   NumLanes-1:0]                    lane_data;
+  logic        [    NUM_MMIC-1:0]                   frag_ready;
+  frag_beat_t  [    NUM_MMIC-1:0]                   frag_beat;
+  logic        [    NUM_MMIC-1:0][  StampWidth-1:0] frag_oldest_stamp;
+  logic        [    NumLanes-1:0]                   lane_valid;
+  lane_t       [    NumLanes-1:0]                   lane_data;
   logic                                             map_write_valid;
   logic                                             map_write_buffer;
-  logic        [ ChirpWidth-1:0]                    map_write_chirp;
-  logic        [    NumMmic-1:0]                    map_write_bits;
+  logic        [  ChirpWidth-1:0]                   map_write_chirp;
+  logic        [     NumMmic-1:0]                   map_write_bits;
   logic                                             map_limit_valid;
   logic                                             map_limit_buffer;
-  logic        [   ChirpWidth:0]                    map_limit_chirps;
+  logic        [    ChirpWidth:0]                   map_limit_chirps;
   logic                                             chirp_closed;
   logic                                             chirp_missing;
   logic                                             chirp_empty;
-  logic        [    MmicWidth:0]                    missing_count;
+  logic        [     MmicWidth:0]                   missing_count;
   logic        [ContextWidth-1:0]                   chirp_ctx;
-  logic        [   NUM_MMIC-1:0]                    late_fragment;
-  logic        [   NUM_MMIC-1:0][ContextWidth-1:0]  late_ctx;
+  logic        [    NUM_MMIC-1:0]                   late_fragment;
+  logic        [    NUM_MMIC-1:0][ContextWidth-1:0] late_ctx;
   logic                                             ctx_end;
   logic        [ContextWidth-1:0]                   ctx_end_ctx;
   logic                                             offset_valid;
   logic        [ContextWidth-1:0]                   offset_ctx;
-  logic        [   NUM_MMIC-1:0]                    offset_joined;
-  logic        [   NUM_MMIC-1:0][  StampWidth-1:0]  offset;
-  logic        [   NUM_MMIC-1:0][ApbDataWidth-1:0]  arrival_data;
-  logic        [   NUM_MMIC-1:0][ApbDataWidth-1:0]  histogram_data;
-  logic        [   NUM_MMIC-1:0][             4:0]  arrival_pointer;
+  logic        [    NUM_MMIC-1:0]                   offset_joined;
+  logic        [    NUM_MMIC-1:0][  StampWidth-1:0] offset;
+  logic        [    NUM_MMIC-1:0][ApbDataWidth-1:0] arrival_data;
+  logic        [    NUM_MMIC-1:0][ApbDataWidth-1:0] histogram_data;
+  logic        [    NUM_MMIC-1:0][             4:0] arrival_pointer;
 
   // Ring slot of a chirp, its sequence number modulo three
   // Frames hold two, four or six chirps, so the sum stays below nine.
   function automatic logic [SlotWidth-1:0] chirp_slot(input logic [SlotWidth-1:0] base,
-                                                      input logic [ChirpTagWidth-1:0] chirp);
-    logic [ChirpTagWidth:0] sum;
-    sum = (ChirpTagWidth + 1)'(base) + (ChirpTagWidth + 1)'(chirp);
-    if (sum >= (ChirpTagWidth + 1)'(6)) begin
-      sum = sum - (ChirpTagWidth + 1)'(6);
+                                                      input logic [ChirpWidth-1:0] chirp);
+    logic [3:0] sum;
+    sum = 4'(base) + 4'(chirp);
+    if (sum >= 4'd6) begin
+      sum = sum - 4'd6;
     end
-    if (sum >= (ChirpTagWidth + 1)'(3)) begin
-      sum = sum - (ChirpTagWidth + 1)'(3);
+    if (sum >= 4'd3) begin
+      sum = sum - 4'd3;
     end
     return SlotWidth'(sum);
   endfunction
 
+  // Compare stamps modulo the wrap of the deadline width
+  function automatic logic stamp_before(input logic [DeadlineWidth-1:0] stamp,
+                                        input logic [DeadlineWidth-1:0] reference);
+    logic [DeadlineWidth-1:0] difference;
+    difference = stamp - reference;
+    return difference[DeadlineWidth-1];
+  endfunction
+
   // Context model of the frame sequencer
-  logic        [NumContexts-1:0]                    ctx_open_q;
-  logic        [NumContexts-1:0]                    ctx_buffer_q;
-  logic        [NumContexts-1:0][              1:0] ctx_tx_count_q;
-  logic        [NumContexts-1:0][              4:0] ctx_chirp_timeout_q;
-  logic        [NumContexts-1:0][              5:0] ctx_frame_timeout_q;
-  logic        [NumContexts-1:0][   ChirpWidth:0]   ctx_trigger_q;
-  logic        [NumContexts-1:0][   ChirpWidth:0]   ctx_chirps;
-  logic        [NumContexts-1:0]                    ctx_parity_q;
-  logic        [NumContexts-1:0][   NumLanes-1:0]   ctx_eof_q;
-  logic        [NumContexts-1:0][  SlotWidth-1:0]   ctx_base_q;
-  logic        [  SlotWidth-1:0]                    next_base_q;
-  logic                                             newest_q;
-  logic                                             newest_valid_q;
-  logic                                             load;
-  logic                                             take_ctx;
-  logic                                             trigger_counted;
+  logic [NumContexts-1:0]                ctx_open_q;
+  logic [NumContexts-1:0]                ctx_buffer_q;
+  logic [NumContexts-1:0][          1:0] ctx_tx_count_q;
+  logic [NumContexts-1:0][          4:0] ctx_chirp_timeout_q;
+  logic [NumContexts-1:0][          5:0] ctx_frame_timeout_q;
+  logic [NumContexts-1:0][ ChirpWidth:0] ctx_trigger_q;
+  logic [NumContexts-1:0][ ChirpWidth:0] ctx_chirps;
+  logic [NumContexts-1:0]                ctx_parity_q;
+  logic [NumContexts-1:0][ NumLanes-1:0] ctx_eof_q;
+  logic [NumContexts-1:0][SlotWidth-1:0] ctx_base_q;
+  logic [  SlotWidth-1:0]                next_base_q;
+  logic                                  newest_q;
+  logic                                  newest_valid_q;
+  logic                                  load;
+  logic                                  take_ctx;
+  logic                                  trigger_counted;
 
   assign take_ctx = ctx_open_q[0];
   assign load = frame_start && !(&ctx_open_q) &&
@@ -178,30 +175,37 @@ module hr_aligner_formal
         ctx_trigger_q[newest_q] <= ctx_trigger_q[newest_q] + 1'b1;
       end
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
+`ifdef HR_FORMAL_FREE_READOUT
+        // Close on the readout's frame end, which comes no later than the lanes' markers
+        if (ctx_end && ctx_end_ctx == ContextWidth'(ctx)) begin
+          ctx_eof_q[ctx] <= '1;
+        end
+`else
         for (int lane = 0; lane < NumLanes; lane++) begin
           if (lane_valid[lane] && lane_ready[lane] && lane_data[lane].kind == LaneEndFrame &&
               lane_data[lane].ctx == ContextWidth'(ctx)) begin
             ctx_eof_q[ctx][lane] <= 1'b1;
           end
         end
+`endif
         if (eof_go[ctx] && ctx_open_q[ctx] && (&ctx_eof_q[ctx])) begin
           ctx_open_q[ctx] <= 1'b0;
         end
       end
       if (load) begin
-        ctx_open_q[take_ctx]          <= 1'b1;
-        ctx_buffer_q[take_ctx]        <= open_buffer;
-        ctx_tx_count_q[take_ctx]      <= open_tx_count;
+        ctx_open_q[take_ctx] <= 1'b1;
+        ctx_buffer_q[take_ctx] <= open_buffer;
+        ctx_tx_count_q[take_ctx] <= open_tx_count;
         ctx_chirp_timeout_q[take_ctx] <= open_chirp_timeout;
         ctx_frame_timeout_q[take_ctx] <= open_frame_timeout;
-        ctx_trigger_q[take_ctx]       <= (ChirpWidth + 1)'(trigger);
-        ctx_parity_q[take_ctx]        <= !ctx_parity_q[take_ctx];
-        ctx_eof_q[take_ctx]           <= '0;
-        ctx_open_pulse_q[take_ctx]    <= 1'b1;
-        ctx_base_q[take_ctx]          <= next_base_q;
-        next_base_q                   <= chirp_slot(next_base_q, 3'(open_tx_count) << DopplerLog2);
-        newest_q                      <= take_ctx;
-        newest_valid_q                <= 1'b1;
+        ctx_trigger_q[take_ctx] <= (ChirpWidth + 1)'(trigger);
+        ctx_parity_q[take_ctx] <= !ctx_parity_q[take_ctx];
+        ctx_eof_q[take_ctx] <= '0;
+        ctx_open_pulse_q[take_ctx] <= 1'b1;
+        ctx_base_q[take_ctx] <= next_base_q;
+        next_base_q <= chirp_slot(next_base_q, ChirpWidth'(open_tx_count) << DopplerLog2);
+        newest_q <= take_ctx;
+        newest_valid_q <= 1'b1;
       end
     end
   end
@@ -215,64 +219,109 @@ module hr_aligner_formal
       ctx_info[ctx].cube_tag           = ctx_buffer_q[ctx] ? TagCubeB : TagCubeA;
       ctx_info[ctx].desc.tx_count      = TxWidth'(ctx_tx_count_q[ctx]);
       ctx_info[ctx].desc.log2_doppler  = Log2LenWidth'(DopplerLog2);
-      ctx_info[ctx].desc.log2_samples  = Log2LenWidth'($clog2(Samples));
+      ctx_info[ctx].desc.log2_samples  = Log2LenWidth'(Log2Samples);
       ctx_info[ctx].desc.chirp_timeout = 20'(ctx_chirp_timeout_q[ctx]);
       ctx_info[ctx].desc.frame_timeout = 24'(ctx_frame_timeout_q[ctx]);
     end
   end
 
-  // Fragment stream state of every port
-  logic [NUM_MMIC-1:0]                                   held_q;
-  frag_beat_t [NUM_MMIC-1:0]                             held_beat_q;
-  logic [NUM_MMIC-1:0]                                   in_frag_q;
-  logic [NUM_MMIC-1:0][CountWidth-1:0]                   payload_q;
-  tag_t [NUM_MMIC-1:0]                                   frag_tag_q;
-  logic [NUM_MMIC-1:0][NumContexts-1:0]                  has_last_q;
-  logic [NUM_MMIC-1:0][NumContexts-1:0][ChirpWidth-1:0]  last_chirp_q;
-  logic [NUM_MMIC-1:0]                                   beat_fire;
+  // Line cycle counter for the stamps
+  // It counts in the deadline width only, which no bound below comes near wrapping.
+  logic [DeadlineWidth-1:0] time_q;
 
-  // Drive beats from the choices, with the tag as payload
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_q <= '0;
+    end else begin
+      time_q <= time_q + 1'b1;
+    end
+  end
+
+  // Fragment stream state of every port
+  logic       [    NUM_MMIC-1:0]                                  held_q;
+  frag_beat_t [    NUM_MMIC-1:0]                                  held_beat_q;
+  logic       [    NUM_MMIC-1:0]                                  in_frag_q;
+  logic       [    NUM_MMIC-1:0][ CountWidth-1:0]                 payload_q;
+  logic       [    NUM_MMIC-1:0][NumContexts-1:0]                 has_last_q;
+  logic       [    NUM_MMIC-1:0][NumContexts-1:0][ChirpWidth-1:0] last_chirp_q;
+  logic       [    NUM_MMIC-1:0]                                  beat_fire;
+
+  // Watched fragment
+  // One accepted header is picked at will. Its payload carries a 1 in bit 0 of every sample and
+  // every other payload carries 0, so the ring and lanes can be followed with one bit per sample.
+  logic                                                           watch_valid_q;
+  logic       [ContextWidth-1:0]                                  watch_ctx_q;
+  logic       [  ChirpWidth-1:0]                                  watch_chirp_q;
+  logic       [   MmicWidth-1:0]                                  watch_mmic_q;
+  logic                                                           watch_in_frag_q;
+  logic                                                           watch_live_q;
+  logic       [    NUM_MMIC-1:0]                                  watch_take;
+
+  always_comb begin
+    watch_take = '0;
+    for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+      if (!watch_valid_q && watch_pick[mmic] && beat_fire[mmic] && frag_beat[mmic].kind == BeatHeader &&
+          watch_take == '0) begin
+        watch_take[mmic] = 1'b1;
+      end
+    end
+  end
+
+  // Drive beats from the choices, with the watched bit as payload
   always_comb begin
     for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
-      frag_beat[mmic]      = frag_choice[mmic];
+      frag_beat[mmic]      = held_q[mmic] ? held_beat_q[mmic] : frag_choice[mmic];
       frag_beat[mmic].data = '0;
-      if (frag_choice[mmic].kind == BeatPayload) begin
+      if (frag_beat[mmic].kind == BeatPayload && watch_in_frag_q && watch_mmic_q == MmicWidth'(mmic)) begin
         for (int rx = 0; rx < RxPerMmic; rx++) begin
-          frag_beat[mmic].data[rx*32+:TagWidth] = frag_tag_q[mmic];
+          frag_beat[mmic].data[rx*32] = 1'b1;
         end
       end
+`ifdef HR_FORMAL_DEADLINE
+      // Stamp each beat with the cycle it was first offered, as the ingress would
+      if (!held_q[mmic]) begin
+        frag_beat[mmic].stamp = StampWidth'(time_q);
+      end
+      frag_oldest_stamp[mmic] = frag_valid[mmic] ? frag_beat[mmic].stamp : StampWidth'(time_q);
+`else
+      // Leave stamps free, which makes every deadline decision free
+      frag_oldest_stamp[mmic] = oldest_choice[mmic];
+`endif
       beat_fire[mmic] = frag_valid[mmic] && frag_ready[mmic];
     end
   end
 
   // Assume legal streams as the ingress checkers deliver them
+  // The order proof cuts the ports off the builder, so it needs no stream rules.
+`ifndef HR_FORMAL_ORDER
   always_comb begin
     for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
       if (held_q[mmic]) begin
-        assume (frag_valid[mmic] && frag_beat[mmic] == held_beat_q[mmic]);
+        assume (frag_valid[mmic]);
       end
       if (frag_valid[mmic]) begin
-        assume (frag_choice[mmic].kind != beat_kind_e'(2'd3));
+        assume (frag_beat[mmic].kind != beat_kind_e'(2'd3));
         if (!in_frag_q[mmic]) begin
-          assume (frag_choice[mmic].kind == BeatHeader);
+          assume (frag_beat[mmic].kind == BeatHeader);
         end else begin
-          assume (frag_choice[mmic].kind != BeatHeader);
+          assume (frag_beat[mmic].kind != BeatHeader);
         end
-        if (frag_choice[mmic].kind == BeatPayload) begin
+        if (frag_beat[mmic].kind == BeatPayload) begin
           assume (payload_q[mmic] < CountWidth'(Samples));
         end
-        if (frag_choice[mmic].kind == BeatTrailer && frag_choice[mmic].good) begin
+        if (frag_beat[mmic].kind == BeatTrailer && frag_beat[mmic].good) begin
           assume (payload_q[mmic] == CountWidth'(Samples));
         end
-        if (frag_choice[mmic].kind == BeatHeader && !held_q[mmic]) begin
-          assume (ctx_open_q[frag_choice[mmic].ctx] && !ctx_open_pulse_q[frag_choice[mmic].ctx]);
-          assume ((ChirpWidth + 1)'(frag_choice[mmic].chirp) < ctx_trigger_q[frag_choice[mmic].ctx]);
-          assume (!has_last_q[mmic][frag_choice[mmic].ctx] ||
-                  frag_choice[mmic].chirp > last_chirp_q[mmic][frag_choice[mmic].ctx]);
+        if (frag_beat[mmic].kind == BeatHeader && !held_q[mmic]) begin
+          assume (ctx_open_q[frag_beat[mmic].ctx] && !ctx_open_pulse_q[frag_beat[mmic].ctx]);
+          assume ((ChirpWidth + 1)'(frag_beat[mmic].chirp) < ctx_trigger_q[frag_beat[mmic].ctx]);
+          assume (!has_last_q[mmic][frag_beat[mmic].ctx] ||
+                  frag_beat[mmic].chirp > last_chirp_q[mmic][frag_beat[mmic].ctx]);
         end
       end
     end
   end
+`endif
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,57 +357,53 @@ module hr_aligner_formal
       held_beat_q[mmic] <= frag_beat[mmic];
       if (beat_fire[mmic] && frag_beat[mmic].kind == BeatHeader) begin
         last_chirp_q[mmic][frag_beat[mmic].ctx] <= frag_beat[mmic].chirp;
-        frag_tag_q[mmic] <= '{
-            mmic: 1'(mmic),
-            ctx: frag_beat[mmic].ctx,
-            parity: ctx_parity_q[frag_beat[mmic].ctx],
-            chirp: frag_beat[mmic].chirp[ChirpTagWidth-1:0]
-        };
       end
     end
   end
 
   hr_aligner #(
-      .NUM_MMIC     (NUM_MMIC),
-      .RANGE_LEN_MAX(RANGE_LEN_MAX)
+      .NUM_MMIC      (NUM_MMIC),
+      .RANGE_LEN_MAX (RANGE_LEN_MAX),
+      .DEADLINE_WIDTH(DeadlineWidth)
   ) u_aligner (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .discard         (1'b0),
-      .ctx_info        (ctx_info),
-      .ctx_open_pulse  (ctx_open_pulse_q),
-      .chirp_trigger   (chirp_trigger_q),
-      .frag_valid      (frag_valid),
-      .frag_ready      (frag_ready),
-      .frag_beat       (frag_beat),
-      .lane_valid      (lane_valid),
-      .lane_ready      (lane_ready),
-      .lane_data       (lane_data),
-      .map_write_valid (map_write_valid),
-      .map_write_buffer(map_write_buffer),
-      .map_write_chirp (map_write_chirp),
-      .map_write_bits  (map_write_bits),
-      .map_limit_valid (map_limit_valid),
-      .map_limit_buffer(map_limit_buffer),
-      .map_limit_chirps(map_limit_chirps),
-      .chirp_closed    (chirp_closed),
-      .chirp_missing   (chirp_missing),
-      .chirp_empty     (chirp_empty),
-      .missing_count   (missing_count),
-      .chirp_ctx       (chirp_ctx),
-      .late_fragment   (late_fragment),
-      .late_ctx        (late_ctx),
-      .ctx_end         (ctx_end),
-      .ctx_end_ctx     (ctx_end_ctx),
-      .skew_shift      ('0),
-      .offset_valid    (offset_valid),
-      .offset_ctx      (offset_ctx),
-      .offset_joined   (offset_joined),
-      .offset          (offset),
-      .read_index      ('0),
-      .arrival_data    (arrival_data),
-      .histogram_data  (histogram_data),
-      .arrival_pointer (arrival_pointer)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .discard          (1'b0),
+      .ctx_info         (ctx_info),
+      .ctx_open_pulse   (ctx_open_pulse_q),
+      .chirp_trigger    (chirp_trigger_q),
+      .frag_valid       (frag_valid),
+      .frag_ready       (frag_ready),
+      .frag_beat        (frag_beat),
+      .frag_oldest_stamp(frag_oldest_stamp),
+      .lane_valid       (lane_valid),
+      .lane_ready       (lane_ready),
+      .lane_data        (lane_data),
+      .map_write_valid  (map_write_valid),
+      .map_write_buffer (map_write_buffer),
+      .map_write_chirp  (map_write_chirp),
+      .map_write_bits   (map_write_bits),
+      .map_limit_valid  (map_limit_valid),
+      .map_limit_buffer (map_limit_buffer),
+      .map_limit_chirps (map_limit_chirps),
+      .chirp_closed     (chirp_closed),
+      .chirp_missing    (chirp_missing),
+      .chirp_empty      (chirp_empty),
+      .missing_count    (missing_count),
+      .chirp_ctx        (chirp_ctx),
+      .late_fragment    (late_fragment),
+      .late_ctx         (late_ctx),
+      .ctx_end          (ctx_end),
+      .ctx_end_ctx      (ctx_end_ctx),
+      .skew_shift       ('0),
+      .offset_valid     (offset_valid),
+      .offset_ctx       (offset_ctx),
+      .offset_joined    (offset_joined),
+      .offset           (offset),
+      .read_index       ('0),
+      .arrival_data     (arrival_data),
+      .histogram_data   (histogram_data),
+      .arrival_pointer  (arrival_pointer)
   );
 
   // Shadow of the map writes of every context
@@ -386,63 +431,91 @@ module hr_aligner_formal
     end
   end
 
-  // Shadow of the watched chirp and MMIC in every context
-  // A fragment counts as delivered once its trailer is taken with N payload beats and a good
-  // flag. Its age counts the cycles since then.
-  logic [NumContexts-1:0]               watch_header_q;
-  logic [NumContexts-1:0]               watch_delivered_q;
-  logic [NumContexts-1:0][AgeWidth-1:0] watch_age_q;
-  logic [NumContexts-1:0][         1:0] watch_writes_q;
-  logic                                 watch_in_frag_q;
-  logic                                 watch_ctx_q;
-  logic                                 watch_header_fire;
+  // Follow the watched fragment until its frame's context opens again
+  // It counts as delivered once its trailer is taken with N payload beats and a good flag.
+  logic                               watch_delivered_q;
+  logic [         1:0]                watch_writes_q;
+  logic                               watch_received_q;
+  logic                               watch_write;
+  logic [NumLanes-1:0][ItemWidth-1:0] watch_items_q;
+  logic                               watch_trailer;
 
-  assign watch_header_fire = beat_fire[watch_mmic_q] &&
-      frag_beat[watch_mmic_q].kind == BeatHeader &&
-      frag_beat[watch_mmic_q].chirp == ChirpWidth'(watch_chirp_q);
+  assign watch_write = watch_live_q && map_write_valid && chirp_ctx == watch_ctx_q &&
+      map_write_chirp == watch_chirp_q;
+  assign watch_trailer = watch_in_frag_q && beat_fire[watch_mmic_q] &&
+      frag_beat[watch_mmic_q].kind == BeatTrailer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      watch_header_q    <= '0;
-      watch_delivered_q <= '0;
-      watch_age_q       <= '0;
-      watch_writes_q    <= '0;
+      watch_valid_q     <= 1'b0;
+      watch_live_q      <= 1'b0;
       watch_in_frag_q   <= 1'b0;
-      watch_ctx_q       <= 1'b0;
+      watch_delivered_q <= 1'b0;
+      watch_writes_q    <= '0;
+      watch_received_q  <= 1'b0;
+      watch_ctx_q       <= '0;
+      watch_chirp_q     <= '0;
+      watch_mmic_q      <= '0;
     end else begin
-      if (watch_header_fire) begin
-        watch_in_frag_q <= 1'b1;
-        watch_ctx_q     <= frag_beat[watch_mmic_q].ctx;
-      end else if (beat_fire[watch_mmic_q] && frag_beat[watch_mmic_q].kind == BeatTrailer) begin
-        watch_in_frag_q <= 1'b0;
+      for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+        if (watch_take[mmic]) begin
+          watch_valid_q   <= 1'b1;
+          watch_live_q    <= 1'b1;
+          watch_in_frag_q <= 1'b1;
+          watch_ctx_q     <= frag_beat[mmic].ctx;
+          watch_chirp_q   <= frag_beat[mmic].chirp;
+          watch_mmic_q    <= MmicWidth'(mmic);
+        end
       end
-      for (int ctx = 0; ctx < NumContexts; ctx++) begin
-        if (ctx_open_pulse_q[ctx]) begin
-          watch_header_q[ctx]    <= 1'b0;
-          watch_delivered_q[ctx] <= 1'b0;
-          watch_age_q[ctx]       <= '0;
-          watch_writes_q[ctx]    <= '0;
-        end else begin
-          if (watch_header_fire && frag_beat[watch_mmic_q].ctx == ContextWidth'(ctx)) begin
-            watch_header_q[ctx] <= 1'b1;
-          end
-          if (watch_in_frag_q && watch_ctx_q == ctx && beat_fire[watch_mmic_q] &&
-              frag_beat[watch_mmic_q].kind == BeatTrailer && frag_beat[watch_mmic_q].good) begin
-            watch_delivered_q[ctx] <= 1'b1;
-          end
-          if (watch_delivered_q[ctx] && watch_age_q[ctx] != '1) begin
-            watch_age_q[ctx] <= watch_age_q[ctx] + 1'b1;
-          end
-          if (map_write_valid && chirp_ctx == ContextWidth'(ctx) &&
-              map_write_chirp == ChirpWidth'(watch_chirp_q) && watch_writes_q[ctx] != '1) begin
-            watch_writes_q[ctx] <= watch_writes_q[ctx] + 1'b1;
-          end
+      if (watch_trailer) begin
+        watch_in_frag_q <= 1'b0;
+        if (frag_beat[watch_mmic_q].good && payload_q[watch_mmic_q] == CountWidth'(Samples)) begin
+          watch_delivered_q <= 1'b1;
+        end
+      end
+      if (watch_write) begin
+        if (watch_writes_q != '1) begin
+          watch_writes_q <= watch_writes_q + 1'b1;
+        end
+        watch_received_q <= map_write_bits[watch_mmic_q];
+      end
+      if (watch_live_q && ctx_open_pulse_q[watch_ctx_q]) begin
+        watch_live_q <= 1'b0;
+      end
+    end
+  end
+
+  // Lane items against the watched fragment
+  logic [NumLanes-1:0] item_fire;
+  logic [NumLanes-1:0] item_watched;
+  logic [NumLanes-1:0] item_bit;
+  logic [NumLanes-1:0] item_past_watch;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      item_fire[lane] = lane_valid[lane] && lane_ready[lane];
+      item_bit[lane] = lane_data[lane].sample.i[0];
+      item_watched[lane] = watch_live_q && lane_data[lane].kind == LaneSample &&
+          lane_data[lane].ctx == watch_ctx_q && lane_data[lane].chirp == watch_chirp_q &&
+          MmicWidth'(lane_data[lane].rx / RxWidth'(RxPerMmic)) == watch_mmic_q;
+      item_past_watch[lane] = watch_live_q && lane_data[lane].ctx == watch_ctx_q &&
+          (lane_data[lane].kind == LaneEndFrame || lane_data[lane].chirp > watch_chirp_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_items_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (item_fire[lane] && item_watched[lane] && watch_items_q[lane] != '1) begin
+          watch_items_q[lane] <= watch_items_q[lane] + 1'b1;
         end
       end
     end
   end
 
-`ifdef HR_FORMAL_MAP
+`ifdef HR_FORMAL_ORDER
   // Record every chirp of a frame once, in order, and only while its context is open
   always_ff @(posedge clk) begin
     if (rst_n && map_write_valid) begin
@@ -460,64 +533,189 @@ module hr_aligner_formal
       assert (next_write_q[ctx_end_ctx] == ctx_chirps[ctx_end_ctx]);
     end
   end
+`endif
 
-  // Record the watched fragment once, as received only when it was delivered
+`ifdef HR_FORMAL_RECEIVED
+  // Record the watched fragment as received only when it was delivered whole and good
+  // That each chirp is recorded exactly once is the order task's property.
   always_ff @(posedge clk) begin
-    if (rst_n) begin
-      for (int ctx = 0; ctx < NumContexts; ctx++) begin
-        assert (watch_writes_q[ctx] <= 2'd1);
-        if (ended_q[ctx] && !ctx_open_pulse_q[ctx] && ctx_chirps[ctx] > (ChirpWidth + 1)'(watch_chirp_q)) begin
-          assert (watch_writes_q[ctx] == 2'd1);
-        end
-      end
-      if (map_write_valid && map_write_chirp == ChirpWidth'(watch_chirp_q)) begin
-        if (map_write_bits[watch_mmic_q]) begin
-          assert (watch_delivered_q[chirp_ctx]);
-        end
-        if (watch_delivered_q[chirp_ctx] && watch_age_q[chirp_ctx] >= AgeWidth'(8)) begin
-          assert (map_write_bits[watch_mmic_q]);
-        end
+    if (rst_n && watch_live_q) begin
+      assert (watch_writes_q <= 2'd1);
+      if (watch_write && map_write_bits[watch_mmic_q]) begin
+        assert (watch_delivered_q);
       end
     end
   end
-
 `endif
 
 `ifdef HR_FORMAL_RING
-  // Write each fragment only into its own chirp's slot, before that chirp is recorded
-  typedef logic [BankAddrWidth-1:0] bank_address_t;
-
-  bank_address_t [NUM_MMIC-1:0] bank_address;
-  tag_t          [NUM_MMIC-1:0] bank_tag;
-
-  always_comb begin
-    for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
-      bank_address[mmic] = u_aligner.port_bank_address[mmic];
-      bank_tag[mmic]     = u_aligner.port_bank_data[mmic][TagWidth-1:0];
-    end
-  end
-
+  // Write the watched samples only into the watched chirp's slot, before that chirp is recorded
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
-        if (u_aligner.port_bank_write[mmic]) begin
-          assert (bank_tag[mmic].mmic == 1'(mmic));
-          assert (bank_tag[mmic].parity == ctx_parity_q[bank_tag[mmic].ctx]);
-          assert (bank_address[mmic][BankAddrWidth-1-:SlotWidth] ==
-                  chirp_slot(ctx_base_q[bank_tag[mmic].ctx], bank_tag[mmic].chirp));
-          assert (next_write_q[bank_tag[mmic].ctx] <= (ChirpWidth + 1)'(bank_tag[mmic].chirp));
+        if (u_aligner.port_bank_write[mmic] && u_aligner.port_bank_data[mmic][0]) begin
+          assert (watch_live_q && watch_mmic_q == MmicWidth'(mmic));
+          assert (u_aligner.port_bank_address[mmic][BankAddrWidth-1-:SlotWidth] == chirp_slot(
+              ctx_base_q[watch_ctx_q], watch_chirp_q
+          ));
+          assert (next_write_q[watch_ctx_q] <= (ChirpWidth + 1)'(watch_chirp_q));
         end
       end
     end
   end
 `endif
 
-  // Reach a frame end, a received fragment and a ring write
+`ifdef HR_FORMAL_LANE
+  // Read the watched samples out exactly where they belong, and only once it was recorded received
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (item_fire[lane] && lane_data[lane].kind == LaneSample) begin
+          assert (item_bit[lane] == item_watched[lane]);
+          if (item_watched[lane]) begin
+            assert (watch_writes_q == 2'd1 && watch_received_q);
+          end
+        end
+        if (item_fire[lane] && item_past_watch[lane] &&
+            (lane == int'(watch_mmic_q) / MmicPerLane)) begin
+          assert (watch_items_q[lane] ==
+                  (watch_received_q ? ItemWidth'(RxPerMmic * Samples) : ItemWidth'(0)));
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef HR_FORMAL_DEADLINE
+  // Hold the checked chirp and MMIC
+  logic [  ChirpWidth-1:0] deadline_chirp_q;
+  logic [ContextWidth-1:0] deadline_ctx_q;
+  logic [   MmicWidth-1:0] deadline_mmic_q;
+
+  always_ff @(posedge clk) begin
+    deadline_chirp_q <= deadline_chirp;
+    deadline_ctx_q   <= deadline_ctx;
+    deadline_mmic_q  <= deadline_mmic;
+  end
+
+  always_comb begin
+    assume (deadline_mmic < MmicWidth'(NUM_MMIC));
+    if (!init_q) begin
+      assume (deadline_chirp == deadline_chirp_q && deadline_ctx == deadline_ctx_q &&
+              deadline_mmic == deadline_mmic_q);
+    end
+  end
+
+  // Earliest header stamp of the checked chirp or a later one in the sequence
+  // Every frame in the checked context starts over.
+  logic                     first_valid_q;
+  logic [DeadlineWidth-1:0] first_stamp_q;
+  logic [     NUM_MMIC-1:0] counts;
+
+  always_comb begin
+    for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+      counts[mmic] = beat_fire[mmic] && frag_beat[mmic].kind == BeatHeader &&
+          ((frag_beat[mmic].ctx == deadline_ctx_q && frag_beat[mmic].chirp >= deadline_chirp_q) ||
+           (frag_beat[mmic].ctx != deadline_ctx_q && frag_beat[mmic].ctx == newest_q));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid_q <= 1'b0;
+      first_stamp_q <= '0;
+    end else if (ctx_open_pulse_q[deadline_ctx_q]) begin
+      first_valid_q <= 1'b0;
+    end else begin
+      for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+        if (counts[mmic] && (!first_valid_q || stamp_before(
+                DeadlineWidth'(frag_beat[mmic].stamp), first_stamp_q
+            ))) begin
+          first_valid_q <= 1'b1;
+          first_stamp_q <= DeadlineWidth'(frag_beat[mmic].stamp);
+        end
+      end
+    end
+  end
+
+  // Follow the checked fragment on its own port
+  logic                           checked_in_frag_q;
+  logic                           checked_delivered_q;
+  logic       [DeadlineWidth-1:0] checked_trailer_q;
+  frag_beat_t                     checked_beat;
+  logic                           checked_fire;
+
+  assign checked_beat = frag_beat[deadline_mmic_q];
+  assign checked_fire = beat_fire[deadline_mmic_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checked_in_frag_q   <= 1'b0;
+      checked_delivered_q <= 1'b0;
+      checked_trailer_q   <= '0;
+    end else begin
+      if (ctx_open_pulse_q[deadline_ctx_q]) begin
+        checked_delivered_q <= 1'b0;
+      end
+      if (checked_fire && checked_beat.kind == BeatHeader) begin
+        checked_in_frag_q <= checked_beat.ctx == deadline_ctx_q && checked_beat.chirp == deadline_chirp_q;
+      end else if (checked_fire && checked_beat.kind == BeatTrailer) begin
+        checked_in_frag_q <= 1'b0;
+        if (checked_in_frag_q && checked_beat.good &&
+            payload_q[deadline_mmic_q] == CountWidth'(Samples)) begin
+          checked_delivered_q <= 1'b1;
+          checked_trailer_q   <= DeadlineWidth'(checked_beat.stamp);
+        end
+      end
+    end
+  end
+
+  // Register the close cause for the map write that follows it
+  logic close_cut_q;
+  logic close_timer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_cut_q   <= 1'b0;
+      close_timer_q <= 1'b0;
+    end else if (u_aligner.u_builder.close_fire) begin
+      close_cut_q <= u_aligner.u_builder.force_close ||
+          u_aligner.u_builder.frame_expired_q[u_aligner.u_builder.cur_ctx_q] ||
+          !u_aligner.u_builder.close_opened;
+      close_timer_q <= !(&u_aligner.u_builder.ended_q[u_aligner.u_builder.close_slot_q]);
+    end
+  end
+
+  // Decide the checked fragment on its trailer stamp when its chirp closes by its deadline
+  logic checked_write;
+  logic [DeadlineWidth-1:0] checked_deadline;
+
+  assign checked_write = map_write_valid && chirp_ctx == deadline_ctx_q &&
+      map_write_chirp == deadline_chirp_q && !close_cut_q;
+  assign checked_deadline = first_stamp_q + DeadlineWidth'(ctx_chirp_timeout_q[deadline_ctx_q]);
+
+  always_ff @(posedge clk) begin
+    if (rst_n && checked_write) begin
+      assert (map_write_bits[deadline_mmic_q] ==
+              (checked_delivered_q && first_valid_q &&
+               stamp_before(checked_trailer_q, checked_deadline)));
+    end
+  end
+
+  // Reach both outcomes of a chirp closed by its deadline with the checked fragment delivered
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (checked_write && checked_delivered_q && map_write_bits[deadline_mmic_q] && close_timer_q);
+      cover (checked_write && checked_delivered_q && !map_write_bits[deadline_mmic_q]);
+    end
+  end
+`endif
+
+  // Reach a frame end and a received fragment
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (ctx_end);
-      cover (map_write_valid && map_write_bits[watch_mmic_q] && map_write_chirp == ChirpWidth'(watch_chirp_q));
-      cover (u_aligner.port_bank_write[1]);
+      cover (watch_write && map_write_bits[watch_mmic_q]);
     end
   end
 

@@ -6,6 +6,7 @@ module hr_aligner
 #(
     parameter  int unsigned NUM_MMIC        = hr_pkg::NumMmic,
     parameter  int unsigned RANGE_LEN_MAX   = hr_pkg::RangeLenMax,
+    parameter  int unsigned DEADLINE_WIDTH  = hr_pkg::StampWidth,
     localparam int unsigned ShiftWidth      = 5,
     localparam int unsigned ReadIndexWidth  = 4,
     localparam int unsigned LogPointerWidth = 5
@@ -157,7 +158,8 @@ module hr_aligner
   end
 
   hr_aligner_builder #(
-      .NUM_MMIC(NUM_MMIC)
+      .NUM_MMIC      (NUM_MMIC),
+      .DEADLINE_WIDTH(DEADLINE_WIDTH)
   ) u_builder (
       .clk                      (clk),
       .rst_n                    (rst_n),

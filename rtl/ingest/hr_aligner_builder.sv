@@ -4,7 +4,8 @@ module hr_aligner_builder
   import hr_pkg::*;
   import hr_aligner_pkg::*;
 #(
-    parameter int unsigned NUM_MMIC = hr_pkg::NumMmic
+    parameter int unsigned NUM_MMIC       = hr_pkg::NumMmic,
+    parameter int unsigned DEADLINE_WIDTH = hr_pkg::StampWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -75,80 +76,81 @@ module hr_aligner_builder
   localparam int unsigned MaskWidth = NUM_MMIC;
 
   // Context copies taken at frame start
-  logic      [   NumContexts-1:0][       ChirpWidth:0]                 ctx_chirps_q;
-  logic      [   NumContexts-1:0][     ChirpWidth-1:0]                 ctx_last_q;
-  logic      [   NumContexts-1:0][ChirpTimerWidth-1:0]                 ctx_chirp_timeout_q;
-  logic      [   NumContexts-1:0][FrameTimerWidth-1:0]                 ctx_frame_timeout_q;
-  logic      [   NumContexts-1:0]                                      ctx_buffer_q;
-  logic      [   NumContexts-1:0][FrameTimerWidth-1:0]                 frame_timer_q;
-  logic      [   NumContexts-1:0]                                      frame_expired_q;
-  logic      [   NumContexts-1:0][       ChirpWidth:0]                 open_chirps;
-  logic      [   NumContexts-1:0]                                      open_buffer;
-  logic      [   NumContexts-1:0]                                      trigger_restart;
+  logic      [   NumContexts-1:0][       ChirpWidth:0]                     ctx_chirps_q;
+  logic      [   NumContexts-1:0][     ChirpWidth-1:0]                     ctx_last_q;
+  logic      [   NumContexts-1:0][ChirpTimerWidth-1:0]                     ctx_chirp_timeout_q;
+  logic      [   NumContexts-1:0][FrameTimerWidth-1:0]                     ctx_frame_timeout_q;
+  logic      [   NumContexts-1:0]                                          ctx_buffer_q;
+  logic      [   NumContexts-1:0][FrameTimerWidth-1:0]                     frame_timer_q;
+  logic      [   NumContexts-1:0]                                          frame_expired_q;
+  logic      [   NumContexts-1:0][       ChirpWidth:0]                     open_chirps;
+  logic      [   NumContexts-1:0]                                          open_buffer;
+  logic      [   NumContexts-1:0]                                          trigger_restart;
 
   // Frame order
-  logic                                                                cur_valid_q;
-  logic      [  ContextWidth-1:0]                                      cur_ctx_q;
-  logic                                                                next_valid_q;
-  logic      [  ContextWidth-1:0]                                      next_ctx_q;
-  logic                                                                newest_valid_q;
-  logic      [  ContextWidth-1:0]                                      newest_ctx_q;
-  logic                                                                cur_valid_after;
+  logic                                                                    cur_valid_q;
+  logic      [  ContextWidth-1:0]                                          cur_ctx_q;
+  logic                                                                    next_valid_q;
+  logic      [  ContextWidth-1:0]                                          next_ctx_q;
+  logic                                                                    newest_valid_q;
+  logic      [  ContextWidth-1:0]                                          newest_ctx_q;
+  logic                                                                    cur_valid_after;
 
   // Oldest unclosed chirp and the open window behind it
-  logic      [    ChirpWidth-1:0]                                      close_chirp_q;
-  logic      [     SlotWidth-1:0]                                      close_slot_q;
-  logic      [OpenCountWidth-1:0]                                      open_count_q;
+  logic      [    ChirpWidth-1:0]                                          close_chirp_q;
+  logic      [     SlotWidth-1:0]                                          close_slot_q;
+  logic      [OpenCountWidth-1:0]                                          open_count_q;
 
   // Slot state
-  logic      [     RingSlots-1:0]                                      slot_busy_q;
-  logic      [     RingSlots-1:0]                                      slot_open_q;
-  logic      [     RingSlots-1:0][      MaskWidth-1:0]                 seen_q;
-  logic      [     RingSlots-1:0][      MaskWidth-1:0]                 ended_q;
-  logic      [     RingSlots-1:0][      MaskWidth-1:0]                 good_q;
-  logic      [     RingSlots-1:0][     StampWidth-1:0]                 deadline_q;
-  logic      [     RingSlots-1:0][       NUM_MMIC-1:0][StampWidth-1:0] end_stamp_q;
-  logic      [     RingSlots-1:0][   ContextWidth-1:0]                 slot_ctx_q;
-  logic      [     RingSlots-1:0][       NUM_MMIC-1:0][StampWidth-1:0] slot_stamp_q;
+  logic      [     RingSlots-1:0]                                          slot_busy_q;
+  logic      [     RingSlots-1:0]                                          slot_open_q;
+  logic      [     RingSlots-1:0][      MaskWidth-1:0]                     seen_q;
+  logic      [     RingSlots-1:0][      MaskWidth-1:0]                     ended_q;
+  logic      [     RingSlots-1:0][      MaskWidth-1:0]                     good_q;
+  logic      [     RingSlots-1:0][ DEADLINE_WIDTH-1:0]                     deadline_q;
+  logic      [     RingSlots-1:0][       NUM_MMIC-1:0][DEADLINE_WIDTH-1:0] end_stamp_q;
+  logic      [     RingSlots-1:0][   ContextWidth-1:0]                     slot_ctx_q;
+  logic      [     RingSlots-1:0][       NUM_MMIC-1:0][    StampWidth-1:0] slot_stamp_q;
 
   // Pending header requests
-  logic      [      NUM_MMIC-1:0]                                      pend_q;
-  distance_t [      NUM_MMIC-1:0]                                      dist_q;
-  logic      [      NUM_MMIC-1:0][   ContextWidth-1:0]                 pend_ctx_q;
-  logic      [      NUM_MMIC-1:0][     StampWidth-1:0]                 pend_stamp_q;
-  logic      [      NUM_MMIC-1:0][    NumContexts-1:0][StampWidth-1:0] pend_deadline_q;
-  logic      [      NUM_MMIC-1:0]                                      dist_negative;
-  logic      [      NUM_MMIC-1:0]                                      dist_in_window;
-  logic      [      NUM_MMIC-1:0][      SlotWidth-1:0]                 dist_slot;
-  logic      [      NUM_MMIC-1:0]                                      decide_accept;
-  logic      [      NUM_MMIC-1:0]                                      decide_late;
-  logic      [      NUM_MMIC-1:0]                                      wants_force;
-  logic      [      NUM_MMIC-1:0]                                      wants_open;
+  logic      [      NUM_MMIC-1:0]                                          pend_q;
+  distance_t [      NUM_MMIC-1:0]                                          dist_q;
+  logic      [      NUM_MMIC-1:0][   ContextWidth-1:0]                     pend_ctx_q;
+  logic      [      NUM_MMIC-1:0][     StampWidth-1:0]                     pend_stamp_q;
+  logic      [      NUM_MMIC-1:0][    NumContexts-1:0][DEADLINE_WIDTH-1:0] pend_deadline_q;
+  logic      [      NUM_MMIC-1:0]                                          dist_negative;
+  logic      [      NUM_MMIC-1:0]                                          dist_in_window;
+  logic      [      NUM_MMIC-1:0][      SlotWidth-1:0]                     dist_slot;
+  logic      [      NUM_MMIC-1:0]                                          decide_accept;
+  logic      [      NUM_MMIC-1:0]                                          decide_late;
+  logic      [      NUM_MMIC-1:0]                                          wants_force;
+  logic      [      NUM_MMIC-1:0]                                          wants_open;
 
   // Close and open decisions
-  logic                                                                close_opened;
-  logic                                                                close_want;
-  logic                                                                close_fire;
-  logic                                                                close_last;
-  logic                                                                close_queued;
-  logic                                                                close_untriggered;
-  logic      [     MaskWidth-1:0]                                      close_good;
-  logic      [     MaskWidth-1:0]                                      close_in_time;
-  logic                                                                close_drained;
-  logic                                                                force_close;
-  logic      [      ChirpWidth:0]                                      open_index;
-  logic                                                                open_in_next;
-  logic      [  ContextWidth-1:0]                                      open_ctx;
-  logic                                                                open_exists;
-  logic      [     SlotWidth-1:0]                                      open_slot;
-  logic                                                                open_fire;
+  logic                                                                    close_opened;
+  logic                                                                    close_want;
+  logic                                                                    close_fire;
+  logic                                                                    close_last;
+  logic                                                                    close_queued;
+  logic                                                                    close_untriggered;
+  logic      [     MaskWidth-1:0]                                          close_good;
+  logic      [     MaskWidth-1:0]                                          close_in_time;
+  logic                                                                    close_drained;
+  logic                                                                    force_close;
+  logic      [      ChirpWidth:0]                                          open_index;
+  logic                                                                    open_in_next;
+  logic      [  ContextWidth-1:0]                                          open_ctx;
+  logic                                                                    open_exists;
+  logic      [     SlotWidth-1:0]                                          open_slot;
+  logic                                                                    open_fire;
 
   // Compare stamps modulo the counter wrap
-  function automatic logic stamp_before(input logic [StampWidth-1:0] stamp,
-                                        input logic [StampWidth-1:0] reference);
-    logic [StampWidth-1:0] difference;
+  // Only the low DEADLINE_WIDTH bits take part, which the formal harness narrows.
+  function automatic logic stamp_before(input logic [DEADLINE_WIDTH-1:0] stamp,
+                                        input logic [DEADLINE_WIDTH-1:0] reference);
+    logic [DEADLINE_WIDTH-1:0] difference;
     difference = stamp - reference;
-    return difference[StampWidth-1];
+    return difference[DEADLINE_WIDTH-1];
   endfunction
 
   // Distance of a header's chirp from the oldest unclosed chirp
@@ -263,7 +265,7 @@ module hr_aligner_builder
   always_comb begin
     close_drained = 1'b1;
     for (int port = 0; port < NUM_MMIC; port++) begin
-      if (stamp_before(port_builder_oldest[port], deadline_q[close_slot_q])) begin
+      if (stamp_before(DEADLINE_WIDTH'(port_builder_oldest[port]), deadline_q[close_slot_q])) begin
         close_drained = 1'b0;
       end
     end
@@ -408,7 +410,7 @@ module hr_aligner_builder
     logic [SlotWidth-1:0] distance;
     logic [ContextWidth-1:0] deadline_ctx;
     logic deadline_valid;
-    logic [StampWidth-1:0] deadline_next;
+    logic [DEADLINE_WIDTH-1:0] deadline_next;
 
     assign distance = opening ? SlotWidth'(open_count_q) : slot_distance(SlotWidth'(slot));
     assign deadline_ctx = opening ? open_ctx : slot_ctx_q[slot];
@@ -455,7 +457,7 @@ module hr_aligner_builder
       for (int port = 0; port < NUM_MMIC; port++) begin
         if (slot_open_q[slot] && port_builder_end[port] &&
             port_builder_end_slot[port] == SlotWidth'(slot)) begin
-          end_stamp_q[slot][port] <= port_builder_end_stamp[port];
+          end_stamp_q[slot][port] <= DEADLINE_WIDTH'(port_builder_end_stamp[port]);
         end
       end
     end
@@ -514,8 +516,8 @@ module hr_aligner_builder
         pend_ctx_q[port]   <= port_builder_ctx[port];
         pend_stamp_q[port] <= port_builder_stamp[port];
         for (int ctx = 0; ctx < NumContexts; ctx++) begin
-          pend_deadline_q[port][ctx] <= port_builder_stamp[port] +
-              StampWidth'(ctx_chirp_timeout_q[ctx]);
+          pend_deadline_q[port][ctx] <= DEADLINE_WIDTH'(port_builder_stamp[port]) +
+              DEADLINE_WIDTH'(ctx_chirp_timeout_q[ctx]);
         end
       end
     end
