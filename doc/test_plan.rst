@@ -373,10 +373,13 @@ simulation ``a_write_open`` of ``rtl/sva/hr_aligner_chk.sv`` checks only
 that a ring write goes to an open slot.
 
 The aligner harness (``dv/formal/hr_aligner_formal.sv``) builds ``hr_aligner``
-with ``NUM_MMIC`` = 2, ``RANGE_LEN_MAX`` = 16 and ``N`` = 8, the shortest
-fragment that fills a ring word. A fragment is therefore ten beats (header,
-eight payload beats, trailer), and its end report reaches the event builder
-seven cycles after the trailer. The harness models the ingest contexts of the
+with ``NUM_MMIC`` = 2 and ``RANGE_LEN_MAX`` = 16. The ``ring`` and ``lane``
+tasks run ``N`` = 8, the shortest fragment that fills a ring word, so a
+fragment is ten beats (header, eight payload beats, trailer). The other tasks
+do not look at the ring and run ``N`` = 2, a fragment of four beats, which
+the port never writes into the ring. Both are below the descriptor's
+smallest ``N`` of 16. A fragment's end report reaches the event builder
+seven cycles after its trailer. The harness models the ingest contexts of the
 sequencer: frame starts, trigger counts, a free buffer choice, a chirp
 timeout of 1 to 31 cycles and a frame-end timeout of 1 to 63 cycles chosen
 freely at each frame start, and a context that closes only after its
@@ -404,7 +407,11 @@ value and therefore covering more behaviour than the block has:
 * ``deadline`` stamps each beat with the harness cycle count at its first
   offer, as the ingress does, and passes the oldest stamp held (the beat on
   offer, or the current cycle). It cuts the lanes' side of the readout. One
-  (chirp, MMIC) held over the run is checked in every frame of its context.
+  (chirp, MMIC) held over the run is checked. To reach the close of a good
+  fragment within the bound, this task runs one frame of two chirps with the
+  longest frame-end timeout, so neither a frame-end close nor a close forced
+  by a chirp three places later (both outside the rule) can occur. The chirp
+  timeout stays free.
 
 The sequencer harness (``dv/formal/hr_frame_seq_formal.sv``) leaves every input
 of ``hr_frame_seq`` free, including the descriptor words, the tag readable
@@ -431,54 +438,54 @@ input of the sequencer free.
        marker comes once, after the last chirp is recorded (no duplicate or
        lost record)
      - ``hr_aligner`` (task ``order``)
-     - 2 MMICs, N = 8, frames of 2, 4 or 6 chirps
+     - 2 MMICs, N = 2, frames of 2, 4 or 6 chirps
      - BMC, ``smtbmc yices``
      - 16 cycles
-     - Pass (19 s)
+     - Pass (27 s)
    * - The watched fragment is recorded at most once, and as received only
        if it was delivered whole and good
      - ``hr_aligner`` (task ``received``)
      - as above
      - BMC, ``smtbmc yices``
-     - 21 cycles
-     - Pass (34 s)
+     - 17 cycles
+     - Pass (27 s)
    * - Watched samples are written only into the ring slot of their own
        chirp (sequence number modulo 3), only from their own MMIC and never
        after that chirp is recorded, so a late fragment never reaches a
        later chirp's slot
      - ``hr_aligner`` (task ``ring``)
-     - as above
+     - 2 MMICs, N = 8, frames of 2, 4 or 6 chirps
      - BMC, ``smtbmc yices``
      - 17 cycles
-     - Pass (27 s)
+     - Pass (44 s)
    * - A lane sample carries the watched bit exactly when it belongs to the
        watched (frame, chirp, MMIC), appears only after that fragment was
        recorded received, and the lane passes the chirp only after all
        32 watched samples (4 RX of 8) have left it
      - ``hr_aligner`` (task ``lane``)
-     - as above
+     - as ``ring``
      - BMC, ``smtbmc yices``
      - 17 cycles
-     - Pass (40 s), vacuous: no sample reaches a lane
+     - Pass (51 s), vacuous: no sample reaches a lane
    * - When the checked chirp closes because its fragments ended or by its
        deadline, the checked fragment is recorded received exactly when it
        was delivered whole and good and its trailer stamp is before
        ``F(c) + TIMEOUT`` (see Chirp deadline in the interface
        specification)
      - ``hr_aligner`` (task ``deadline``)
-     - as above, stamps from the cycle count
+     - 2 MMICs, N = 2, one frame of 2 chirps, stamps from the cycle count
      - BMC, ``smtbmc yices``
-     - 16 cycles
-     - Pass (43 s), missing side only
-   * - Reachability of a frame end (cycle 10), a delivered checked fragment
-       recorded missing (cycle 14), a received watched fragment (cycle 21),
+     - 17 cycles
+     - Pass (133 s), not reaching a deadline close of a received fragment
+   * - Reachability of a frame end (cycle 13), a delivered checked fragment
+       recorded missing (cycle 10), a received watched fragment (cycle 16),
        and a chirp closed by its deadline with the checked fragment
-       received (cycle 22)
+       received (cycle 17)
      - ``hr_aligner`` (task ``cover``)
-     - as above
+     - as ``deadline``
      - Cover, ``smtbmc yices``
-     - up to 24 cycles
-     - All reached (74 s)
+     - up to 18 cycles
+     - All reached (67 s)
    * - Each cube buffer has exactly one owner, the one its events name;
        ingest and post never hold the same buffer; a buffer is taken only at
        an accepted ``frame_start``, passes to post only with its tag closed
@@ -515,19 +522,22 @@ input of the sequencer free.
 The aligner proofs are bounded, and the bounds leave much out. The
 requirements ask for unbounded proofs of no loss and no duplication. The run
 times above were measured with ``make formal``'s command for this file while
-the build machine carried other jobs. IC3
-(``abc pdr``) was run on the ``order``, ``received``, ``ring`` and ``lane``
+the build machine carried other jobs. IC3 (``abc pdr``) was run on the ``order``, ``received``, ``ring`` and ``lane``
 properties, with the same cuts, and stopped without a result after 200 s
-(lane) and 400 s (the other three). K-induction was not tried, because no set of
-strengthening invariants was written. BMC of the whole block slows sharply
-once fragments complete: a step past cycle 21 took over a minute on the
-loaded build machine. Within the bounds a fragment's trailer is taken at
-cycle 12 at the earliest and its record is written at cycle 21, so the
-``received`` bound reaches the first record and no later one. The
-``order``, ``ring`` and ``deadline`` bounds reach no good fragment's record,
-so the ``deadline`` task checks only the missing side of the rule (a
-delivered fragment recorded missing is first reached at cycle 14) and the
-received side, first reachable at cycle 22, is shown only by the cover.
+(lane) and 400 s (the other three). K-induction was not tried, because no
+set of strengthening invariants was written. BMC of the whole block slows sharply
+once fragments complete: the last step of a ``deadline`` run to 18 cycles
+took over a minute, and the run took 294 s, above the 200 s allowed for a
+task. With ``N`` = 2 a fragment's trailer is taken at cycle 6 at the
+earliest and its record is written at cycle 16. The ``received`` and
+``deadline`` bounds therefore reach the records of chirps whose fragments
+all ended, and the ``deadline`` task checks a good fragment missed by its
+deadline (first reached at cycle 10) and a received fragment in a chirp
+whose fragments all ended, but not a received fragment in a chirp closed by
+its deadline, which the cover first reaches at cycle 17. The ``order``
+task leaves the ports' requests and end reports free, so its records need no
+fragment at all. With ``N`` = 8 the ``ring`` bound reaches ring writes but
+no record.
 No sample reaches a lane within the ``lane`` bound, so the lane properties
 hold there only vacuously, and the cover of a watched lane sample is not in
 the cover task. The lane readout is covered in simulation by the unit test

@@ -10,26 +10,26 @@ cover
 order: mode bmc
 order: depth 16
 received: mode bmc
-received: depth 21
+received: depth 17
 ring: mode bmc
 ring: depth 17
 lane: mode bmc
 lane: depth 17
 deadline: mode bmc
-deadline: depth 16
+deadline: depth 17
 cover: mode cover
-cover: depth 24
+cover: depth 18
 
 [engines]
 smtbmc yices
 
 [script]
-order: read_slang -D HR_FORMAL_ORDER -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
-received: read_slang -D HR_FORMAL_RECEIVED -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
+order: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_ORDER -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
+received: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_RECEIVED -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
 ring: read_slang -D HR_FORMAL_RING -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
 lane: read_slang -D HR_FORMAL_LANE hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
-deadline: read_slang -D HR_FORMAL_DEADLINE -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
-cover: read_slang -D HR_FORMAL_DEADLINE hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
+deadline: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_DEADLINE -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
+cover: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_DEADLINE hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
 prep -flatten -top hr_aligner_formal
 order: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.port_builder_request w:u_aligner.port_builder_ctx w:u_aligner.port_builder_chirp w:u_aligner.port_builder_end w:u_aligner.port_builder_end_slot w:u_aligner.port_builder_end_good w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
 received: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data

@@ -6,11 +6,14 @@ module hr_aligner_formal
 #(
     parameter  int unsigned NUM_MMIC      = 2,
     parameter  int unsigned RANGE_LEN_MAX = 16,
+`ifdef HR_FORMAL_SHORT
+    localparam int unsigned Log2Samples   = 1,
+`else
     localparam int unsigned Log2Samples   = 3,
+`endif
     localparam int unsigned Samples       = 1 << Log2Samples,
     localparam int unsigned CountWidth    = Log2Samples + 1,
     localparam int unsigned DopplerLog2   = 1,
-    localparam int unsigned FrameChirps   = 6,
     localparam int unsigned ItemWidth     = $clog2(RxPerMmic * Samples + 1),
     localparam int unsigned DeadlineWidth = 8
 ) (
@@ -598,7 +601,13 @@ module hr_aligner_formal
     deadline_mmic_q  <= deadline_mmic;
   end
 
+  // Run one frame of two chirps with the longest frame-end timeout
+  // A frame-end close and a close forced by a chirp three places later are outside the rule, so
+  // the bound is spent on the fragments of the two chirps instead.
   always_comb begin
+    assume (!frame_start || !newest_valid_q);
+    assume (open_tx_count == 2'd1);
+    assume (open_frame_timeout == '1);
     assume (deadline_mmic < MmicWidth'(NUM_MMIC));
     if (!init_q) begin
       assume (deadline_chirp == deadline_chirp_q && deadline_ctx == deadline_ctx_q &&
