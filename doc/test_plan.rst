@@ -411,7 +411,8 @@ value and therefore covering more behaviour than the block has:
   fragment within the bound, this task runs one frame of two chirps with the
   longest frame-end timeout, so neither a frame-end close nor a close forced
   by a chirp three places later (both outside the rule) can occur. The chirp
-  timeout stays free.
+  timeout is free from 1 to 15 cycles. Every longer timeout puts the
+  deadline past the bound of 18 cycles, as 15 does, so 15 stands for them.
 
 The sequencer harness (``dv/formal/hr_frame_seq_formal.sv``) leaves every input
 of ``hr_frame_seq`` free, including the descriptor words, the tag readable
@@ -473,10 +474,11 @@ input of the sequencer free.
        ``F(c) + TIMEOUT`` (see Chirp deadline in the interface
        specification)
      - ``hr_aligner`` (task ``deadline``)
-     - 2 MMICs, N = 2, one frame of 2 chirps, stamps from the cycle count
+     - 2 MMICs, N = 2, one frame of 2 chirps, chirp timeout 1 to 15,
+       stamps from the cycle count
      - BMC, ``smtbmc yices``
-     - 17 cycles
-     - Pass (133 s), not reaching a deadline close of a received fragment
+     - 18 cycles
+     - Pass (176 s)
    * - Reachability of a frame end (cycle 13), a delivered checked fragment
        recorded missing (cycle 10), a received watched fragment (cycle 16),
        and a chirp closed by its deadline with the checked fragment
@@ -485,7 +487,7 @@ input of the sequencer free.
      - as ``deadline``
      - Cover, ``smtbmc yices``
      - up to 18 cycles
-     - All reached (67 s)
+     - All reached (54 s)
    * - Each cube buffer has exactly one owner, the one its events name;
        ingest and post never hold the same buffer; a buffer is taken only at
        an accepted ``frame_start``, passes to post only with its tag closed
@@ -526,15 +528,14 @@ the build machine carried other jobs. IC3 (``abc pdr``) was run on the ``order``
 properties, with the same cuts, and stopped without a result after 200 s
 (lane) and 400 s (the other three). K-induction was not tried, because no
 set of strengthening invariants was written. BMC of the whole block slows sharply
-once fragments complete: the last step of a ``deadline`` run to 18 cycles
-took over a minute, and the run took 294 s, above the 200 s allowed for a
-task. With ``N`` = 2 a fragment's trailer is taken at cycle 6 at the
-earliest and its record is written at cycle 16. The ``received`` and
-``deadline`` bounds therefore reach the records of chirps whose fragments
-all ended, and the ``deadline`` task checks a good fragment missed by its
-deadline (first reached at cycle 10) and a received fragment in a chirp
-whose fragments all ended, but not a received fragment in a chirp closed by
-its deadline, which the cover first reaches at cycle 17. The ``order``
+once fragments complete: with chirp timeouts up to 31 cycles a ``deadline``
+run to 18 cycles took 294 s, above the 200 s allowed for a task. With ``N``
+= 2 a fragment's trailer is taken at cycle 6 at the earliest and its record
+is written at cycle 16. The ``received`` bound therefore reaches the records
+of chirps whose fragments all ended. The ``deadline`` bound reaches a good
+fragment missed by its deadline (cycle 10), a received fragment in a chirp
+whose fragments all ended (cycle 16) and a received fragment in a chirp
+closed by its deadline (cycle 17), but no later chirp. The ``order``
 task leaves the ports' requests and end reports free, so its records need no
 fragment at all. With ``N`` = 8 the ``ring`` bound reaches ring writes but
 no record.

@@ -603,11 +603,13 @@ module hr_aligner_formal
 
   // Run one frame of two chirps with the longest frame-end timeout
   // A frame-end close and a close forced by a chirp three places later are outside the rule, so
-  // the bound is spent on the fragments of the two chirps instead.
+  // the bound is spent on the fragments of the two chirps instead. Chirp timeouts above 15 end
+  // past the bound whatever their value, so 15 stands for all of them.
   always_comb begin
     assume (!frame_start || !newest_valid_q);
     assume (open_tx_count == 2'd1);
     assume (open_frame_timeout == '1);
+    assume (open_chirp_timeout <= 5'd15);
     assume (deadline_mmic < MmicWidth'(NUM_MMIC));
     if (!init_q) begin
       assume (deadline_chirp == deadline_chirp_q && deadline_ctx == deadline_ctx_q &&
