@@ -412,7 +412,7 @@ value and therefore covering more behaviour than the block has:
   longest frame-end timeout, so neither a frame-end close nor a close forced
   by a chirp three places later (both outside the rule) can occur. The chirp
   timeout is free from 1 to 15 cycles. Every longer timeout puts the
-  deadline past the bound of 18 cycles, as 15 does, so 15 stands for them.
+  deadline past the bound, as 15 does, so 15 stands for them.
 
 The sequencer harness (``dv/formal/hr_frame_seq_formal.sv``) leaves every input
 of ``hr_frame_seq`` free, including the descriptor words, the tag readable
@@ -442,14 +442,14 @@ input of the sequencer free.
      - 2 MMICs, N = 2, frames of 2, 4 or 6 chirps
      - BMC, ``smtbmc yices``
      - 16 cycles
-     - Pass (27 s)
+     - Pass (17 s)
    * - The watched fragment is recorded at most once, and as received only
        if it was delivered whole and good
      - ``hr_aligner`` (task ``received``)
      - as above
      - BMC, ``smtbmc yices``
      - 17 cycles
-     - Pass (27 s)
+     - Pass (20 s)
    * - Watched samples are written only into the ring slot of their own
        chirp (sequence number modulo 3), only from their own MMIC and never
        after that chirp is recorded, so a late fragment never reaches a
@@ -458,7 +458,7 @@ input of the sequencer free.
      - 2 MMICs, N = 8, frames of 2, 4 or 6 chirps
      - BMC, ``smtbmc yices``
      - 17 cycles
-     - Pass (44 s)
+     - Pass (34 s)
    * - A lane sample carries the watched bit exactly when it belongs to the
        watched (frame, chirp, MMIC), appears only after that fragment was
        recorded received, and the lane passes the chirp only after all
@@ -477,8 +477,8 @@ input of the sequencer free.
      - 2 MMICs, N = 2, one frame of 2 chirps, chirp timeout 1 to 15,
        stamps from the cycle count
      - BMC, ``smtbmc yices``
-     - 18 cycles
-     - Pass (176 s)
+     - 17 cycles
+     - Pass (103 s)
    * - Reachability of a frame end (cycle 13), a delivered checked fragment
        recorded missing (cycle 10), a received watched fragment (cycle 16),
        and a chirp closed by its deadline with the checked fragment
@@ -487,7 +487,7 @@ input of the sequencer free.
      - as ``deadline``
      - Cover, ``smtbmc yices``
      - up to 18 cycles
-     - All reached (54 s)
+     - All reached (68 s)
    * - Each cube buffer has exactly one owner, the one its events name;
        ingest and post never hold the same buffer; a buffer is taken only at
        an accepted ``frame_start``, passes to post only with its tag closed
@@ -528,14 +528,16 @@ the build machine carried other jobs. IC3 (``abc pdr``) was run on the ``order``
 properties, with the same cuts, and stopped without a result after 200 s
 (lane) and 400 s (the other three). K-induction was not tried, because no
 set of strengthening invariants was written. BMC of the whole block slows sharply
-once fragments complete: with chirp timeouts up to 31 cycles a ``deadline``
-run to 18 cycles took 294 s, above the 200 s allowed for a task. With ``N``
-= 2 a fragment's trailer is taken at cycle 6 at the earliest and its record
-is written at cycle 16. The ``received`` bound therefore reaches the records
-of chirps whose fragments all ended. The ``deadline`` bound reaches a good
-fragment missed by its deadline (cycle 10), a received fragment in a chirp
-whose fragments all ended (cycle 16) and a received fragment in a chirp
-closed by its deadline (cycle 17), but no later chirp. The ``order``
+once fragments complete. A ``deadline`` run to 18 cycles took 294 s with
+chirp timeouts up to 31 cycles, and with timeouts up to 15 it took 176 s
+once and did not finish within 600 s on a more heavily loaded machine, so
+the task stops at 17 cycles. With ``N`` = 2 a fragment's trailer is taken at
+cycle 6 at the earliest and its record is written at cycle 16. The
+``received`` bound therefore reaches the records of chirps whose fragments
+all ended. The ``deadline`` bound reaches a good fragment missed by its
+deadline (cycle 10) and a received fragment in a chirp whose fragments all
+ended (cycle 16), but not a received fragment in a chirp closed by its
+deadline, which only the cover reaches (cycle 17). The ``order``
 task leaves the ports' requests and end reports free, so its records need no
 fragment at all. With ``N`` = 8 the ``ring`` bound reaches ring writes but
 no record.

@@ -16,7 +16,7 @@ ring: depth 17
 lane: mode bmc
 lane: depth 17
 deadline: mode bmc
-deadline: depth 18
+deadline: depth 17
 cover: mode cover
 cover: depth 18
 

@@ -137,7 +137,7 @@ targets:
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
 | Range FFT saturation events near a frame boundary may be charged to the neighbouring frame | The range FFT raises them inside the transform without a context, so they are charged to the context last seen at its output (statistics words 24 and 47, header word 8). Calibration, detector and cube-conversion events carry their own context |
 | Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early (seen in `raw-frames`, which the specification allows) |
-| Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership of `hr_frame_seq` and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 18 (one frame of two chirps). IC3 (`abc pdr`) on the aligner properties stopped without a result after 200 to 400 s, and no k-induction invariants were written. With two-sample fragments a record is written at cycle 16 at the earliest, so the deadline task reaches the first records of one frame and no later ones, the ring bound reaches no record, and no sample reaches a lane within the lane bound (`doc/test_plan.rst`) |
+| Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership of `hr_frame_seq` and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 17 (one frame of two chirps). IC3 (`abc pdr`) on the aligner properties stopped without a result after 200 to 400 s, and no k-induction invariants were written. With two-sample fragments a record is written at cycle 16 at the earliest, so the deadline task reaches a missed fragment and a chirp whose fragments all ended but not a chirp closed by its deadline with a fragment received (the cover reaches it at cycle 17), the ring bound reaches no record, and no sample reaches a lane within the lane bound (`doc/test_plan.rst`) |
 | Aligner slack predates the stamp deadline | The builder now chains, each cycle and for each slot, a 32-bit compare and select over the header deadlines of the four ports, and compares the four ports' oldest stamps with the oldest slot's deadline. `make synth SYN_TOP=hr_aligner` was not rerun after this change, so the +447 ps above is the figure from before it |
 | `make coverage` not run by `.ci/run` | It took 1,006 s on 6 jobs, which with `make check` would bring CI to about 40 minutes. Its last run stopped on the reduced harness, which lacked the coverage flags; after that rule was corrected the reduced case was rerun and the counts of all 73 runs passed the check (`doc/test_plan.rst`), but the whole target has not been rerun since |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
