@@ -4,7 +4,8 @@ module hr_aligner_builder
   import hr_pkg::*;
   import hr_aligner_pkg::*;
 #(
-    parameter int unsigned NUM_MMIC = hr_pkg::NumMmic
+    parameter int unsigned NUM_MMIC       = hr_pkg::NumMmic,
+    parameter int unsigned DEADLINE_WIDTH = hr_pkg::StampWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,9 +27,13 @@ module hr_aligner_builder
     output logic [NUM_MMIC-1:0][Log2LenWidth-1:0] builder_port_log2_samples,
 
     // Fragment ends
-    input logic [NUM_MMIC-1:0]                port_builder_end,
-    input logic [NUM_MMIC-1:0][SlotWidth-1:0] port_builder_end_slot,
-    input logic [NUM_MMIC-1:0]                port_builder_end_good,
+    input logic [NUM_MMIC-1:0]                 port_builder_end,
+    input logic [NUM_MMIC-1:0][ SlotWidth-1:0] port_builder_end_slot,
+    input logic [NUM_MMIC-1:0]                 port_builder_end_good,
+    input logic [NUM_MMIC-1:0][StampWidth-1:0] port_builder_end_stamp,
+
+    // Oldest stamp each port has not yet resolved
+    input logic [NUM_MMIC-1:0][StampWidth-1:0] port_builder_oldest,
 
     // Chirp close broadcast to the ports
     output logic                 builder_close,
@@ -71,69 +76,82 @@ module hr_aligner_builder
   localparam int unsigned MaskWidth = NUM_MMIC;
 
   // Context copies taken at frame start
-  logic      [   NumContexts-1:0][       ChirpWidth:0]                 ctx_chirps_q;
-  logic      [   NumContexts-1:0][     ChirpWidth-1:0]                 ctx_last_q;
-  logic      [   NumContexts-1:0][ChirpTimerWidth-1:0]                 ctx_chirp_timeout_q;
-  logic      [   NumContexts-1:0][FrameTimerWidth-1:0]                 ctx_frame_timeout_q;
-  logic      [   NumContexts-1:0]                                      ctx_buffer_q;
-  logic      [   NumContexts-1:0][FrameTimerWidth-1:0]                 frame_timer_q;
-  logic      [   NumContexts-1:0]                                      frame_expired_q;
-  logic      [   NumContexts-1:0][       ChirpWidth:0]                 open_chirps;
-  logic      [   NumContexts-1:0]                                      open_buffer;
-  logic      [   NumContexts-1:0]                                      trigger_restart;
+  logic      [   NumContexts-1:0][       ChirpWidth:0]                     ctx_chirps_q;
+  logic      [   NumContexts-1:0][     ChirpWidth-1:0]                     ctx_last_q;
+  logic      [   NumContexts-1:0][ChirpTimerWidth-1:0]                     ctx_chirp_timeout_q;
+  logic      [   NumContexts-1:0][FrameTimerWidth-1:0]                     ctx_frame_timeout_q;
+  logic      [   NumContexts-1:0]                                          ctx_buffer_q;
+  logic      [   NumContexts-1:0][FrameTimerWidth-1:0]                     frame_timer_q;
+  logic      [   NumContexts-1:0]                                          frame_expired_q;
+  logic      [   NumContexts-1:0][       ChirpWidth:0]                     open_chirps;
+  logic      [   NumContexts-1:0]                                          open_buffer;
+  logic      [   NumContexts-1:0]                                          trigger_restart;
 
   // Frame order
-  logic                                                                cur_valid_q;
-  logic      [  ContextWidth-1:0]                                      cur_ctx_q;
-  logic                                                                next_valid_q;
-  logic      [  ContextWidth-1:0]                                      next_ctx_q;
-  logic                                                                newest_valid_q;
-  logic      [  ContextWidth-1:0]                                      newest_ctx_q;
-  logic                                                                cur_valid_after;
+  logic                                                                    cur_valid_q;
+  logic      [  ContextWidth-1:0]                                          cur_ctx_q;
+  logic                                                                    next_valid_q;
+  logic      [  ContextWidth-1:0]                                          next_ctx_q;
+  logic                                                                    newest_valid_q;
+  logic      [  ContextWidth-1:0]                                          newest_ctx_q;
+  logic                                                                    cur_valid_after;
 
   // Oldest unclosed chirp and the open window behind it
-  logic      [    ChirpWidth-1:0]                                      close_chirp_q;
-  logic      [     SlotWidth-1:0]                                      close_slot_q;
-  logic      [OpenCountWidth-1:0]                                      open_count_q;
+  logic      [    ChirpWidth-1:0]                                          close_chirp_q;
+  logic      [     SlotWidth-1:0]                                          close_slot_q;
+  logic      [OpenCountWidth-1:0]                                          open_count_q;
 
   // Slot state
-  logic      [     RingSlots-1:0]                                      slot_busy_q;
-  logic      [     RingSlots-1:0]                                      slot_open_q;
-  logic      [     RingSlots-1:0][      MaskWidth-1:0]                 seen_q;
-  logic      [     RingSlots-1:0][      MaskWidth-1:0]                 ended_q;
-  logic      [     RingSlots-1:0][      MaskWidth-1:0]                 good_q;
-  logic      [     RingSlots-1:0][ChirpTimerWidth-1:0]                 chirp_timer_q;
-  logic      [     RingSlots-1:0][   ContextWidth-1:0]                 slot_ctx_q;
-  logic      [     RingSlots-1:0][       NUM_MMIC-1:0][StampWidth-1:0] slot_stamp_q;
+  logic      [     RingSlots-1:0]                                          slot_busy_q;
+  logic      [     RingSlots-1:0]                                          slot_open_q;
+  logic      [     RingSlots-1:0][      MaskWidth-1:0]                     seen_q;
+  logic      [     RingSlots-1:0][      MaskWidth-1:0]                     ended_q;
+  logic      [     RingSlots-1:0][      MaskWidth-1:0]                     good_q;
+  logic      [     RingSlots-1:0][ DEADLINE_WIDTH-1:0]                     deadline_q;
+  logic      [     RingSlots-1:0][       NUM_MMIC-1:0][DEADLINE_WIDTH-1:0] end_stamp_q;
+  logic      [     RingSlots-1:0][   ContextWidth-1:0]                     slot_ctx_q;
+  logic      [     RingSlots-1:0][       NUM_MMIC-1:0][    StampWidth-1:0] slot_stamp_q;
 
   // Pending header requests
-  logic      [      NUM_MMIC-1:0]                                      pend_q;
-  distance_t [      NUM_MMIC-1:0]                                      dist_q;
-  logic      [      NUM_MMIC-1:0][   ContextWidth-1:0]                 pend_ctx_q;
-  logic      [      NUM_MMIC-1:0][     StampWidth-1:0]                 pend_stamp_q;
-  logic      [      NUM_MMIC-1:0]                                      dist_negative;
-  logic      [      NUM_MMIC-1:0]                                      dist_in_window;
-  logic      [      NUM_MMIC-1:0][      SlotWidth-1:0]                 dist_slot;
-  logic      [      NUM_MMIC-1:0]                                      decide_accept;
-  logic      [      NUM_MMIC-1:0]                                      decide_late;
-  logic      [      NUM_MMIC-1:0]                                      wants_force;
-  logic      [      NUM_MMIC-1:0]                                      wants_open;
+  logic      [      NUM_MMIC-1:0]                                          pend_q;
+  distance_t [      NUM_MMIC-1:0]                                          dist_q;
+  logic      [      NUM_MMIC-1:0][   ContextWidth-1:0]                     pend_ctx_q;
+  logic      [      NUM_MMIC-1:0][     StampWidth-1:0]                     pend_stamp_q;
+  logic      [      NUM_MMIC-1:0][    NumContexts-1:0][DEADLINE_WIDTH-1:0] pend_deadline_q;
+  logic      [      NUM_MMIC-1:0]                                          dist_negative;
+  logic      [      NUM_MMIC-1:0]                                          dist_in_window;
+  logic      [      NUM_MMIC-1:0][      SlotWidth-1:0]                     dist_slot;
+  logic      [      NUM_MMIC-1:0]                                          decide_accept;
+  logic      [      NUM_MMIC-1:0]                                          decide_late;
+  logic      [      NUM_MMIC-1:0]                                          wants_force;
+  logic      [      NUM_MMIC-1:0]                                          wants_open;
 
   // Close and open decisions
-  logic                                                                close_opened;
-  logic                                                                close_want;
-  logic                                                                close_fire;
-  logic                                                                close_last;
-  logic                                                                close_queued;
-  logic                                                                close_untriggered;
-  logic      [     MaskWidth-1:0]                                      close_good;
-  logic                                                                force_close;
-  logic      [      ChirpWidth:0]                                      open_index;
-  logic                                                                open_in_next;
-  logic      [  ContextWidth-1:0]                                      open_ctx;
-  logic                                                                open_exists;
-  logic      [     SlotWidth-1:0]                                      open_slot;
-  logic                                                                open_fire;
+  logic                                                                    close_opened;
+  logic                                                                    close_want;
+  logic                                                                    close_fire;
+  logic                                                                    close_last;
+  logic                                                                    close_queued;
+  logic                                                                    close_untriggered;
+  logic      [     MaskWidth-1:0]                                          close_good;
+  logic      [     MaskWidth-1:0]                                          close_in_time;
+  logic                                                                    close_drained;
+  logic                                                                    force_close;
+  logic      [      ChirpWidth:0]                                          open_index;
+  logic                                                                    open_in_next;
+  logic      [  ContextWidth-1:0]                                          open_ctx;
+  logic                                                                    open_exists;
+  logic      [     SlotWidth-1:0]                                          open_slot;
+  logic                                                                    open_fire;
+
+  // Compare stamps modulo the counter wrap
+  // Only the low DEADLINE_WIDTH bits take part, which the formal harness narrows.
+  function automatic logic stamp_before(input logic [DEADLINE_WIDTH-1:0] stamp,
+                                        input logic [DEADLINE_WIDTH-1:0] reference);
+    logic [DEADLINE_WIDTH-1:0] difference;
+    difference = stamp - reference;
+    return difference[DEADLINE_WIDTH-1];
+  endfunction
 
   // Distance of a header's chirp from the oldest unclosed chirp
   function automatic distance_t header_distance(input logic [ContextWidth-1:0] ctx,
@@ -144,6 +162,11 @@ module hr_aligner_builder
       return distance_t'(ctx_chirps_q[cur_ctx_q]) - distance_t'(close_chirp_q) + distance_t'(chirp);
     end
     return '1;
+  endfunction
+
+  // Distance of an open slot from the oldest unclosed chirp
+  function automatic logic [SlotWidth-1:0] slot_distance(input logic [SlotWidth-1:0] slot);
+    return slot >= close_slot_q ? slot - close_slot_q : slot + SlotWidth'(RingSlots) - close_slot_q;
   endfunction
 
   // Capture a context's parameters at its frame start
@@ -229,7 +252,24 @@ module hr_aligner_builder
   assign close_opened = open_count_q != '0;
   assign close_last = close_chirp_q == ctx_last_q[cur_ctx_q];
   assign close_queued = close_opened || close_last;
-  assign close_good = close_opened ? ended_q[close_slot_q] & good_q[close_slot_q] : '0;
+  assign close_good = close_opened ? ended_q[close_slot_q] & good_q[close_slot_q] & close_in_time : '0;
+
+  // Judge each fragment end against the deadline
+  always_comb begin
+    for (int port = 0; port < NUM_MMIC; port++) begin
+      close_in_time[port] = stamp_before(end_stamp_q[close_slot_q][port], deadline_q[close_slot_q]);
+    end
+  end
+
+  // Pass the deadline once no port holds an unresolved beat stamped before it
+  always_comb begin
+    close_drained = 1'b1;
+    for (int port = 0; port < NUM_MMIC; port++) begin
+      if (stamp_before(DEADLINE_WIDTH'(port_builder_oldest[port]), deadline_q[close_slot_q])) begin
+        close_drained = 1'b0;
+      end
+    end
+  end
 
   // Close an untriggered chirp of an older frame without opening it
   // The ingress refuses a header at or above its context's trigger count, and an older context
@@ -242,8 +282,8 @@ module hr_aligner_builder
     close_want = 1'b0;
     if (cur_valid_q) begin
       if (close_opened) begin
-        close_want = &ended_q[close_slot_q] || (slot_open_q[close_slot_q] &&
-            chirp_timer_q[close_slot_q] == '0) || force_close || frame_expired_q[cur_ctx_q];
+        close_want = &ended_q[close_slot_q] || (slot_open_q[close_slot_q] && close_drained) ||
+            force_close || frame_expired_q[cur_ctx_q];
       end else begin
         close_want = force_close || frame_expired_q[cur_ctx_q] || close_untriggered;
       end
@@ -365,16 +405,41 @@ module hr_aligner_builder
       end
     end
 
-    // Time the chirp from its opening
+    // Lower the deadline for every pending header of this chirp or a later one
+    // The opening header is pending in the same cycle, so a slot never opens without a deadline.
+    logic [SlotWidth-1:0] distance;
+    logic [ContextWidth-1:0] deadline_ctx;
+    logic deadline_valid;
+    logic [DEADLINE_WIDTH-1:0] deadline_next;
+
+    assign distance = opening ? SlotWidth'(open_count_q) : slot_distance(SlotWidth'(slot));
+    assign deadline_ctx = opening ? open_ctx : slot_ctx_q[slot];
+
+    always_comb begin
+      deadline_valid = !opening;
+      deadline_next  = deadline_q[slot];
+      for (int port = 0; port < NUM_MMIC; port++) begin
+        if (pend_q[port] && !dist_negative[port] && dist_q[port] >= distance_t'(distance) &&
+            (!deadline_valid || stamp_before(
+                pend_deadline_q[port][deadline_ctx], deadline_next
+            ))) begin
+          deadline_valid = 1'b1;
+          deadline_next  = pend_deadline_q[port][deadline_ctx];
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        chirp_timer_q[slot] <= '0;
-        slot_ctx_q[slot]    <= '0;
-      end else if (opening) begin
-        chirp_timer_q[slot] <= ctx_chirp_timeout_q[open_ctx];
-        slot_ctx_q[slot]    <= open_ctx;
-      end else if (slot_open_q[slot] && chirp_timer_q[slot] != '0) begin
-        chirp_timer_q[slot] <= chirp_timer_q[slot] - 1'b1;
+        deadline_q[slot] <= '0;
+        slot_ctx_q[slot] <= '0;
+      end else begin
+        if (opening || slot_open_q[slot]) begin
+          deadline_q[slot] <= deadline_next;
+        end
+        if (opening) begin
+          slot_ctx_q[slot] <= open_ctx;
+        end
       end
     end
 
@@ -383,6 +448,16 @@ module hr_aligner_builder
       for (int port = 0; port < NUM_MMIC; port++) begin
         if (decide_accept[port] && dist_slot[port] == SlotWidth'(slot)) begin
           slot_stamp_q[slot][port] <= pend_stamp_q[port];
+        end
+      end
+    end
+
+    // Keep the trailer stamp of every fragment end
+    always_ff @(posedge clk) begin
+      for (int port = 0; port < NUM_MMIC; port++) begin
+        if (slot_open_q[slot] && port_builder_end[port] &&
+            port_builder_end_slot[port] == SlotWidth'(slot)) begin
+          end_stamp_q[slot][port] <= DEADLINE_WIDTH'(port_builder_end_stamp[port]);
         end
       end
     end
@@ -440,6 +515,10 @@ module hr_aligner_builder
       if (port_builder_request[port]) begin
         pend_ctx_q[port]   <= port_builder_ctx[port];
         pend_stamp_q[port] <= port_builder_stamp[port];
+        for (int ctx = 0; ctx < NumContexts; ctx++) begin
+          pend_deadline_q[port][ctx] <= DEADLINE_WIDTH'(port_builder_stamp[port]) +
+              DEADLINE_WIDTH'(ctx_chirp_timeout_q[ctx]);
+        end
       end
     end
   end
