@@ -347,6 +347,26 @@ synth:
 	python3 scripts/synth_report.py $(SYN_DIR) $(SYN_TOP)
 
 # ---------------------------------------------------------------------------
+# Layout
+#
+# The same flow places and routes one unit under build/pnr, from synthesis to the final
+# reports. The full build is too large for one run, so SYN_TOP picks the unit.
+
+PNR_DIR := $(abspath $(BUILD_DIR))/pnr
+PNR_JOBS ?= 3
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	HR_ROOT=$(CURDIR) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_JOBS) DESIGN_NAME=$(SYN_TOP) ABC_AREA=1
+
+.PHONY: pnr
+pnr:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
+	@if [ "$(SYN_TOP)" = hr_top ]; then echo "pnr: pick one unit with SYN_TOP=<unit>"; exit 1; fi
+	@mkdir -p $(PNR_DIR)
+	TMPDIR=/tmp $(PNR_FLOW) finish
+	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=hr_pnr_timing
+	python3 scripts/pnr_report.py $(PNR_DIR) $(SYN_TOP)
+
+# ---------------------------------------------------------------------------
 # Formatting and cleanup
 
 format-check:

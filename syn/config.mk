@@ -34,3 +34,14 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 2 2
+
+# Unit layouts
+# make pnr places and routes one unit at a time with the settings above. The lines below apply to
+# the layout steps only, or to one unit.
+export PRE_CTS_TCL = $(HR_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(HR_ROOT)/syn/pnr_hold.tcl
+
+# Widen the frame sequencer for its 3,757 pins, which do not fit the perimeter at 40 %
+ifeq ($(DESIGN_NAME),hr_frame_seq)
+export CORE_UTILIZATION = 18
+endif
