@@ -6,21 +6,20 @@ import pathlib
 import re
 import sys
 
-TIMING_LINE = re.compile(r"(WC|BC) (max|min) (-?[\d.]+) (-?[\d.]+) (\d+)$")
-ELAPSED_LINE = re.compile(
-    r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+SUMMARY_LINES = {
+    "timing": re.compile(r"(WC|BC) (max|min) (-?[\d.]+) (-?[\d.]+) (\d+)$"),
+    "cells": re.compile(r"cells (\d+)$"),
+    "macros": re.compile(r"macros (\d+)$"),
+    "core_area": re.compile(r"core_area ([\d.]+)$"),
+    "utilization": re.compile(r"utilization ([\d.]+)$"),
+}
 ROUTE_METRICS = {
     "drc": "detailedroute__route__drc_errors",
     "antenna_nets": "detailedroute__antenna__violating__nets",
     "antenna_pins": "detailedroute__antenna__violating__pins",
 }
-FINAL_METRICS = {
-    "cells": "finish__design__instance__count__stdcell",
-    "core_area": "finish__design__core__area",
-    "utilization": "finish__design__instance__utilization",
-    "macros": "finish__design__instance__count__macros",
-}
-PHYSICAL_CLASSES = ("tap_cell", "fill_cell", "endcap_cell")
+ELAPSED_LINE = re.compile(
+    r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
 def fail(message):
@@ -28,32 +27,38 @@ def fail(message):
     sys.exit(1)
 
 
-def read_metrics(path, names):
+def read_summary(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    found = {"timing": {}}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        for key, pattern in SUMMARY_LINES.items():
+            match = pattern.match(line.strip())
+            if match:
+                break
+        else:
+            fail(f"{path.name}:{number}: unparsed line '{line}'")
+        if key == "timing":
+            corner, delay, worst, total, count = match.groups()
+            found["timing"][corner, delay] = (float(worst), float(total), int(count))
+        else:
+            found[key] = float(match.group(1))
+    for key in SUMMARY_LINES:
+        if key not in found:
+            fail(f"{path.name} has no '{key}' line")
+    if len(found["timing"]) != 4:
+        fail(f"{path.name} has {len(found['timing'])} timing lines, expected 4")
+    return found
+
+
+def read_route(path):
     if not path.is_file():
         fail(f"missing report {path}")
     metrics = json.loads(path.read_text())
-    values = {}
-    for key, name in names.items():
+    for name in ROUTE_METRICS.values():
         if name not in metrics:
             fail(f"{path.name} has no {name}")
-        values[key] = metrics[name]
-    return values, metrics
-
-
-def read_timing(path):
-    if not path.is_file():
-        fail(f"missing report {path}")
-    timing = {}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        match = TIMING_LINE.match(line.strip())
-        if not match:
-            fail(f"{path.name}:{number}: unparsed line '{line}'")
-        corner, delay, worst, total, count = match.groups()
-        timing[corner, delay] = (float(worst), float(total), int(count))
-    for key in (("WC", "max"), ("WC", "min"), ("BC", "max"), ("BC", "min")):
-        if key not in timing:
-            fail(f"{path.name} has no {key[1]} line for corner {key[0]}")
-    return timing
+    return {key: int(metrics[name]) for key, name in ROUTE_METRICS.items()}
 
 
 def run_time(log_dir):
@@ -80,42 +85,39 @@ def main():
         fail("usage: pnr_report.py WORK_HOME TOP")
     work = pathlib.Path(sys.argv[1])
     flow = pathlib.Path("asap7") / sys.argv[2] / "base"
-    print(f"pnr_report: reading {work / 'reports' / flow}")
+    print(f"pnr_report: reading the reports of {sys.argv[2]}")
 
-    # Read timing, routing and final metrics
-    timing = read_timing(work / "reports" / flow / "hr_pnr_timing.txt")
-    route, _ = read_metrics(work / "logs" / flow / "5_2_route.json", ROUTE_METRICS)
-    final, metrics = read_metrics(work / "logs" / flow / "6_report.json", FINAL_METRICS)
-
-    # Leave taps and fillers out of the cell count
-    physical = 0
-    for cell_class in PHYSICAL_CLASSES:
-        physical += metrics.get(f"finish__design__instance__count__class:{cell_class}", 0)
-    cells = final["cells"] - physical
+    # Read the final reports
+    if not (work / "logs" / flow / "6_report.json").is_file():
+        fail("the flow has not written its final report")
+    summary = read_summary(work / "reports" / flow / "hr_pnr_summary.txt")
+    route = read_route(work / "logs" / flow / "5_2_route.json")
+    seconds, memory = run_time(work / "logs" / flow)
 
     # Print the figures
-    for corner, delay, check in (("WC", "max", "setup"), ("WC", "min", "hold"),
-                                 ("BC", "max", "setup"), ("BC", "min", "hold")):
+    timing = summary["timing"]
+    for corner, delay, check in (("WC", "max", "setup"), ("BC", "min", "hold"),
+                                 ("WC", "min", "hold"), ("BC", "max", "setup")):
         worst, total, count = timing[corner, delay]
         print(f"{check} at {corner}: worst slack {worst:.1f} ps, "
               f"total negative slack {total:.1f} ps, {count} failing endpoints")
-    print(f"cells: {cells:,} ({physical:,} taps and fillers besides)")
-    print(f"core area: {final['core_area']:,.1f} um^2")
-    print(f"utilization: {100 * final['utilization']:.1f} %")
-    print(f"macros: {final['macros']}")
+    print(f"cells: {int(summary['cells']):,} without taps and fillers")
+    print(f"core area: {summary['core_area']:,.1f} um^2")
+    print(f"utilization: {100 * summary['utilization']:.1f} %")
+    print(f"macros: {int(summary['macros'])}")
     print(f"DRC violations: {route['drc']}")
     print(f"antenna violations: {route['antenna_nets']} nets, {route['antenna_pins']} pins")
-    seconds, memory = run_time(work / "logs" / flow)
     print(f"run time: {seconds / 60:.1f} min, peak memory {memory / 2**20:.1f} GB")
 
-    # Fail on any miss
-    misses = [f"{corner} {delay}" for (corner, delay), (worst, _, _) in timing.items() if worst < 0]
-    if route["drc"] or route["antenna_nets"]:
+    # Fail on negative slack or a routing violation
+    misses = [f"{delay} at {corner}" for (corner, delay), (worst, _, _) in timing.items()
+              if worst < 0]
+    if route["drc"] or route["antenna_nets"] or route["antenna_pins"]:
         misses.append("routing")
     if misses:
-        print(f"pnr_report: {sys.argv[2]} misses {', '.join(misses)}")
+        print(f"pnr_report: {sys.argv[2]} FAILED: {', '.join(misses)}")
         return 1
-    print(f"pnr_report: {sys.argv[2]} meets timing at both corners with no DRC or antenna violation")
+    print(f"pnr_report: {sys.argv[2]} meets timing at both corners, no DRC or antenna violation")
     return 0
 
 

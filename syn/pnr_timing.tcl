@@ -1,4 +1,4 @@
-# Post-route timing per corner
+# Post-route timing and size
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -34,12 +34,39 @@ proc corner_slack { corner delay } {
 # Write setup at the slow corner and hold at the fast one
 # Both checks are also written at the other corner, so that a hold miss at the slow corner or a
 # setup miss at the fast one is seen as well.
-set summary [open $::env(REPORTS_DIR)/hr_pnr_timing.txt w]
+set summary [open $::env(REPORTS_DIR)/hr_pnr_summary.txt w]
 foreach corner $::env(CORNERS) {
   foreach delay { max min } {
     puts $summary "$corner $delay [corner_slack $corner $delay]"
   }
 }
+
+# Count cells and macros without taps and fillers
+set physical [find_physical_only_masters]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if { [lsearch -exact $physical [$master getName]] >= 0
+    || [string match "CORE_WELLTAP" [$master getType]]
+    || [string match "ENDCAP*" [$master getType]] } {
+    continue
+  }
+  if { [$master isBlock] } {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr { $area + [ord::dbu_to_microns [$master getWidth]] \
+    * [ord::dbu_to_microns [$master getHeight]] }]
+}
+set core [[ord::get_db_block] getCoreArea]
+set core_area [expr { [ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]] }]
+puts $summary "cells $cells"
+puts $summary "macros $macros"
+puts $summary [format "core_area %.1f" $core_area]
+puts $summary [format "utilization %.4f" [expr { $area / $core_area }]]
 close $summary
 
 # Keep the worst paths for reading

@@ -40,8 +40,8 @@ a detection list. It runs on one clock at 360 MHz (ASAP7).
 | `dv/mutants/` | Mutant table and the equivalence proofs of its surviving rows |
 | `dv/formal/` | SymbiYosys proofs and their harnesses |
 | `dv/coverage/` | Coverage dump bound into every test build |
-| `syn/` | OpenROAD flow configuration, SDC and pre-placement timing script for ASAP7 |
-| `scripts/` | Twiddle table generator, the mutant scripts, the coverage report and the synthesis summary |
+| `syn/` | OpenROAD flow configuration, SDC, pre-placement and post-route timing scripts and the hold-repair hook for ASAP7 |
+| `scripts/` | Twiddle table generator, the mutant scripts, the coverage report, the synthesis summary and the layout summary |
 
 ## Building and testing
 
@@ -74,6 +74,7 @@ targets:
 | `make detection` | The detection target through the model |
 | `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 17 minutes on 6 jobs |
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit) |
+| `make pnr SYN_TOP=<unit>` | Synthesis, floorplan, macro placement, placement, clock tree, routing and final reports of one unit with the same flow, then timing at both corners (see Place and route) |
 | `make format-check` | Verible formatting of `rtl/` |
 
 ## Features
@@ -122,12 +123,68 @@ targets:
 | Cells and macros, units synthesized alone | none | range FFT 330,959 cells and 14 fakeregfile_128x64; cube writer 349,913 and none; aligner 105,471 and 24 fakeram7_256x256; ingress 10,386 and 3 fakeregfile_64x64 (four instances); Doppler 288,748, 64 fakeram7_2048x39 and 66 fakeregfile_128x64; CFAR 119,327, 256 fakeram_512x8 and 96 fakeregfile_128x64; report writer 13,081 and 4 fakeregfile_64x64; memory port 65,054 and 16 fakeregfile_128x64; conditioner 58,869 and 16 fakeram_512x8; registers 22,465 and none; frame sequencer 12,205 and none | `make synth SYN_TOP=<unit> ABC_AREA=1` |
 | On-chip RAM, macro capacity of the units above | plan budget about 942 KB in all | ring 192 KB; Doppler 690 KB (corner turn 624 KB for 512 KB of data, input buffer 32 KB, accumulator 32 KB); CFAR 224 KB (map 128 KB, detection emitter 96 KB); memory port 16 KB; range FFT 14 KB; conditioner tables 8 KB; ingress 6 KB; report writer 2 KB; 1,152 KB in all without the angle engine, plus 220,508 bits of arrays of 4,096 bits or less in flops at the full build | `make synth SYN_TOP=<unit> ABC_AREA=1`, flop arrays from `make synth` |
 
+## Place and route
+
+`make pnr SYN_TOP=<unit>` runs the stock OpenROAD flow on one unit under
+`build/pnr`, from synthesis through floorplan, macro placement, placement,
+clock tree and routing to the final reports. It reads the same
+`syn/config.mk` and `syn/constraint.sdc` as `make synth`, so the unit is
+timed at 2,778 ps with the minimum and maximum delays of every port. The
+settings that apply to layout only, or to one unit, are kept in one block at
+the end of `syn/config.mk`. RAM macros are placed with a 2 um halo. After the
+flow, `syn/pnr_timing.tcl` times the routed unit with propagated clocks and
+the extracted parasitics, setup and hold at both corners, and
+`scripts/pnr_report.py` prints the worst setup and hold slack and the total
+negative slack per corner, the cell count, core area, utilization, macro
+count, DRC and antenna violations and the run time. The script fails when a
+report is missing or a line does not parse, when slack is negative at either
+corner, or when a DRC or antenna violation remains. The flow uses at most
+three threads (`PNR_JOBS`).
+
+The full build is not laid out in one run, because about 60,000 ASAP7 cells
+already need 18 GB. Units are laid out one at a time instead, smallest first.
+
+Every input port has a minimum delay of 20 ps against the ideal clock edge,
+while the clock tree reached the flops and macros of the ingress checker 140
+to 190 ps later at the fast corner. Hold repair therefore pads the input bits
+with chains of buffers. The resizer stops at 20 % added buffers by default,
+which the ingress checker exceeded, so `syn/pnr_hold.tcl` raises the limit to
+100 % of the instances at clock tree and global routing.
+
+No unit has been routed to the end yet, so there are no post-route figures.
+The table gives the state of each unit. The cell counts are from the
+synthesis step of `make pnr SYN_TOP=<unit>` where it ran, and otherwise from
+`make synth SYN_TOP=<unit> ABC_AREA=1` (`make pnr` maps with the same
+`ABC_AREA=1`).
+
+| Unit | Cells after synthesis | Macros | State |
+| --- | --- | --- | --- |
+| `hr_ingress` | 14,446 | 3 fakeregfile_64x64 | Placed, clock tree built and globally routed; detailed routing stopped in its second pass (see known issues) |
+| `hr_frame_seq` | 12,223 | none | Synthesized; the pin placement failed at 40 % utilization, and the 18 % override has not run |
+| `hr_report` | 15,728 | 4 fakeregfile_64x64 | Synthesized and floorplanned, then stopped to keep one layout at a time |
+| `hr_regs` | 22,465 | none | Not run |
+| `hr_conditioner` | 58,869 | 16 fakeram_512x8 | Not run |
+| `hr_mem_port` | 65,054 | 16 fakeregfile_128x64 | Not run |
+| `hr_aligner` | 105,471 | 24 fakeram7_256x256 | Not run, too large for one layout here |
+
+After global routing of the ingress checker, the flow's own report of
+`make pnr SYN_TOP=hr_ingress` gave a worst setup slack of +508 ps and a worst
+hold slack of +1.4 ps over both corners, with wires estimated from the global
+routes rather than extracted. That database holds 19,999 cells including 934
+taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
+
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
 | Full build not synthesized to gates, so 360 MHz is shown only unit by unit | `make synth` passed elaboration and the memory check (no array above 4,096 bits outside the RAM wrappers). ABC with the flow's speed script had not mapped the flat design after 40 minutes, and with `ABC_AREA=1` the angle engine alone needed 14 GB in ABC and was stopped. `SYNTH_HIERARCHICAL=1` warned that the sine tables of `hr_twiddle_rom` had no driver, so that netlist was not used and the warning is not explained yet. Best figures: eleven units synthesized alone meet 2,778 ps at the slow corner before placement, the worst being the range FFT at +312 ps. The angle engine, `hr_frag_map` and the `hr_top` glue are not timed. Two attempts were made |
-| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units were mapped with the flow's area script. No unit has been placed or routed, and `make pnr` does not exist yet |
+| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units were mapped with the flow's area script. No unit has been routed to the end with `make pnr` yet |
+| No unit routed, so no post-route figures | `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow, but the detailed router left 3,579 violations after its first pass of 48 minutes and in its second pass reported a fifth done after 10 minutes and nothing more in the next 10. The machine was shared and loaded to 23 to 47 on 8 cores, so the router got about one core. The run was stopped to keep to the time available. Pin access alone took about 13 minutes in global routing and again in detailed routing. The violation types were not read, because the router writes its report only every fifth pass |
+| Units not laid out | `hr_frame_seq` (12,223 cells) failed pin placement at 40 % utilization because its 3,757 pins need a 361 um perimeter, and its override of 18 % has not run. `hr_report` (15,728 cells) and `hr_regs` (22,465) were not run for lack of time after the ingress run. `hr_conditioner` (58,869 cells) and `hr_mem_port` (65,054) were not run, because at the rate seen each would take several hours and a 60,000-cell ASAP7 layout needs about 18 GB of the machine's shared 23 GB. `hr_aligner` (105,471 cells) is beyond that memory. None of the units has a post-route figure against 2,778 ps |
+| Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. Its clock-tree step found 785 failing hold endpoints, the worst at -245 ps on data inputs of the skid FIFO macros that are driven from input ports, with `rst_n` removal failing too. It added 3,586 hold buffers, 8.8 % more cell area. A minimum input delay that counts the clock insertion delay of the driving unit would avoid most of them, but the SDC is kept as it is |
+| Synthesized cell counts above the synthesis table | The synthesis step of `make pnr` gave 14,446 cells for the ingress checker and 15,728 for the report writer, against 10,386 and 13,081 in the synthesis row of the measured results, with the same `ABC_AREA=1`. The cause was not looked into |
+| Library warnings between the two corners | Every OpenROAD step warns that some arcs of the fast-corner library (for example `HAxp5` A to SN and the XNOR and XOR cells) are missing from the slow-corner library of the platform. Whether those arcs are timed at the fast corner was not checked |
+| Layout summary not run on a finished layout | `scripts/pnr_report.py` was run only on unfinished runs, where it failed on the missing reports as it should. The timing and cell-count part of `syn/pnr_timing.tcl` was run on the global-routed ingress checker with wire estimates instead of the extracted parasitics. The post-route path, the SPEF read per corner and the parsing of the router metrics have not run |
 | On-chip RAM above the plan's budget | The memory-port beat FIFOs add 16 KB, the angle engine uses about 36.5 KB against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. The skid FIFO words grew from 130 to 162 bits to carry the arrival stamp |
 | Angle of the 10 to 12 dB targets only just within 0.05 bin, and silent clipping in the angle engine | `make accuracy` measured 0.046 bin (elevation) at worst after the accuracy descriptor was scaled for the 60 dB target (second attempt; the first measured 0.117 bin). The weakest targets' `H` sits at 78 to 103 LSB, and the 16-bit `H` and `Z` of the specification set this limit, so another scene set may exceed 0.05 bin. With `ACCURACY_ARGS=--noise 6` the 60 dB target exceeds full scale in `Z`, its elevation is 0.178 bin off, and the angle engine counts no saturation event for it |
 | SNR loss larger beside a strong target | `make accuracy` measured 0.402 dB at worst and 0.346 dB on average. The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with the earlier `DOPPLER_SHIFT` of 2, a 36.6 dB target in the same Doppler bin as a 60 dB one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart |
