@@ -49,7 +49,7 @@ set area 0.0
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
   if { [lsearch -exact $physical [$master getName]] >= 0
-    || [string match "CORE_WELLTAP" [$master getType]]
+    || [lsearch -exact { CORE_WELLTAP CORE_SPACER } [$master getType]] >= 0
     || [string match "ENDCAP*" [$master getType]] } {
     continue
   }
