@@ -43,5 +43,5 @@ export PRE_GLOBAL_ROUTE_TCL = $(HR_ROOT)/syn/pnr_hold.tcl
 
 # Widen the frame sequencer for its 3,757 pins, which do not fit the perimeter at 40 %
 ifeq ($(DESIGN_NAME),hr_frame_seq)
-export CORE_UTILIZATION = 18
+export CORE_UTILIZATION = 15
 endif

@@ -160,7 +160,7 @@ synthesis step of `make pnr SYN_TOP=<unit>` where it ran, and otherwise from
 | Unit | Cells after synthesis | Macros | State |
 | --- | --- | --- | --- |
 | `hr_ingress` | 14,446 | 3 fakeregfile_64x64 | Placed, clock tree built and globally routed; detailed routing stopped in its second pass (see known issues) |
-| `hr_frame_seq` | 12,223 | none | Synthesized; the pin placement failed at 40 % utilization, and the 18 % override has not run |
+| `hr_frame_seq` | 12,223 | none | Synthesized, floorplanned at 15 % utilization and its pins placed; not placed or routed further |
 | `hr_report` | 15,728 | 4 fakeregfile_64x64 | Synthesized and floorplanned, then stopped to keep one layout at a time |
 | `hr_regs` | 22,465 | none | Not run |
 | `hr_conditioner` | 58,869 | 16 fakeram_512x8 | Not run |
@@ -180,7 +180,7 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Full build not synthesized to gates, so 360 MHz is shown only unit by unit | `make synth` passed elaboration and the memory check (no array above 4,096 bits outside the RAM wrappers). ABC with the flow's speed script had not mapped the flat design after 40 minutes, and with `ABC_AREA=1` the angle engine alone needed 14 GB in ABC and was stopped. `SYNTH_HIERARCHICAL=1` warned that the sine tables of `hr_twiddle_rom` had no driver, so that netlist was not used and the warning is not explained yet. Best figures: eleven units synthesized alone meet 2,778 ps at the slow corner before placement, the worst being the range FFT at +312 ps. The angle engine, `hr_frag_map` and the `hr_top` glue are not timed. Two attempts were made |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units were mapped with the flow's area script. No unit has been routed to the end with `make pnr` yet |
 | No unit routed, so no post-route figures | `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow, but the detailed router left 3,579 violations after its first pass of 48 minutes and in its second pass reported a fifth done after 10 minutes and nothing more in the next 10. The machine was shared and loaded to 23 to 47 on 8 cores, so the router got about one core. The run was stopped to keep to the time available. Pin access alone took about 13 minutes in global routing and again in detailed routing. The violation types were not read, because the router writes its report only every fifth pass |
-| Units not laid out | `hr_frame_seq` (12,223 cells) failed pin placement at 40 % utilization because its 3,757 pins need a 361 um perimeter, and its override of 18 % has not run. `hr_report` (15,728 cells) and `hr_regs` (22,465) were not run for lack of time after the ingress run. `hr_conditioner` (58,869 cells) and `hr_mem_port` (65,054) were not run, because at the rate seen each would take several hours and a 60,000-cell ASAP7 layout needs about 18 GB of the machine's shared 23 GB. `hr_aligner` (105,471 cells) is beyond that memory. None of the units has a post-route figure against 2,778 ps |
+| Units not laid out | `hr_frame_seq` (12,223 cells) failed pin placement at 40 % utilization because its 3,757 pins need a 361 um perimeter. At the 15 % of its override the pins took 3,757 of 4,128 places on a 9,685 um^2 core, but only the floorplan and pin placement steps of the flow were run (by their flow targets, not by `make pnr`). `hr_report` (15,728 cells) and `hr_regs` (22,465) were not run for lack of time after the ingress run. `hr_conditioner` (58,869 cells) and `hr_mem_port` (65,054) were not run, because at the rate seen each would take several hours and a 60,000-cell ASAP7 layout needs about 18 GB of the machine's shared 23 GB. `hr_aligner` (105,471 cells) is beyond that memory. None of the units has a post-route figure against 2,778 ps |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. Its clock-tree step found 785 failing hold endpoints, the worst at -245 ps on data inputs of the skid FIFO macros that are driven from input ports, with `rst_n` removal failing too. It added 3,586 hold buffers, 8.8 % more cell area. A minimum input delay that counts the clock insertion delay of the driving unit would avoid most of them, but the SDC is kept as it is |
 | Synthesized cell counts above the synthesis table | The synthesis step of `make pnr` gave 14,446 cells for the ingress checker and 15,728 for the report writer, against 10,386 and 13,081 in the synthesis row of the measured results, with the same `ABC_AREA=1`. The cause was not looked into |
 | Library warnings between the two corners | Every OpenROAD step warns that some arcs of the fast-corner library (for example `HAxp5` A to SN and the XNOR and XOR cells) are missing from the slow-corner library of the platform. Whether those arcs are timed at the fast corner was not checked |
