@@ -268,6 +268,7 @@ void CaseRunner::schedule() {
         order.fault = plan.fault_of(c, port);
         order.release_cycle = trigger + kTriggerLead + spec_.skew[port] + random_.below(spec_.jitter + 1);
         if (order.fault == Fault::kLate) order.release_cycle += frame.late_delay;
+        order.release_cycle += frame.delay_of(c, port);
         orders[port].push_back(order);
       }
     }

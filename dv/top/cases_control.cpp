@@ -1,5 +1,7 @@
 // Abort, reset, sequencer and corner cases
 #include <algorithm>
+#include <cctype>
+#include <string>
 
 #include "control_runner.h"
 #include "tables.h"
@@ -46,7 +48,7 @@ CaseSpec control_case(const char *name, uint64_t seed, uint64_t cycle_limit, Flo
 
 FrameSpec small_frame(uint32_t index) {
   FrameSpec frame;
-  frame.desc = control_descriptor(6, 32, {0, 1}, 4, 4, index);
+  frame.desc = make_descriptor(kControlFamily, 6, 32, {0, 1}, 4, 4, index);
   frame.trigger_period = 400;
   return frame;
 }
@@ -158,7 +160,7 @@ CaseSpec desc_change() {
     finish_frames(runner, {}, true);
   });
   FrameSpec second;
-  second.desc = control_descriptor(7, 48, {2, 0, 1}, 4, 4, 1);
+  second.desc = make_descriptor(kControlFamily, 7, 48, {2, 0, 1}, 4, 4, 1);
   second.bank = 1;
   second.trigger_period = 500;
   spec.frames = {small_frame(0), second};
@@ -452,11 +454,12 @@ CaseSpec seq_regs() {
   return spec;
 }
 
-// Random faults, backpressure, errors and descriptor changes on a fixed seed
-CaseSpec random_case() {
-  CaseSpec spec = control_case("random", 207, 1'500'000, [](ControlRunner &runner) {
+// Random faults, backpressure, errors and descriptor changes, drawn from the case seed. The flow and the frame
+// settings take seeds 10 s and 10 s + 1, so that the plain case keeps its seeds 2070 and 2071.
+CaseSpec random_case(const std::string &name, uint64_t seed) {
+  CaseSpec spec = control_case(name.c_str(), seed, 1'500'000, [](ControlRunner &runner) {
     // Each frame starts a random time after the previous one's last trigger, once a buffer is sure to be free
-    hr_unit::Random random(2070);
+    hr_unit::Random random(10 * runner.spec().seed);
     configure(runner, 0x0900);
     uint64_t last = runner.cycle();
     for (uint32_t k = 0; k < runner.frames(); ++k) {
@@ -470,7 +473,7 @@ CaseSpec random_case() {
     finish_frames(runner, errors, true);
   });
 
-  hr_unit::Random random(2071);
+  hr_unit::Random random(10 * seed + 1);
   const Fault kinds[] = {Fault::kCrc,  Fault::kShort,     Fault::kLong,     Fault::kDrop,
                          Fault::kDrop, Fault::kDuplicate, Fault::kBadStatus};
   for (uint32_t k = 0; k < 5; ++k) {
@@ -478,7 +481,7 @@ CaseSpec random_case() {
     if (k % 2 == 0) {
       frame = small_frame(k);
     } else {
-      frame.desc = control_descriptor(7, 48, {2, 0, 1}, 4, 4, k);
+      frame.desc = make_descriptor(kControlFamily, 7, 48, {2, 0, 1}, 4, 4, k);
       frame.bank = 1;
       frame.trigger_period = 500;
     }
@@ -564,7 +567,7 @@ CaseSpec reduced() {
       },
       reduced_limits());
   FrameSpec frame;
-  frame.desc = control_descriptor(8, 128, {0, 1, 2, 3}, 4, 6, 0);
+  frame.desc = make_descriptor(kControlFamily, 8, 128, {0, 1, 2, 3}, 4, 6, 0);
   frame.desc.list_capacity = 1024;
   frame.trigger_period = 320;
   spec.frames = {frame};
@@ -744,6 +747,16 @@ void abort_flow(ControlRunner &runner, bool overlap, bool in_post) {
   runner.finish_abort(kAbortBound, false, false);
 }
 
+// Seed of a case named random-<seed>, from 1 to 999,999
+bool random_seed(const std::string &name, uint64_t *seed) {
+  const std::string prefix = "random-";
+  if (name.size() <= prefix.size() || name.compare(0, prefix.size(), prefix) != 0) return false;
+  const std::string digits = name.substr(prefix.size());
+  if (digits.size() > 6 || !std::all_of(digits.begin(), digits.end(), ::isdigit)) return false;
+  *seed = std::stoull(digits);
+  return *seed > 0;
+}
+
 CaseSpec abort_case(const char *name, uint64_t seed, Flow flow, uint32_t frames) {
   CaseSpec spec = control_case(name, seed, 600'000, flow);
   for (uint32_t k = 0; k < frames; ++k) spec.frames.push_back(small_frame(k));
@@ -756,10 +769,12 @@ CaseSpec abort_case(const char *name, uint64_t seed, Flow flow, uint32_t frames)
 
 std::vector<std::string> control_case_names() {
   return {"abort-ingest", "abort-post",    "abort-overlap", "reset-traffic", "chirp-gap", "stalled-mmic",
-          "desc-change",  "list-overflow", "write-error",   "seq-regs",      "random",    "reduced"};
+          "desc-change",  "list-overflow", "write-error",   "seq-regs",      "random",    "reduced",
+          "random-<seed>"};
 }
 
 bool find_control_case(const std::string &name, CaseSpec *spec) {
+  uint64_t seed = 0;
   if (name == "abort-ingest") {
     *spec = abort_case("abort-ingest", 210, [](ControlRunner &runner) { abort_flow(runner, false, false); }, 2);
   } else if (name == "abort-post") {
@@ -781,7 +796,9 @@ bool find_control_case(const std::string &name, CaseSpec *spec) {
   } else if (name == "seq-regs") {
     *spec = seq_regs();
   } else if (name == "random") {
-    *spec = random_case();
+    *spec = random_case(name, 207);
+  } else if (random_seed(name, &seed)) {
+    *spec = random_case(name, seed);
   } else if (name == "reduced") {
     *spec = reduced();
   } else {

@@ -19,9 +19,6 @@ namespace {
 
 using ull = unsigned long long;
 
-constexpr uint64_t kListBase = 0x3'0000'0000;
-constexpr uint64_t kListStride = 0x10'0000;
-
 // Link beat period of 25 Msample/s at 360 MHz in sixteenths of a cycle (14.375 cycles, just above the rate)
 constexpr uint32_t kLinkRateX16 = 230;
 
@@ -29,47 +26,6 @@ constexpr uint64_t kProbeInterval = 250'000;
 
 constexpr uint16_t kRegSkidHighWater = 0x0530;
 constexpr uint32_t kSkidBeats = 64;
-
-// Descriptor with the shifts of the ordinary cases, which keep targets of a few thousand LSB inside 16 bits
-hr::Descriptor full_descriptor(uint32_t log2_samples, uint32_t kept_bins, uint32_t tx_count, uint32_t log2_doppler,
-                               uint32_t log2_azimuth, uint32_t index) {
-  hr::Descriptor desc;
-  desc.tx_count = tx_count;
-  desc.log2_samples = log2_samples;
-  desc.log2_doppler = log2_doppler;
-  desc.kept_bins = kept_bins;
-  for (uint32_t p = 0; p < tx_count; ++p) desc.tx_sequence[p] = p;
-
-  // Scaling
-  desc.range_shift = log2_samples - 4;
-  desc.doppler_shift = log2_doppler - 1;
-  desc.acc_preshift = static_cast<uint32_t>(std::ceil(std::log2(16.0 * tx_count)));
-
-  // List and timeouts, which the fast-link cases reset from the trigger period
-  desc.list_address = kListBase + kListStride * index;
-  desc.list_capacity = 256;
-  desc.chirp_timeout = 40000;
-  desc.frame_timeout = 400000;
-  desc.adc_level = 32768;
-
-  // CFAR
-  desc.guard_range = 1;
-  desc.train_range = 4;
-  desc.rank = 2;
-  desc.guard_doppler = 1;
-  desc.train_doppler_log2 = 1;
-  desc.offset_range = 4096;
-  desc.offset_doppler = 4096;
-
-  // Angle
-  desc.log2_azimuth = log2_azimuth;
-  desc.az_shift = 4;
-  desc.el_shift = 2;
-  desc.second_threshold = 64;
-  desc.reciprocal = static_cast<uint32_t>(std::llround(4294967296.0 / desc.chirps()));
-  desc.tag = 0x6B00 + index;
-  return desc;
-}
 
 // Trigger period and timeouts of a frame whose chirps are read out at 8 N cycles each
 FrameSpec readout_frame(const hr::Descriptor &desc) {
@@ -494,7 +450,8 @@ CaseSpec full_array(bool full) {
   CaseSpec spec;
   spec.name = full ? "full-array" : "full-array-short";
   spec.seed = full ? 201 : 211;
-  hr::Descriptor desc = full ? full_descriptor(9, 512, 12, 6, 7, 0) : full_descriptor(6, 64, 12, 4, 7, 0);
+  hr::Descriptor desc = full ? make_descriptor(kFullFamily, 9, 512, tx_slots(12), 6, 7, 0)
+                              : make_descriptor(kFullFamily, 6, 64, tx_slots(12), 4, 7, 0);
   desc.list_capacity = full ? 1024 : 256;
   FrameSpec frame = readout_frame(desc);
   spec.frames = {frame};
@@ -515,7 +472,7 @@ CaseSpec full_range() {
   CaseSpec spec;
   spec.name = "full-range";
   spec.seed = 202;
-  hr::Descriptor desc = full_descriptor(10, 512, 1, 4, 4, 0);
+  hr::Descriptor desc = make_descriptor(kFullFamily, 10, 512, tx_slots(1), 4, 4, 0);
   spec.frames = {readout_frame(desc)};
   spec.cycle_limit = 800'000;
   spec.memory = grant_memory(0.5);
@@ -531,7 +488,7 @@ CaseSpec full_doppler() {
   CaseSpec spec;
   spec.name = "full-doppler";
   spec.seed = 203;
-  hr::Descriptor desc = full_descriptor(6, 64, 2, 8, 5, 0);
+  hr::Descriptor desc = make_descriptor(kFullFamily, 6, 64, tx_slots(2), 8, 5, 0);
   spec.frames = {readout_frame(desc)};
   spec.cycle_limit = 1'200'000;
   spec.memory = grant_memory(0.5);
@@ -545,7 +502,7 @@ CaseSpec full_list() {
   CaseSpec spec;
   spec.name = "full-list";
   spec.seed = 204;
-  hr::Descriptor desc = full_descriptor(7, 128, 1, 7, 4, 0);
+  hr::Descriptor desc = make_descriptor(kFullFamily, 7, 128, tx_slots(1), 7, 4, 0);
   desc.list_capacity = 4096;
   desc.doppler_shift = 3;
   desc.offset_doppler = 0;
@@ -570,7 +527,8 @@ CaseSpec full_steady(bool full) {
   spec.seed = full ? 205 : 215;
   const uint32_t frames = full ? 4 : 3;
   for (uint32_t k = 0; k < frames; ++k) {
-    hr::Descriptor desc = full ? full_descriptor(8, 256, 4, 8, 5, k) : full_descriptor(6, 64, 1, 8, 4, k);
+    hr::Descriptor desc = full ? make_descriptor(kFullFamily, 8, 256, tx_slots(4), 8, 5, k)
+                                : make_descriptor(kFullFamily, 6, 64, tx_slots(1), 8, 4, k);
     spec.frames.push_back(full_duty_frame(desc));
   }
   spec.link.beat_interval_x16 = kLinkRateX16;
@@ -592,7 +550,7 @@ CaseSpec sustained(bool full) {
   spec.seed = full ? 206 : 216;
   const uint32_t tx_count = full ? 4 : 1;
   for (uint32_t k = 0; k < 2; ++k) {
-    hr::Descriptor desc = full_descriptor(9, 512, tx_count, 4, 4, k);
+    hr::Descriptor desc = make_descriptor(kFullFamily, 9, 512, tx_slots(tx_count), 4, 4, k);
     spec.frames.push_back(full_duty_frame(desc));
   }
   spec.link.beat_interval_x16 = kLinkRateX16;
@@ -611,7 +569,7 @@ CaseSpec latency_rows() {
   spec.seed = 207;
   spec.cycle_limit = 4'000'000;
   FrameSpec frame;
-  frame.desc = full_descriptor(9, 256, 4, 6, 5, 0);
+  frame.desc = make_descriptor(kFullFamily, 9, 256, tx_slots(4), 6, 5, 0);
   frame.desc.list_capacity = 512;
   frame.desc.guard_doppler = 0;
   frame.desc.train_doppler_log2 = 0;
@@ -641,7 +599,7 @@ CaseSpec latency_rows() {
 // about 2 LSB in the cube. The later shifts are the smallest that keep a 60 dB target below full scale in the
 // Doppler output, Z and H, which gives weak targets the most bits at the angle interpolation.
 hr::Descriptor accuracy_descriptor() {
-  hr::Descriptor desc = full_descriptor(8, 128, 4, 6, 5, 0);
+  hr::Descriptor desc = make_descriptor(kFullFamily, 8, 128, tx_slots(4), 6, 5, 0);
   desc.range_shift = 4;
   desc.doppler_shift = 0;
   desc.acc_preshift = 3;

@@ -2,7 +2,6 @@
 #include "control_runner.h"
 
 #include <algorithm>
-#include <cmath>
 #include <map>
 
 #include "tables.h"
@@ -15,7 +14,6 @@ using ull = unsigned long long;
 
 constexpr uint32_t kIdValue = 0x48525350;
 constexpr uint32_t kVersionValue = 0x00010000;
-constexpr uint64_t kListBase = 0x2'0000'0000;
 
 // Fragments leave a few cycles after their trigger, so that the trigger count is never raced
 constexpr uint64_t kTriggerLead = 4;
@@ -34,44 +32,6 @@ bool bad_header(Fault fault) {
 }
 
 }  // namespace
-
-hr::Descriptor control_descriptor(uint32_t log2_samples, uint32_t kept_bins, std::vector<uint32_t> tx_sequence,
-                                  uint32_t log2_doppler, uint32_t log2_azimuth, uint32_t index) {
-  hr::Descriptor desc;
-  desc.tx_count = static_cast<uint32_t>(tx_sequence.size());
-  desc.log2_samples = log2_samples;
-  desc.log2_doppler = log2_doppler;
-  desc.kept_bins = kept_bins;
-  for (size_t p = 0; p < tx_sequence.size(); ++p) desc.tx_sequence[p] = tx_sequence[p];
-
-  // Scaling that keeps a 2,000 LSB target well inside 16 bits
-  desc.range_shift = log2_samples - 4;
-  desc.doppler_shift = log2_doppler - 1;
-  desc.acc_preshift = static_cast<uint32_t>(std::ceil(std::log2(16.0 * desc.tx_count)));
-
-  // List and timeouts
-  desc.list_address = kListBase + 0x10000 * uint64_t{index};
-  desc.list_capacity = 256;
-  desc.chirp_timeout = 20000;
-  desc.frame_timeout = 200000;
-  desc.adc_level = 32768;
-
-  // CFAR and angle
-  desc.guard_range = 1;
-  desc.train_range = 4;
-  desc.rank = 2;
-  desc.guard_doppler = 1;
-  desc.train_doppler_log2 = 1;
-  desc.offset_range = 4096;
-  desc.offset_doppler = 4096;
-  desc.log2_azimuth = log2_azimuth;
-  desc.az_shift = 4;
-  desc.el_shift = 2;
-  desc.second_threshold = 64;
-  desc.reciprocal = static_cast<uint32_t>(std::llround(4294967296.0 / desc.chirps()));
-  desc.tag = 0x6C00 + index;
-  return desc;
-}
 
 ControlRunner::ControlRunner(const CaseSpec &spec, std::string scenes, hr_unit::Checker &checker,
                              VerilatedContext *context)
@@ -217,6 +177,7 @@ uint64_t ControlRunner::send(uint32_t index, uint64_t start, uint32_t number) {
       order.fault = plan.fault_of(c, port);
       order.release_cycle = trigger + kTriggerLead + spec_.skew[port] + random_.below(spec_.jitter + 1);
       if (order.fault == Fault::kLate) order.release_cycle += frame.late_delay;
+      order.release_cycle += frame.delay_of(c, port);
       bench_.mmic(port).set_timing(spec_.link);
       bench_.mmic(port).queue(order);
     }

@@ -69,6 +69,7 @@ class ControlRunner : public MemoryObserver {
  public:
   ControlRunner(const CaseSpec &spec, std::string scenes, hr_unit::Checker &checker, VerilatedContext *context);
 
+  const CaseSpec &spec() const { return spec_; }
   hr_unit::Checker &checker() { return checker_; }
   Bench &bench() { return bench_; }
   FramePlan &plan(uint32_t index) { return *plans_[index]; }
@@ -186,9 +187,5 @@ class ControlRunner : public MemoryObserver {
   uint64_t aw_beats_ = 0;
   uint64_t aw_base_ = 0;
 };
-
-// Descriptor of a small frame, as the other cases build it
-hr::Descriptor control_descriptor(uint32_t log2_samples, uint32_t kept_bins, std::vector<uint32_t> tx_sequence,
-                                  uint32_t log2_doppler, uint32_t log2_azimuth, uint32_t index);
 
 }  // namespace top_tb

@@ -28,6 +28,7 @@ const char *fault_name(Fault fault) {
     case Fault::kDrop: return "dropped";
     case Fault::kDuplicate: return "duplicate";
     case Fault::kLate: return "late";
+    case Fault::kDeadline: return "past the deadline";
   }
   return "?";
 }

@@ -25,6 +25,8 @@ enum class Fault {
   kDrop,
   kDuplicate,
   kLate,
+  // Sent whole, with its trailer after the chirp deadline, so the fragment is missing without an ingress error
+  kDeadline,
 };
 
 const char *fault_name(Fault fault);

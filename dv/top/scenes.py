@@ -136,12 +136,27 @@ CASES = {
         Frame(**SMALL, targets=[Target(10.1, 3.9, 0.26, 0.0, 2000.0)], seed=106),
         Frame(**SMALL, targets=[Target(23.9, -6.6, -0.11, 0.08, 2000.0)], seed=107),
     ],
+    "chirp-deadline": [Frame(**SMALL, targets=[Target(16.4, -2.7, 0.14, 0.06, 2000.0)], seed=110)],
+    "raw-back-to-back": [
+        Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(5.3, 3.2, 0.17, 0.0, 2000.0)], seed=112),
+        Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(9.6, -5.4, -0.22, 0.0, 2000.0)], seed=113),
+    ],
     "skid-full": [Frame(**SMALL, targets=[Target(13.8, -1.7, 0.05, -0.15, 2000.0)], seed=105)],
     "range-saturation": [
         Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(9.0, 2.6, 0.12, 0.0, 22000.0), Target(20.4, -5.1, -0.2, 0.0, 900.0)], seed=101),
         Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(9.0, -3.4, -0.07, 0.0, 22000.0), Target(25.7, 4.2, 0.15, 0.0, 900.0)], seed=102),
+    ],
+    "saturation-edge": [
+        Frame(log2_samples=9, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(9.3, 2.6, 0.12, 0.0, 2000.0)], seed=108,
+              bursts=(Burst(15, tuple(range(RX_COUNT)), 0, 512, 30000.0, 511 / 512),)),
+        Frame(log2_samples=9, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(14.6, -4.1, -0.09, 0.0, 2000.0)], seed=109,
+              bursts=(Burst(0, tuple(range(RX_COUNT)), 0, 512, 30000.0, 0.5),)),
     ],
     "skew": [
         Frame(**SMALL, targets=[Target(14.6, 4.4, 0.21, -0.11, 2000.0)], seed=97),
@@ -187,6 +202,37 @@ CASES.update({
                       targets=[Target(37.4, 3.3, 0.11, 0.07, 1500.0),
                                Target(101.2, -5.6, -0.23, -0.04, 1300.0)], seed=332)],
 })
+
+
+def wide(seed, count):
+    # Point targets in the kept bins of N = 128, K = 48 with three TX slots
+    rng = np.random.default_rng(seed)
+    targets = [Target(float(rng.uniform(4.0, 43.0)), float(rng.uniform(-7.0, 7.0)),
+                      float(rng.uniform(-0.3, 0.3)), float(rng.uniform(-0.2, 0.2)),
+                      float(rng.uniform(1200.0, 2000.0))) for _ in range(count)]
+    return Frame(**WIDE, targets=targets, seed=seed)
+
+
+def random_frames(seed):
+    # Frames of the case random-<seed>: the small shape in frames 0, 2 and 4, the wide one in 1 and 3
+    rng = np.random.default_rng(seed)
+    frames = []
+    for index in range(5):
+        count = int(rng.integers(1, 4))
+        frame_seed = 100000 + 10 * seed + index
+        frames.append(small(frame_seed, count) if index % 2 == 0 else wide(frame_seed, count))
+    return frames
+
+
+def case_frames(name):
+    # Frames of a listed case or of random-<seed>, None for any other name
+    if name in CASES:
+        return CASES[name]
+    prefix = "random-"
+    digits = name[len(prefix):]
+    if name.startswith(prefix) and digits.isdigit() and 0 < int(digits) < 1000000:
+        return random_frames(int(digits))
+    return None
 
 
 def synthesize(frame):
@@ -266,14 +312,14 @@ def main():
     args = parser.parse_args()
 
     names = args.case or sorted(CASES)
-    unknown = [name for name in names if name not in CASES]
+    unknown = [name for name in names if case_frames(name) is None]
     if unknown:
         print(f"scenes: unknown case {', '.join(unknown)}", file=sys.stderr)
         return 1
 
     os.makedirs(args.out, exist_ok=True)
     for name in names:
-        for index, frame in enumerate(CASES[name]):
+        for index, frame in enumerate(case_frames(name)):
             quantized, clipped = synthesize(frame)
             path = os.path.join(args.out, f"{name}_f{index}.bin")
             write_scene(path, frame, quantized)

@@ -43,10 +43,18 @@ class Probe {
   }
 };
 
+// Extra release delay of one fragment, in cycles
+struct FragmentDelay {
+  uint32_t chirp = 0;
+  uint32_t mmic = 0;
+  uint32_t cycles = 0;
+};
+
 struct FrameSpec {
   hr::Descriptor desc;
   uint32_t bank = 0;
   std::vector<FaultSpec> faults;
+  std::vector<FragmentDelay> delays;
   uint32_t trigger_period = 800;
   uint32_t first_trigger = 40;
   uint32_t last_trigger_delay = 0;
@@ -55,6 +63,14 @@ struct FrameSpec {
   uint32_t late_delay = 0;
   // Chirps that get a trigger and fragments, every chirp when 0
   uint32_t triggers = 0;
+
+  uint32_t delay_of(uint32_t chirp, uint32_t mmic) const {
+    uint32_t cycles = 0;
+    for (const FragmentDelay &delay : delays) {
+      if (delay.chirp == chirp && delay.mmic == mmic) cycles += delay.cycles;
+    }
+    return cycles;
+  }
 };
 
 struct CaseSpec {
@@ -97,6 +113,31 @@ struct CaseSpec {
   std::function<void(hr::Tables &, uint32_t, const hr::Descriptor &)> tables;
   std::shared_ptr<Probe> probe;
 };
+
+// List placement, tag and timeouts of the descriptors of one group of cases
+struct DescriptorFamily {
+  uint64_t list_base = 0;
+  uint64_t list_stride = 0;
+  uint32_t tag_base = 0;
+  uint32_t chirp_timeout = 0;
+  uint32_t frame_timeout = 0;
+};
+
+// Directed cases of top_cases.cpp and cases_ingest.cpp
+constexpr DescriptorFamily kCaseFamily{0x2'0000'0000, 0x1'0000, 0x5A00, 20'000, 200'000};
+// Control cases of cases_control.cpp
+constexpr DescriptorFamily kControlFamily{0x2'0000'0000, 0x1'0000, 0x6C00, 20'000, 200'000};
+// Full-size and target cases of cases_full.cpp
+constexpr DescriptorFamily kFullFamily{0x3'0000'0000, 0x10'0000, 0x6B00, 40'000, 400'000};
+
+// Descriptor of frame `index` with shifts that keep a target of a few thousand LSB well inside 16 bits, no capture,
+// the detector off and the CFAR and angle settings of the ordinary cases
+hr::Descriptor make_descriptor(const DescriptorFamily &family, uint32_t log2_samples, uint32_t kept_bins,
+                               const std::vector<uint32_t> &tx_sequence, uint32_t log2_doppler, uint32_t log2_azimuth,
+                               uint32_t index);
+
+// TX slot sequence 0, 1, ..., count - 1
+std::vector<uint32_t> tx_slots(uint32_t count);
 
 bool find_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> case_names();

@@ -15,6 +15,7 @@ TOP_SLOW_CASES := latency
 TOP_CASES += abort-ingest abort-post abort-overlap reset-traffic chirp-gap stalled-mmic desc-change list-overflow write-error seq-regs random reduced
 TOP_CASES += full-array-short full-range full-doppler full-list full-steady-short sustained-short
 TOP_CASES += review-8
+TOP_CASES += random-1 random-2 random-3 saturation-edge chirp-deadline raw-back-to-back
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained accuracy-rtl
 TOP_FULL_SCENES := full-array full-array-short full-range full-doppler full-list full-steady full-steady-short \
 	sustained sustained-short latency-rows
@@ -34,7 +35,7 @@ PYTHON ?= python3
 # The makefile that includes this one, for the parallel runs
 TOP_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 
-.PHONY: test-top test-top-runs latency
+.PHONY: test-top test-top-runs latency random
 .PHONY: full sustained accuracy detection
 
 $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
@@ -91,7 +92,11 @@ $(TOP_BUILD_DIR)/$(1)/status: $(or $(TOP_BIN_$(1)),$(TOP_BIN)) $(TOP_SCENES)/$(1
 		$(abspath $(or $(TOP_BIN_$(1)),$(TOP_BIN))) $(RUN_FLAGS) +case=$(1) +scenes=$(abspath $(TOP_SCENES))
 endef
 
-$(foreach case,$(TOP_CASES) $(TOP_SLOW_CASES),$(eval $(call top_case_rule,$(case))))
+# Seeds of `make random`, each run as the case random-<seed>
+SEEDS ?= 10
+TOP_RANDOM_CASES := $(addprefix random-,$(shell seq 1 $(SEEDS)))
+
+$(foreach case,$(sort $(TOP_CASES) $(TOP_SLOW_CASES) $(TOP_RANDOM_CASES)),$(eval $(call top_case_rule,$(case))))
 
 TOP_STATUS := $(foreach case,$(TOP_CASES),$(TOP_BUILD_DIR)/$(case)/status)
 
@@ -107,6 +112,23 @@ test-top:
 	done; \
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Random case on seeds 1 to SEEDS, listing every failing seed
+TOP_RANDOM_STATUS := $(foreach case,$(TOP_RANDOM_CASES),$(TOP_BUILD_DIR)/$(case)/status)
+
+random:
+	@rm -f $(TOP_RANDOM_STATUS)
+	@$(MAKE) --no-print-directory -f $(TOP_MAKEFILE) -k -j$(JOBS) $(TOP_RANDOM_STATUS) || true
+	@failed=; \
+	for case in $(TOP_RANDOM_CASES); do \
+	  status=$(TOP_BUILD_DIR)/$$case/status; \
+	  if [ ! -f $$status ] || [ "$$(cat $$status)" != pass ]; then \
+	    failed="$$failed $${case#random-}"; \
+	    echo "failed: top/$$case: $$(tail -n 1 $(TOP_BUILD_DIR)/$$case/run.log 2> /dev/null)"; \
+	  fi; \
+	done; \
+	echo "random: $(words $(TOP_RANDOM_CASES)) seeds, $$(echo $$failed | wc -w) failed$${failed:+ (seeds$$failed)}"; \
+	[ -z "$$failed" ]
 
 latency: $(TOP_BUILD_DIR)/latency/status $(TOP_BUILD_DIR)/latency-rows/status
 	@[ "$$(cat $(TOP_BUILD_DIR)/latency/status)" = pass ] && [ "$$(cat $(TOP_BUILD_DIR)/latency-rows/status)" = pass ]

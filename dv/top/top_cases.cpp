@@ -8,60 +8,9 @@ namespace top_tb {
 
 namespace {
 
-constexpr uint64_t kListBase = 0x2'0000'0000;
-
-// Descriptor of a frame with shifts that keep a 2,000 LSB target well inside 16 bits
-hr::Descriptor descriptor(uint32_t log2_samples, uint32_t kept_bins, std::vector<uint32_t> tx_sequence,
-                          uint32_t log2_doppler, uint32_t log2_azimuth, uint32_t index) {
-  hr::Descriptor desc;
-  desc.tx_count = static_cast<uint32_t>(tx_sequence.size());
-  desc.log2_samples = log2_samples;
-  desc.log2_doppler = log2_doppler;
-  desc.kept_bins = kept_bins;
-  for (size_t p = 0; p < tx_sequence.size(); ++p) desc.tx_sequence[p] = tx_sequence[p];
-
-  // Scaling
-  desc.range_scale = 0;
-  desc.range_shift = log2_samples - 4;
-  desc.doppler_scale = 0;
-  desc.doppler_shift = log2_doppler - 1;
-  desc.acc_preshift = static_cast<uint32_t>(std::ceil(std::log2(16.0 * desc.tx_count)));
-
-  // List, capture and timeouts
-  desc.list_address = kListBase + 0x10000 * uint64_t{index};
-  desc.list_capacity = 256;
-  desc.raw_address = 0;
-  desc.raw_first = 0;
-  desc.raw_count = 0;
-  desc.chirp_timeout = 20000;
-  desc.frame_timeout = 200000;
-  desc.intf_enable = false;
-  desc.adc_level = 32768;
-
-  // CFAR
-  desc.guard_range = 1;
-  desc.train_range = 4;
-  desc.rank = 2;
-  desc.guard_doppler = 1;
-  desc.train_doppler_log2 = 1;
-  desc.offset_range = 4096;
-  desc.offset_doppler = 4096;
-
-  // Angle
-  desc.log2_azimuth = log2_azimuth;
-  desc.az_scale = 0;
-  desc.az_shift = 4;
-  desc.el_scale = 0;
-  desc.el_shift = 2;
-  desc.second_threshold = 64;
-  desc.reciprocal = static_cast<uint32_t>(std::llround(4294967296.0 / desc.chirps()));
-  desc.tag = 0x5A00 + index;
-  return desc;
-}
-
 FrameSpec small_frame(uint32_t index) {
   FrameSpec frame;
-  frame.desc = descriptor(6, 32, {0, 1}, 4, 4, index);
+  frame.desc = make_descriptor(kCaseFamily, 6, 32, {0, 1}, 4, 4, index);
   frame.trigger_period = 800;
   return frame;
 }
@@ -111,7 +60,7 @@ CaseSpec review_1() {
   spec.seed = 103;
   spec.cycle_limit = 600'000;
   FrameSpec frame;
-  frame.desc = descriptor(6, 32, {0}, 6, 4, 0);
+  frame.desc = make_descriptor(kCaseFamily, 6, 32, {0}, 6, 4, 0);
   frame.trigger_period = 800;
   frame.last_trigger_delay = 5000;
   spec.frames = {frame};
@@ -146,7 +95,7 @@ CaseSpec review_2() {
   spec.cycle_limit = 800'000;
   FrameSpec first = small_frame(0);
   FrameSpec second;
-  second.desc = descriptor(7, 48, {2, 0, 1}, 4, 4, 1);
+  second.desc = make_descriptor(kCaseFamily, 7, 48, {2, 0, 1}, 4, 4, 1);
   second.bank = 1;
   second.trigger_period = 1300;
   second.start_after_previous = 30;
@@ -323,7 +272,7 @@ CaseSpec latency() {
   spec.seed = 109;
   spec.cycle_limit = 4'000'000;
   FrameSpec frame;
-  frame.desc = descriptor(9, 256, {0, 1, 2, 3}, 6, 5, 0);
+  frame.desc = make_descriptor(kCaseFamily, 9, 256, {0, 1, 2, 3}, 6, 5, 0);
   frame.desc.list_capacity = 512;
   frame.trigger_period = 4600;
   spec.frames = {frame};
@@ -341,12 +290,68 @@ CaseSpec latency() {
 
 }  // namespace
 
+hr::Descriptor make_descriptor(const DescriptorFamily &family, uint32_t log2_samples, uint32_t kept_bins,
+                               const std::vector<uint32_t> &tx_sequence, uint32_t log2_doppler, uint32_t log2_azimuth,
+                               uint32_t index) {
+  hr::Descriptor desc;
+  desc.tx_count = static_cast<uint32_t>(tx_sequence.size());
+  desc.log2_samples = log2_samples;
+  desc.log2_doppler = log2_doppler;
+  desc.kept_bins = kept_bins;
+  for (size_t p = 0; p < tx_sequence.size(); ++p) desc.tx_sequence[p] = tx_sequence[p];
+
+  // Scaling
+  desc.range_scale = 0;
+  desc.range_shift = log2_samples - 4;
+  desc.doppler_scale = 0;
+  desc.doppler_shift = log2_doppler - 1;
+  desc.acc_preshift = static_cast<uint32_t>(std::ceil(std::log2(16.0 * desc.tx_count)));
+
+  // List, capture and timeouts
+  desc.list_address = family.list_base + family.list_stride * index;
+  desc.list_capacity = 256;
+  desc.raw_address = 0;
+  desc.raw_first = 0;
+  desc.raw_count = 0;
+  desc.chirp_timeout = family.chirp_timeout;
+  desc.frame_timeout = family.frame_timeout;
+  desc.intf_enable = false;
+  desc.adc_level = 32768;
+
+  // CFAR
+  desc.guard_range = 1;
+  desc.train_range = 4;
+  desc.rank = 2;
+  desc.guard_doppler = 1;
+  desc.train_doppler_log2 = 1;
+  desc.offset_range = 4096;
+  desc.offset_doppler = 4096;
+
+  // Angle
+  desc.log2_azimuth = log2_azimuth;
+  desc.az_scale = 0;
+  desc.az_shift = 4;
+  desc.el_scale = 0;
+  desc.el_shift = 2;
+  desc.second_threshold = 64;
+  desc.reciprocal = static_cast<uint32_t>(std::llround(4294967296.0 / desc.chirps()));
+  desc.tag = family.tag_base + index;
+  return desc;
+}
+
+std::vector<uint32_t> tx_slots(uint32_t count) {
+  std::vector<uint32_t> sequence(count);
+  for (uint32_t p = 0; p < count; ++p) sequence[p] = p;
+  return sequence;
+}
+
 std::vector<std::string> case_names() {
   std::vector<std::string> names = {"smoke",    "backpressure",   "review-1",  "review-2", "review-3",
                                     "review-4", "review-8",       "ingress-faults", "mem-error", "latency"};
   for (const std::string &name : control_case_names()) names.push_back(name);
   names.insert(names.end(), {"adc-interference", "raw-capture", "raw-full", "skew", "range-saturation", "raw-stress",
-                             "skid-full", "raw-frames"});
+                             "skid-full", "raw-frames", "saturation-edge", "chirp-deadline",
+                             "raw-back-to-back"});
   for (const std::string &name : full_case_names()) names.push_back(name);
   return names;
 }
