@@ -67,13 +67,19 @@ Unit tests
      - DRAM image bit-exact over eleven frames of two contexts, skipped
        channels writing nothing, tag close after the last row command
    * - ``cube_writer``
-     - ``hr_cube_writer`` (raw capture)
-     - Raw region bit-exact against an image built from the samples sent, at
-       N of 16 to 1,024, with zero rows for missing MMICs and empty chirps,
-       16 captures at full lane rate without loss, two frames overlapping,
-       truncation under memory stalls matching ``RAW_STATUS`` and the
-       header bit, the raw tag closed per frame, an abort in mid-capture, a
-       flush with cube rows and cut channels held, idle lanes after it
+     - ``hr_cube_writer`` (cube rows and raw capture), behavioural and on the
+       macro stand-ins
+     - Cube rows bit-exact against rows built from the values sent in
+       bit-reversed order, at N of 16 to 1,024 and K of 16 to 512, with the
+       input never held while the memory is ready. Raw region bit-exact
+       against an image built from the samples sent, at N of 16 to 1,024,
+       with zero rows for missing MMICs and empty chirps, 16 captures at full
+       lane rate without loss, two frames overlapping, truncation under
+       memory stalls matching ``RAW_STATUS`` and the header bit, each burst
+       and close on the raw tag of its frame's buffer, two frames back to
+       back under a write latency longer than a frame with every capture
+       complete, an abort in mid-capture, a flush with cube rows and cut
+       channels held, idle lanes after it
    * - ``doppler``
      - ``hr_doppler``
      - Doppler output, map and addresses bit-exact at D of 16, 64 and 256
@@ -220,8 +226,9 @@ Each target of the requirements has its own make target, which prints its
 figures as it runs. ``dv/top/README.rst`` gives the method of each. The
 fixed-point side of the accuracy and detection runs is the bit-exact C++
 model, not the design. The top-level cases check that the design matches
-the model bit for bit, and ``accuracy-rtl`` runs the first accuracy scene
-through the design.
+the model bit for bit, and ``accuracy-rtl``, ``accuracy-rtl-noise16``,
+``accuracy-rtl-noise64`` and ``detection-rtl`` run the first scene of each
+accuracy noise level and of the detection run through the design.
 
 .. list-table::
    :header-rows: 1
@@ -242,16 +249,19 @@ through the design.
        512 detections in the last three range groups)
    * - Accuracy
      - ``make accuracy``
-     - 48 targets from 10 to 60 dB in eight scenes of three noise
-       realizations, the bit-exact model against a float64 chain written
-       from the processing steps, and one scene through the design. The
-       descriptor's shifts bring the 60 dB target near full scale in the
-       Doppler output and the angle engine (``DOPPLER_SHIFT`` 0,
-       ``AZ_SHIFT`` 3, ``EL_SHIFT`` 2)
+     - 48 targets from 10 to 60 dB integrated SNR in eight scenes of three
+       noise realizations, at input noise of 4, 16 and 64 LSB with one
+       descriptor and one set of tables. The bit-exact model runs against a
+       float64 chain written from the processing steps, and one scene of
+       each noise level runs through the design. The run fails when a
+       target is outside either limit or when the float noise floor spans
+       less than 24 dB over the levels
    * - Detection
      - ``make detection``
-     - 750 targets at 15 dB range-Doppler SNR per channel in 25 scenes
-       through the model, every miss printed
+     - 750 targets at 15 dB integrated SNR in 25 scenes through the model,
+       every miss printed, 25 noise-only frames with the same descriptor
+       for the false alarms per frame and per cell, and the first scene
+       through the design
 
 Coverage
 --------
@@ -407,7 +417,7 @@ input of the sequencer free.
      - ``hr_aligner`` (task ``map``)
      - 2 MMICs, N = 16, frames of 2, 4 or 6 chirps
      - BMC, ``abc bmc3``
-     - 24 cycles
+     - 19 cycles
      - Pass
    * - Each fragment's samples are written into the ring slot of its own
        chirp (sequence number modulo 3), for its own frame and MMIC, and
@@ -415,7 +425,7 @@ input of the sequencer free.
      - ``hr_aligner`` (task ``ring``)
      - as above
      - BMC, ``abc bmc3``
-     - 21 cycles
+     - 17 cycles
      - Pass
    * - Reachability of a frame end, a received fragment and a ring write
        of MMIC 1
@@ -459,7 +469,8 @@ input of the sequencer free.
 
 The aligner proofs are bounded, and the bound leaves much out. A fragment
 takes 18 cycles at the aligner, so no good fragment reaches the close of its
-chirp within 24 cycles. The bound therefore checks the order of the map
+chirp within 19 cycles. The depths are chosen so that each task takes at most
+a third of the ``make formal`` time-out. The bound therefore checks the order of the map
 writes, the frame ends (the first is reached at cycle 10) and the missing
 side of the watched fragment, but not its received side, which the cover
 task first reaches at cycle 29. The readout side, that the lanes carry each
