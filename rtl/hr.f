@@ -14,6 +14,7 @@ rtl/common/hr_cmul3.sv
 rtl/common/hr_twiddle_rom.sv
 rtl/common/hr_fft_twiddle.sv
 rtl/common/hr_fft_delay.sv
+rtl/common/hr_fft_transform_count.sv
 rtl/common/hr_fft_stage.sv
 rtl/common/hr_fft_sdf.sv
 rtl/ingest/hr_ingress_header.sv

@@ -17,8 +17,8 @@ module hr_range_fft #(
     input  logic               [hr_pkg::NumLanes-1:0] range_out_ready,
     output hr_pkg::range_out_t [hr_pkg::NumLanes-1:0] range_out,
 
-    output logic [hr_pkg::NumLanes-1:0][3:0] sat_event_count,
-    output logic                             idle
+    output logic [hr_pkg::NumLanes-1:0][hr_pkg::NumContexts-1:0][3:0] sat_event_count,
+    output logic                                                      idle
 );
 
   import hr_pkg::*;

@@ -21,8 +21,8 @@ module hr_range_fft_path #(
     input  logic               range_out_ready,
     output hr_pkg::range_out_t range_out,
 
-    output logic [3:0] sat_event_count,
-    output logic       idle
+    output logic [hr_pkg::NumContexts-1:0][3:0] sat_event_count,
+    output logic                                idle
 );
 
   import hr_pkg::*;
@@ -48,40 +48,40 @@ module hr_range_fft_path #(
 
   localparam int unsigned ChannelTagWidth = $bits(channel_t);
 
-  logic                                   path_in_ready;
-  logic                                   path_out_valid;
-  logic                                   enable;
-  logic                                   in_is_sample;
-  logic                                   core_in_ready;
-  logic                                   sample_accept;
-  channel_t                               in_channel;
-  cplx24_t                                core_in_data;
+  logic                                        path_in_ready;
+  logic                                        path_out_valid;
+  logic                                        enable;
+  logic                                        in_is_sample;
+  logic                                        core_in_ready;
+  logic                                        sample_accept;
+  channel_t                                    in_channel;
+  cplx24_t                                     core_in_data;
 
-  logic                                   core_out_valid;
-  logic                                   core_out_first;
-  logic                                   core_out_last;
-  logic       [             LOG2_MAX-1:0] core_out_bin;
-  cplx24_t                                core_out_data;
-  channel_t                               core_out_channel;
-  logic       [                      3:0] core_sat_count;
+  logic                                        core_out_valid;
+  logic                                        core_out_first;
+  logic                                        core_out_last;
+  logic       [             LOG2_MAX-1:0]      core_out_bin;
+  cplx24_t                                     core_out_data;
+  channel_t                                    core_out_channel;
+  logic       [          NumContexts-1:0][3:0] core_sat_count;
 
-  logic       [           CountWidth-1:0] started_q;
-  logic       [           CountWidth-1:0] finished_q;
+  logic       [           CountWidth-1:0]      started_q;
+  logic       [           CountWidth-1:0]      finished_q;
 
-  logic                                   marker_push_ready;
-  logic                                   marker_head_valid;
-  marker_t                                marker_push;
-  marker_t                                marker_head;
-  logic                                   marker_due;
-  logic                                   marker_pop;
+  logic                                        marker_push_ready;
+  logic                                        marker_head_valid;
+  marker_t                                     marker_push;
+  marker_t                                     marker_head;
+  logic                                        marker_due;
+  logic                                        marker_pop;
   // Markers wait for room in their queue, so its fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [$clog2(MarkerDepth+1)-1:0] marker_fill;
+  logic       [$clog2(MarkerDepth+1)-1:0]      marker_fill;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                   skid_in_valid;
-  logic                                   skid_in_ready;
-  range_out_t                             skid_in;
+  logic                                        skid_in_valid;
+  logic                                        skid_in_ready;
+  range_out_t                                  skid_in;
 
   // Clear the path while a flush runs, and take and drop every beat offered meanwhile
   assign lane_in_ready = path_in_ready || flush;
@@ -106,7 +106,8 @@ module hr_range_fft_path #(
 
   hr_fft_sdf #(
       .LOG2_MAX (LOG2_MAX),
-      .TAG_WIDTH(ChannelTagWidth)
+      .TAG_WIDTH(ChannelTagWidth),
+      .CONTEXTS (NumContexts)
   ) u_core (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -119,6 +120,7 @@ module hr_range_fft_path #(
       .in_first       (lane_in.first),
       .in_data        (core_in_data),
       .in_tag         (in_channel),
+      .in_context     (lane_in.ctx),
       .out_valid      (core_out_valid),
       .out_first      (core_out_first),
       .out_last       (core_out_last),
@@ -129,7 +131,7 @@ module hr_range_fft_path #(
   );
 
   // Report core events only in cycles where the core advances
-  assign sat_event_count = enable ? core_sat_count : 4'd0;
+  assign sat_event_count = enable ? core_sat_count : '0;
 
   // Count transforms in and out to place markers between them
   always_ff @(posedge clk or negedge rst_n) begin

@@ -204,6 +204,7 @@ module hr_angle_azimuth
         .in_first       (first_f2_q),
         .in_data        (path_in_data),
         .in_tag         (tag_f2_q),
+        .in_context     (1'b0),
         .out_valid      (path_out_valid[lane]),
         .out_first      (path_out_first[lane]),
         .out_last       (path_out_last[lane]),

@@ -231,6 +231,7 @@ module hr_angle_elevation
       .in_first       (feed_sample_q == '0),
       .in_data        (in_data),
       .in_tag         (feed_peak_q),
+      .in_context     (1'b0),
       .out_valid      (out_valid),
       .out_first      (out_first),
       .out_last       (out_last),

@@ -79,6 +79,7 @@ module hr_doppler_transform
         .in_first       (skid_data.first),
         .in_data        (path_input),
         .in_tag         (skid_data.tag),
+        .in_context     (1'b0),
         .out_valid      (path_valid[path]),
         .out_first      (path_first[path]),
         .out_last       (path_last[path]),

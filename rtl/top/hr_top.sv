@@ -243,12 +243,10 @@ module hr_top
   logic [NumLanes-1:0] conditioner_flag_event;
   logic [NumLanes-1:0] conditioner_flag_adc_event;
   logic conditioner_table_req_valid;
-  logic [NumLanes-1:0] range_fire;
-  logic [NumLanes-1:0][ContextWidth-1:0] range_ctx;
   logic [NumLanes-1:0] fft_writer_valid;
   logic [NumLanes-1:0] writer_fft_ready;
   range_out_t [NumLanes-1:0] fft_writer_range;
-  logic [NumLanes-1:0][3:0] fft_sat_event_count;
+  logic [NumLanes-1:0][NumContexts-1:0][3:0] fft_sat_event_count;
   logic [NumLanes-1:0] writer_saturation;
   logic [NumLanes-1:0][ContextWidth-1:0] writer_saturation_ctx;
   logic writer_tag_close_valid;
@@ -924,11 +922,6 @@ module hr_top
   end
 
   // Collect counter steps, interrupt sets and the figures of each frame
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_ctx
-    assign range_fire[lane] = fft_writer_valid[lane] && writer_fft_ready[lane];
-    assign range_ctx[lane]  = fft_writer_range[lane].ctx;
-  end
-
   hr_top_events #(
       .COUNTERS  (NumCounters),
       .STEP_WIDTH(CounterStepWidth)
@@ -959,8 +952,6 @@ module hr_top
       .offset                  (aligner_offset),
       .ctx_buffer              (seq_ctx_buffer),
       .ctx_open                (seq_ctx_open),
-      .range_fire              (range_fire),
-      .range_ctx               (range_ctx),
       .cal_saturation          (conditioner_cal_saturation),
       .flag_event              (conditioner_flag_event),
       .flag_adc_event          (conditioner_flag_adc_event),

@@ -39,18 +39,16 @@ module hr_top_events
     input logic [     NumMmic-1:0]                   offset_joined,
     input logic [     NumMmic-1:0][  StampWidth-1:0] offset,
 
-    // Ingest saturation events and the contexts of the lanes around them
-    input logic [NumContexts-1:0]                   ctx_buffer,
-    input logic [NumContexts-1:0]                   ctx_open,
-    input logic [   NumLanes-1:0]                   range_fire,
-    input logic [   NumLanes-1:0][ContextWidth-1:0] range_ctx,
-    input logic [   NumLanes-1:0]                   cal_saturation,
-    input logic [   NumLanes-1:0]                   flag_event,
-    input logic [   NumLanes-1:0]                   flag_adc_event,
-    input logic [   NumLanes-1:0][ContextWidth-1:0] conditioner_event_ctx,
-    input logic [   NumLanes-1:0][             3:0] range_saturation,
-    input logic [   NumLanes-1:0]                   cube_saturation,
-    input logic [   NumLanes-1:0][ContextWidth-1:0] cube_saturation_ctx,
+    // Ingest saturation events and the contexts they are charged to
+    input logic [NumContexts-1:0]                        ctx_buffer,
+    input logic [NumContexts-1:0]                        ctx_open,
+    input logic [   NumLanes-1:0]                        cal_saturation,
+    input logic [   NumLanes-1:0]                        flag_event,
+    input logic [   NumLanes-1:0]                        flag_adc_event,
+    input logic [   NumLanes-1:0][ContextWidth-1:0]      conditioner_event_ctx,
+    input logic [   NumLanes-1:0][ NumContexts-1:0][3:0] range_saturation,
+    input logic [   NumLanes-1:0]                        cube_saturation,
+    input logic [   NumLanes-1:0][ContextWidth-1:0]      cube_saturation_ctx,
 
     // Post stage
     input logic [ 5:0] doppler_saturation,
@@ -140,38 +138,37 @@ module hr_top_events
   localparam int unsigned IrqAbortDone = 8;
   localparam int unsigned IrqIngressError = 9;
 
-  localparam int unsigned LaneEventWidth = 4;
+  localparam int unsigned LaneEventWidth = 5;
 
-  if (COUNTERS != 29 || STEP_WIDTH < 5) begin : g_size_check
-    $error("hr_top_events: counter map needs 29 counters of at least 5-bit steps");
+  if (COUNTERS != 29 || STEP_WIDTH < 6) begin : g_size_check
+    $error("hr_top_events: counter map needs 29 counters of at least 6-bit steps");
   end
 
-  logic [  NumLanes-1:0][  ContextWidth-1:0] range_ctx_q;
-  logic [   Buffers-1:0][LaneEventWidth+1:0] buffer_events;
-  logic [   Buffers-1:0]                     buffer_error_q;
-  logic [   Buffers-1:0][              31:0] buffer_missing_q;
-  logic [   Buffers-1:0][              31:0] buffer_saturation_q;
-  logic [   Buffers-1:0]                     buffer_open;
-  logic [   Buffers-1:0]                     ingest_error;
-  logic                                      post_error;
-  logic [          31:0]                     post_saturation_q;
-  logic [          31:0]                     dropped_q;
-  logic [          31:0]                     not_forwarded_q;
-  logic                                      dropped_step;
-  logic                                      not_forwarded_step;
-  logic                                      saturated;
-  logic                                      overflow;
-  logic [STEP_WIDTH-1:0]                     range_step;
+  logic [   Buffers-1:0][LaneEventWidth+1:0]                     buffer_events;
+  logic [   Buffers-1:0]                                         buffer_error_q;
+  logic [   Buffers-1:0][              31:0]                     buffer_missing_q;
+  logic [   Buffers-1:0][              31:0]                     buffer_saturation_q;
+  logic [   Buffers-1:0]                                         buffer_open;
+  logic [   Buffers-1:0]                                         ingest_error;
+  logic                                                          post_error;
+  logic [          31:0]                                         post_saturation_q;
+  logic [          31:0]                                         dropped_q;
+  logic [          31:0]                                         not_forwarded_q;
+  logic                                                          dropped_step;
+  logic                                                          not_forwarded_step;
+  logic                                                          saturated;
+  logic                                                          overflow;
+  logic [STEP_WIDTH-1:0]                                         range_step;
 
   // Decide the buffer each ingest event is charged to
   // An event is charged only while its context is open, so a buffer's figures stop at its close.
-  logic [   Buffers-1:0][       NumMmic-1:0] charge_port;
-  logic [   Buffers-1:0][       NumMmic-1:0] charge_late;
-  logic [   Buffers-1:0][      NumLanes-1:0] charge_cal;
-  logic [   Buffers-1:0][      NumLanes-1:0] charge_fft;
-  logic [   Buffers-1:0][      NumLanes-1:0] charge_cube;
-  logic [   Buffers-1:0]                     charge_close;
-  logic [   Buffers-1:0]                     charge_offset;
+  logic [   Buffers-1:0][       NumMmic-1:0]                     charge_port;
+  logic [   Buffers-1:0][       NumMmic-1:0]                     charge_late;
+  logic [   Buffers-1:0][      NumLanes-1:0]                     charge_cal;
+  logic [   Buffers-1:0][      NumLanes-1:0][LaneEventWidth-1:0] charge_fft;
+  logic [   Buffers-1:0][      NumLanes-1:0]                     charge_cube;
+  logic [   Buffers-1:0]                                         charge_close;
+  logic [   Buffers-1:0]                                         charge_offset;
 
   function automatic logic owned(input logic [ContextWidth-1:0] ctx, input logic buffer);
     return ctx_open[ctx] && ctx_buffer[ctx] == buffer;
@@ -187,8 +184,13 @@ module hr_top_events
       for (int lane = 0; lane < NumLanes; lane++) begin
         charge_cal[buffer][lane] = cal_saturation[lane] &&
             owned(conditioner_event_ctx[lane], 1'(buffer));
-        charge_fft[buffer][lane] = range_saturation[lane] != '0 &&
-            owned(range_ctx_q[lane], 1'(buffer));
+        charge_fft[buffer][lane] = '0;
+        for (int ctx = 0; ctx < NumContexts; ctx++) begin
+          if (owned(ContextWidth'(ctx), 1'(buffer))) begin
+            charge_fft[buffer][lane] = charge_fft[buffer][lane] +
+                LaneEventWidth'(range_saturation[lane][ctx]);
+          end
+        end
         charge_cube[buffer][lane] = cube_saturation[lane] &&
             owned(cube_saturation_ctx[lane], 1'(buffer));
       end
@@ -206,22 +208,6 @@ module hr_top_events
     end
   end
 
-  // Follow the context of each range FFT output lane
-  // The range FFT raises its events inside the transform without a context, so they are charged
-  // to the context last seen at its output and a few next to a frame boundary can land on the
-  // neighbouring frame. Every other ingest event carries its own context.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      range_ctx_q <= '0;
-    end else begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        if (range_fire[lane]) begin
-          range_ctx_q[lane] <= range_ctx[lane];
-        end
-      end
-    end
-  end
-
   // Sum the ingest saturation events of each buffer
   always_comb begin
     buffer_events = '0;
@@ -230,10 +216,8 @@ module hr_top_events
         if (charge_cal[buffer][lane]) begin
           buffer_events[buffer] = buffer_events[buffer] + (LaneEventWidth + 2)'(1'b1);
         end
-        if (charge_fft[buffer][lane]) begin
-          buffer_events[buffer] = buffer_events[buffer] +
-              (LaneEventWidth + 2)'(range_saturation[lane]);
-        end
+        buffer_events[buffer] = buffer_events[buffer] +
+            (LaneEventWidth + 2)'(charge_fft[buffer][lane]);
         if (charge_cube[buffer][lane]) begin
           buffer_events[buffer] = buffer_events[buffer] + (LaneEventWidth + 2)'(1'b1);
         end
@@ -320,8 +304,7 @@ module hr_top_events
       flag_step = '0;
       flag_adc_step = '0;
       for (int lane = 0; lane < NumLanes; lane++) begin
-        fft_step = fft_step + (charge_fft[buffer][lane] ?
-            (LaneEventWidth + 2)'(range_saturation[lane]) : '0);
+        fft_step = fft_step + (LaneEventWidth + 2)'(charge_fft[buffer][lane]);
         cal_step = cal_step + (NumLanes + 1)'(charge_cal[buffer][lane]);
         cube_step = cube_step + (NumLanes + 1)'(charge_cube[buffer][lane]);
         flag_step = flag_step +
@@ -542,8 +525,14 @@ module hr_top_events
   assign frame_status = {1'b0, saturated, missing_fragments != '0, buffer_error_q[post_buffer]};
 
   // Step the counters
-  assign range_step = STEP_WIDTH'(range_saturation[0]) + STEP_WIDTH'(range_saturation[1]) +
-      STEP_WIDTH'(cube_saturation[0]) + STEP_WIDTH'(cube_saturation[1]);
+  always_comb begin
+    range_step = STEP_WIDTH'(cube_saturation[0]) + STEP_WIDTH'(cube_saturation[1]);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        range_step = range_step + STEP_WIDTH'(range_saturation[lane][ctx]);
+      end
+    end
+  end
 
   always_comb begin
     counter_step = '0;

@@ -45,6 +45,7 @@ module tb_fft_core #(
         .in_first       (in_first[core]),
         .in_data        (in_data[core]),
         .in_tag         (in_tag[core]),
+        .in_context     (1'b0),
         .out_valid      (out_valid[core]),
         .out_first      (out_first[core]),
         .out_last       (out_last[core]),

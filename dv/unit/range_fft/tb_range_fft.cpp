@@ -15,6 +15,7 @@ namespace {
 constexpr uint64_t kCycleLimit = 3'000'000;
 constexpr uint64_t kQuietLimit = 40'000;
 constexpr int kLanes = 2;
+constexpr int kContexts = 2;
 // Cycles from the flush rising until the paths report idle
 constexpr int kFlushIdleCycles = 2;
 
@@ -68,6 +69,8 @@ class Bench {
       run_phase(phase);
     }
     check_saturation();
+    frame_boundary(10);
+    frame_boundary(9);
     reset_mid_traffic(phases[7]);
     flush_mid_traffic(phases[5]);
     flush_mid_traffic(phases[10]);
@@ -95,17 +98,66 @@ class Bench {
     for (int cycle = 0; cycle < 3; ++cycle) tick();
   }
 
-  // Compare the event totals with the model and start counting again
+  // Compare the event totals of each context with the model and start counting again
   void check_saturation() {
     for (int lane = 0; lane < kLanes; ++lane) {
-      checker_.check(sat_seen_[lane] == sat_expected_[lane], "lane %d saturation events %llu, model %llu", lane,
-                     static_cast<unsigned long long>(sat_seen_[lane]),
-                     static_cast<unsigned long long>(sat_expected_[lane]));
-      checker_.progress("lane %d: %llu saturation events, model %llu", lane,
-                        static_cast<unsigned long long>(sat_seen_[lane]),
-                        static_cast<unsigned long long>(sat_expected_[lane]));
-      sat_seen_[lane] = sat_expected_[lane] = 0;
+      for (int ctx = 0; ctx < kContexts; ++ctx) {
+        checker_.check(sat_seen_[lane][ctx] == sat_expected_[lane][ctx],
+                       "lane %d context %d saturation events %llu, model %llu", lane, ctx,
+                       static_cast<unsigned long long>(sat_seen_[lane][ctx]),
+                       static_cast<unsigned long long>(sat_expected_[lane][ctx]));
+        checker_.progress("lane %d context %d: %llu saturation events, model %llu", lane, ctx,
+                          static_cast<unsigned long long>(sat_seen_[lane][ctx]),
+                          static_cast<unsigned long long>(sat_expected_[lane][ctx]));
+      }
     }
+    clear_saturation();
+  }
+
+  void clear_saturation() {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      for (int ctx = 0; ctx < kContexts; ++ctx) sat_seen_[lane][ctx] = sat_expected_[lane][ctx] = 0;
+    }
+  }
+
+  // Send a saturating chirp as the last of one frame and another as the first of the next, back to back
+  // Both contexts share length and schedule, so the core takes the second transform without draining and the
+  // two are in the pipeline together. A constant near full scale saturates the DC bin in the last stages, and
+  // the DC bin leaves first, so the first chirp's events fall next to the last outputs of the previous frame.
+  void frame_boundary(int log2n) {
+    constexpr int kConstantStyle = 3;
+    constexpr int kNoiseStyle = 1;
+    checker_.progress("phase frame boundary at N=%d, unscaled, saturating chirps on both sides", 1 << log2n);
+    for (int ctx = 0; ctx < kContexts; ++ctx) scale_[ctx] = 0;
+    top_->ctx_log2_samples = static_cast<uint32_t>(log2n | log2n << 4);
+    top_->ctx_range_scale = 0;
+    stall_ = 0.0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      drivers_[lane].set_gap(0.0);
+      const int last_ctx = lane;
+      const int first_ctx = 1 - lane;
+      uint64_t expected[kContexts] = {0, 0};
+      for (int channel = 0; channel < 4; ++channel) {
+        ingest::Item item = random_item(lane, last_ctx, channel, log2n);
+        item.samples = ingest::make_samples(random_, 1 << log2n, channel == 3 ? kConstantStyle : kNoiseStyle);
+        expected[last_ctx] += queue_item(lane, item);
+      }
+      ingest::Item end_frame;
+      end_frame.kind = ingest::kEndFrame;
+      end_frame.ctx = last_ctx;
+      end_frame.chirp = 3;
+      queue_item(lane, end_frame);
+      for (int channel = 0; channel < 4; ++channel) {
+        ingest::Item item = random_item(lane, first_ctx, channel, log2n);
+        item.samples = ingest::make_samples(random_, 1 << log2n, channel == 0 ? kConstantStyle : kNoiseStyle);
+        expected[first_ctx] += queue_item(lane, item);
+      }
+      checker_.check(expected[0] > 0 && expected[1] > 0,
+                     "lane %d: model gives %llu and %llu events, the stimulus must saturate both contexts", lane, static_cast<unsigned long long>(expected[0]),
+                     static_cast<unsigned long long>(expected[1]));
+    }
+    drain();
+    check_saturation();
   }
 
   // Reset with transforms and markers in flight, then offer new input from the first cycle after it
@@ -119,8 +171,8 @@ class Bench {
     for (int lane = 0; lane < kLanes; ++lane) {
       drivers_[lane].clear();
       expected_[lane].clear();
-      sat_seen_[lane] = sat_expected_[lane] = 0;
     }
+    clear_saturation();
     queue_phase(phase);
     for (int cycle = 0; cycle < 4; ++cycle) tick();
     for (int lane = 0; lane < kLanes; ++lane) drivers_[lane].offer_now();
@@ -149,8 +201,8 @@ class Bench {
     for (int lane = 0; lane < kLanes; ++lane) {
       drivers_[lane].clear();
       expected_[lane].clear();
-      sat_seen_[lane] = sat_expected_[lane] = 0;
     }
+    clear_saturation();
     top_->flush = 0;
     flushing_ = false;
     tick();
@@ -176,7 +228,9 @@ class Bench {
     }
     for (int lane = 0; lane < kLanes; ++lane) {
       if ((top_->out_valid & top_->out_ready) >> lane & 1) receive(lane);
-      sat_seen_[lane] += ingest::field(top_->sat_event_count, lane, 4);
+      for (int ctx = 0; ctx < kContexts; ++ctx) {
+        sat_seen_[lane][ctx] += ingest::field(top_->sat_event_count, kContexts * lane + ctx, 4);
+      }
     }
     accepted_ += __builtin_popcount(taken);
 
@@ -189,16 +243,19 @@ class Bench {
     quiet_ = taken || (top_->out_valid & top_->out_ready) ? 0 : quiet_ + 1;
   }
 
-  // Queue one item on a lane with its expected outputs
-  void queue_item(int lane, const ingest::Item &item) {
+  // Queue one item on a lane with its expected outputs, and return the events the model gives it
+  uint64_t queue_item(int lane, const ingest::Item &item) {
     Expected expected;
     expected.item = item;
+    uint64_t events = 0;
     if (item.kind == ingest::kSample) {
       expected.fft = hr::fft(item.samples, item.log2n, scale_[item.ctx]);
-      sat_expected_[lane] += expected.fft.sat_events;
+      events = expected.fft.sat_events;
+      sat_expected_[lane][item.ctx] += events;
     }
     expected_[lane].push_back(std::move(expected));
     drivers_[lane].push(item);
+    return events;
   }
 
   ingest::Item random_item(int lane, int ctx, int sequence, int log2n) {
@@ -337,8 +394,8 @@ class Bench {
   std::deque<Expected> expected_[kLanes];
   uint32_t scale_[2] = {0, 0};
   double stall_ = 0.0;
-  uint64_t sat_seen_[kLanes] = {0, 0};
-  uint64_t sat_expected_[kLanes] = {0, 0};
+  uint64_t sat_seen_[kLanes][kContexts] = {};
+  uint64_t sat_expected_[kLanes][kContexts] = {};
   uint64_t accepted_ = 0;
   uint64_t quiet_ = 0;
   bool flushing_ = false;

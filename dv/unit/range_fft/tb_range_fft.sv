@@ -36,8 +36,8 @@ module tb_range_fft (
     output logic [1:0][23:0] out_re,
     output logic [1:0][23:0] out_im,
 
-    output logic [1:0][3:0] sat_event_count,
-    output logic            idle,
+    output logic [1:0][1:0][3:0] sat_event_count,
+    output logic                 idle,
 
     output logic [2:0] cover_events
 );
