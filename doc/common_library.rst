@@ -43,7 +43,7 @@ output registers. Latencies below count rising edges with ``enable`` high.
      - ``WIDTH``, ``DEPTH``
      - One access per cycle, read data in the next cycle
    * - ``hr_ram_1r1w``
-     - ``WIDTH``, ``DEPTH``
+     - ``WIDTH``, ``DEPTH``, ``FLOP_BITS_MAX``
      - One read and one write per cycle, read data in the next cycle
    * - ``hr_reset_sync``
      - none
@@ -183,7 +183,9 @@ Macro mapping
 Simulation uses the behavioural model. When the macro ``HR_ASAP7_MACROS`` is
 defined, as in synthesis, an array above 4,096 bits is built from ASAP7
 platform macros, tiled in depth and width. Arrays of 4,096 bits or fewer stay
-as flops in both builds. ``hr_ram_sp`` uses the single-port macros
+as flops in both builds. ``hr_ram_1r1w`` moves that limit with its parameter
+``FLOP_BITS_MAX`` (default 4,096), which the FFT delay lines set to 0 so that
+even their smallest RAM lines use a register file. ``hr_ram_sp`` uses the single-port macros
 (``fakeram7_*`` and ``fakeram_*``) and ``hr_ram_1r1w`` the register files
 (``fakeregfile_*``).
 

@@ -21,6 +21,10 @@ module hr_cmul3 #(
   logic signed [     A_WIDTH-1:0] a_im_s1;
   logic signed [     B_WIDTH-1:0] b_re_s1;
   logic signed [     B_WIDTH-1:0] b_im_s1;
+  logic signed [PartialWidth-1:0] re_re;
+  logic signed [PartialWidth-1:0] im_im;
+  logic signed [PartialWidth-1:0] re_im;
+  logic signed [PartialWidth-1:0] im_re;
   logic signed [PartialWidth-1:0] re_re_s2;
   logic signed [PartialWidth-1:0] im_im_s2;
   logic signed [PartialWidth-1:0] re_im_s2;
@@ -37,12 +41,48 @@ module hr_cmul3 #(
   end
 
   // Form partial products
+  hr_mul_tree #(
+      .A_WIDTH(A_WIDTH),
+      .B_WIDTH(B_WIDTH)
+  ) u_re_re (
+      .a      (a_re_s1),
+      .b      (b_re_s1),
+      .product(re_re)
+  );
+
+  hr_mul_tree #(
+      .A_WIDTH(A_WIDTH),
+      .B_WIDTH(B_WIDTH)
+  ) u_im_im (
+      .a      (a_im_s1),
+      .b      (b_im_s1),
+      .product(im_im)
+  );
+
+  hr_mul_tree #(
+      .A_WIDTH(A_WIDTH),
+      .B_WIDTH(B_WIDTH)
+  ) u_re_im (
+      .a      (a_re_s1),
+      .b      (b_im_s1),
+      .product(re_im)
+  );
+
+  hr_mul_tree #(
+      .A_WIDTH(A_WIDTH),
+      .B_WIDTH(B_WIDTH)
+  ) u_im_re (
+      .a      (a_im_s1),
+      .b      (b_re_s1),
+      .product(im_re)
+  );
+
   always_ff @(posedge clk) begin
     if (enable) begin
-      re_re_s2 <= a_re_s1 * b_re_s1;
-      im_im_s2 <= a_im_s1 * b_im_s1;
-      re_im_s2 <= a_re_s1 * b_im_s1;
-      im_re_s2 <= a_im_s1 * b_re_s1;
+      re_re_s2 <= re_re;
+      im_im_s2 <= im_im;
+      re_im_s2 <= re_im;
+      im_re_s2 <= im_re;
     end
   end
 

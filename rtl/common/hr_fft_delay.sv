@@ -15,8 +15,8 @@ module hr_fft_delay #(
     output logic [WIDTH-1:0] head_data
 );
 
-  // Lines of 64 words and more sit in RAM behind a short prefetch queue
-  localparam int unsigned RamMinDepth = 64;
+  // Lines of 32 words and more sit in RAM behind a short prefetch queue
+  localparam int unsigned RamMinDepth = 32;
 
   if (DEPTH < RamMinDepth) begin : g_flops
     // The head register counts toward the capacity, so the store holds DEPTH
@@ -178,10 +178,13 @@ module hr_fft_delay #(
 
     // Store the line
     // A word is read only once it counts as stored, one cycle after its write,
-    // so a read never addresses the word being written.
+    // so a read never addresses the word being written. Every line here goes
+    // into macros, even below the usual flop limit, because a 32 x 48 line in
+    // one register file is far smaller than in flops with its read multiplexer.
     hr_ram_1r1w #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH        (WIDTH),
+        .DEPTH        (DEPTH),
+        .FLOP_BITS_MAX(0)
     ) u_ram (
         .clk          (clk),
         .write_enable (enable && push_q),

@@ -2,7 +2,11 @@
 
 module hr_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 256
+    parameter int unsigned DEPTH = 256,
+    // Arrays of more bits map to macros, which only the ASAP7 build reads
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned FLOP_BITS_MAX = 4096
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                     clk,
     input  logic                     write_enable,
@@ -14,8 +18,7 @@ module hr_ram_1r1w #(
 );
 
 `ifdef HR_ASAP7_MACROS
-  localparam int unsigned FlopLimitBits = 4096;
-  localparam bit UseMacros = WIDTH * DEPTH > FlopLimitBits;
+  localparam bit UseMacros = WIDTH * DEPTH > FLOP_BITS_MAX;
 
   localparam int unsigned Macros = 3;
 

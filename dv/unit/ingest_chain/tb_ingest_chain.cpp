@@ -218,7 +218,9 @@ class Bench {
     if (top_->tag_close_valid) on_close();
     for (int lane = 0; lane < kLanes; ++lane) {
       cal_seen_ += top_->cal_saturation >> lane & 1;
-      range_seen_ += ingest::field(top_->fft_saturation, lane, 4) + (top_->cube_saturation >> lane & 1);
+      // Both contexts of the lane count toward the total
+      range_seen_ += ingest::field(top_->fft_saturation, 2 * lane, 4) +
+                     ingest::field(top_->fft_saturation, 2 * lane + 1, 4) + (top_->cube_saturation >> lane & 1);
       if (taken >> lane & 1) {
         if (first_accept_[lane] == 0) first_accept_[lane] = checker_.cycles();
         last_accept_[lane] = checker_.cycles();

@@ -54,13 +54,13 @@ module tb_ingest_chain (
     output logic [5:0] tag_close_tag,
     output logic       tag_close_ctx,
 
-    output logic [1:0]      cal_saturation,
-    output logic [1:0]      cal_saturation_ctx,
-    output logic [1:0][3:0] fft_saturation,
-    output logic [1:0]      cube_saturation,
-    output logic [1:0]      cube_saturation_ctx,
-    output logic [1:0]      fft_enable,
-    output logic [3:0]      cover_events
+    output logic [1:0]           cal_saturation,
+    output logic [1:0]           cal_saturation_ctx,
+    output logic [1:0][1:0][3:0] fft_saturation,
+    output logic [1:0]           cube_saturation,
+    output logic [1:0]           cube_saturation_ctx,
+    output logic [1:0]           fft_enable,
+    output logic [3:0]           cover_events
 );
 
   import hr_pkg::*;

@@ -153,7 +153,8 @@ class Bench {
         expected[first_ctx] += queue_item(lane, item);
       }
       checker_.check(expected[0] > 0 && expected[1] > 0,
-                     "lane %d: model gives %llu and %llu events, the stimulus must saturate both contexts", lane, static_cast<unsigned long long>(expected[0]),
+                     "lane %d: model gives %llu and %llu events, the stimulus must saturate both contexts",
+                     lane, static_cast<unsigned long long>(expected[0]),
                      static_cast<unsigned long long>(expected[1]));
     }
     drain();
