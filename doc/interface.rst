@@ -998,9 +998,12 @@ in time, so words 0 to 27 and 34 to 58 add up to the frame's own events:
   still count in the registers at 0x0100.
 * Aligner events, fragment-map bits and arrival offsets are charged to the
   chirp's context, and ingest saturation and flag events to the context of
-  the sample that raised them. An ingest event is charged only while its
-  context is open, so a late fragment seen after the close of its frame's
-  context is charged to no frame.
+  the sample that raised them. A range FFT event is raised by a transform,
+  and it is charged to the context of that transform's channel, even when
+  the last transform of one frame and the first of the next are in the
+  pipeline together. An ingest event is charged only while its context is
+  open, so a late fragment seen after the close of its frame's context is
+  charged to no frame.
 * Doppler saturation, CFAR detections and records belong to the frame in
   post.
 * Memory errors are charged as for header status bit 0 and split by AXI ID.

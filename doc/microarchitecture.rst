@@ -128,6 +128,60 @@ Memories
 
 Every RAM is an ``hr_ram_sp`` or ``hr_ram_1r1w`` instance with one cycle of
 read latency. Arrays above 4,096 bits map to ASAP7 macros in synthesis.
+The range FFT and the FFT core keep no array above 4,096 bits in flops, so
+they have no exception to this rule.
+
+FFT core
+--------
+
+Every FFT of the block is an ``hr_fft_sdf`` core, a chain of radix-2
+butterfly stages (``hr_fft_stage``) with a twiddle multiplier
+(``hr_fft_twiddle``) after each stage pair but the last and after a lone
+radix-2 stage. Stage ``s`` of a
+core with ``LOG2_MAX`` stages has a feedback line of ``2**(LOG2_MAX - s)``
+words of 48 bits. A run-time length below the largest one enters at a later
+stage, so the configuration is decoded once per core and each stage only
+sees its own active, scale and rotate bits.
+
+The feedback line (``hr_fft_delay``) is a FIFO rather than a fixed delay, so
+a stage can drain when its input pauses. Lines of 32 words and more are kept
+in an ``hr_ram_1r1w`` with a four-word prefetch queue, and they are built
+from register files even below 4,096 bits, because a 32-word line in one
+``fakeregfile_64x64`` is much smaller than the same line in flops with its
+read multiplexer. Shorter lines are flop FIFOs.
+
+.. list-table:: Feedback lines of one range FFT path (``LOG2_MAX = 10``)
+   :header-rows: 1
+
+   * - Stages
+     - Line depth (words)
+     - Storage in the ASAP7 build
+   * - 1, 2, 3
+     - 512, 256, 128
+     - 4, 2 and 1 ``fakeregfile_128x64``
+   * - 4, 5
+     - 64, 32
+     - One ``fakeregfile_64x64`` each
+   * - 6 to 10
+     - 16, 8, 4, 2, 1
+     - Flops, 31 words in all
+
+The complex multiplier (``hr_cmul3``) registers its operands, forms the four
+partial products in the second stage and sums them in the third. Each
+product is an ``hr_mul_tree``, a Baugh-Wooley array of partial products
+reduced by levels of 3:2 compressors to two rows and a single adder. Written
+as a plain ``*``, the flow maps each product to a chain of parallel-prefix
+adders, which is several times larger.
+
+Every saturation event of a core is charged to the context of the transform
+that raised it. The core keeps the context of each transform in flight next
+to its tag, and every butterfly and twiddle stage counts its outputs to know
+which transform it is emitting, so an event raised in the first transform of
+a new frame is never charged to the last transform of the previous one. The
+counts step by the position step of the active length, which only changes
+while the pipeline is empty. ``sat_event_count`` has one 4-bit count per
+context. The range FFT uses the ingest contexts, and the Doppler and angle
+engines use a single context.
 
 Lane markers
 ------------

@@ -61,7 +61,10 @@ Unit tests
        the detector on, a flush in mid-channel
    * - ``range_fft``
      - ``hr_range_fft``
-     - Both paths at 16 to 1,024 points, schedules, gaps and output stalls
+     - Both paths at 16 to 1,024 points, schedules, gaps and output stalls,
+       saturation counts per context, and a saturating chirp as the last of
+       one frame and the first of the next, back to back at 512 and 1,024
+       points, with each context's count as the model gives it
    * - ``ingest_chain``
      - Conditioner, range FFT and cube writer
      - DRAM image bit-exact over eleven frames of two contexts, skipped

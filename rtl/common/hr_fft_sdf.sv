@@ -43,6 +43,8 @@ module hr_fft_sdf #(
   logic                                                        ready_q;
   logic            [                3:0]                       length_log2_q;
   logic            [       LOG2_MAX-1:0]                       stage_scale_q;
+  logic            [       LOG2_MAX-1:0]                       scale_q;
+  logic            [       LOG2_MAX-1:0]                       scale_mask_q;
   logic            [       LOG2_MAX-1:0]                       stage_active_q;
   logic            [       LOG2_MAX-1:0]                       stage_first_q;
   logic            [       LOG2_MAX-1:0]                       position_step_q;
@@ -52,6 +54,7 @@ module hr_fft_sdf #(
   logic            [                3:0]                       length_log2_request;
   logic            [                3:0]                       unused_stages_request;
   logic            [       LOG2_MAX-1:0]                       stage_scale_request;
+  logic            [       LOG2_MAX-1:0]                       scale_mask_request;
   logic            [       LOG2_MAX-1:0]                       stage_active_request;
   logic            [       LOG2_MAX-1:0]                       stage_first_request;
   logic            [       LOG2_MAX-1:0]                       position_step_request;
@@ -115,11 +118,14 @@ module hr_fft_sdf #(
     for (int index = 0; index < LOG2_MAX; index++) begin
       stage_active_request[index] = (4'(index) >= unused_stages_request);
       stage_first_request[index]  = (4'(index) == unused_stages_request);
+      scale_mask_request[index]   = (4'(index) < length_log2_request);
     end
   end
 
+  // Compare the schedule ahead of its alignment shift, in the bits the length
+  // uses, to keep the shifter off the path to in_ready
   assign config_differs = (length_log2_request != length_log2_q) ||
-      (stage_scale_request != stage_scale_q);
+      (((cfg_scale ^ scale_q) & scale_mask_q) != '0);
   assign pipeline_busy = (in_flight_q != '0);
   assign tag_full = (tag_count_q == (TagPointerWidth + 1)'(TagDepth));
   assign in_at_first = (in_position_q == '0);
@@ -145,6 +151,8 @@ module hr_fft_sdf #(
     if (!rst_n) begin
       length_log2_q   <= 4'(LOG2_MAX);
       stage_scale_q   <= '0;
+      scale_q         <= '0;
+      scale_mask_q    <= '1;
       stage_active_q  <= '1;
       stage_first_q   <= LOG2_MAX'(1);
       position_step_q <= LOG2_MAX'(1);
@@ -152,6 +160,8 @@ module hr_fft_sdf #(
     end else if (clear) begin
       length_log2_q   <= 4'(LOG2_MAX);
       stage_scale_q   <= '0;
+      scale_q         <= '0;
+      scale_mask_q    <= '1;
       stage_active_q  <= '1;
       stage_first_q   <= LOG2_MAX'(1);
       position_step_q <= LOG2_MAX'(1);
@@ -159,6 +169,8 @@ module hr_fft_sdf #(
     end else if (config_load) begin
       length_log2_q   <= length_log2_request;
       stage_scale_q   <= stage_scale_request;
+      scale_q         <= cfg_scale;
+      scale_mask_q    <= scale_mask_request;
       stage_active_q  <= stage_active_request;
       stage_first_q   <= stage_first_request;
       position_step_q <= position_step_request;
