@@ -118,15 +118,15 @@ targets:
 | Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches; 8 of 8 cover points | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 30 rows | every row killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | Clock on ASAP7, full build | 360 MHz | not measured: the full build passed elaboration and the memory check but technology mapping did not finish (see known issues) | `make synth` |
-| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering high-fanout nets) | 2,778 ps | slack: range FFT +312 ps, cube writer +1,132 ps, aligner +447 ps, ingress +890 ps, Doppler +826 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps; angle engine not mapped | `make synth SYN_TOP=<unit> ABC_AREA=1` |
-| Cells and macros, units synthesized alone | none | range FFT 330,959 cells and 14 fakeregfile_128x64; cube writer 349,913 and none; aligner 105,471 and 24 fakeram7_256x256; ingress 10,386 and 3 fakeregfile_64x64 (four instances); Doppler 288,748, 64 fakeram7_2048x39 and 66 fakeregfile_128x64; CFAR 119,327, 256 fakeram_512x8 and 96 fakeregfile_128x64; report writer 13,081 and 4 fakeregfile_64x64; memory port 65,054 and 16 fakeregfile_128x64; conditioner 58,869 and 16 fakeram_512x8; registers 22,465 and none; frame sequencer 12,205 and none | `make synth SYN_TOP=<unit> ABC_AREA=1` |
+| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering high-fanout nets) | 2,778 ps | slack: range FFT +336 ps, cube writer +1,132 ps, aligner +447 ps, ingress +890 ps, Doppler +826 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps; angle engine not mapped | `make synth SYN_TOP=<unit> ABC_AREA=1` |
+| Cells and macros, units synthesized alone | none | range FFT 184,259 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 349,913 and none; aligner 105,471 and 24 fakeram7_256x256; ingress 10,386 and 3 fakeregfile_64x64 (four instances); Doppler 288,748, 64 fakeram7_2048x39 and 66 fakeregfile_128x64; CFAR 119,327, 256 fakeram_512x8 and 96 fakeregfile_128x64; report writer 13,081 and 4 fakeregfile_64x64; memory port 65,054 and 16 fakeregfile_128x64; conditioner 58,869 and 16 fakeram_512x8; registers 22,465 and none; frame sequencer 12,205 and none | `make synth SYN_TOP=<unit> ABC_AREA=1` |
 | On-chip RAM, macro capacity of the units above | plan budget about 942 KB in all | ring 192 KB; Doppler 690 KB (corner turn 624 KB for 512 KB of data, input buffer 32 KB, accumulator 32 KB); CFAR 224 KB (map 128 KB, detection emitter 96 KB); memory port 16 KB; range FFT 14 KB; conditioner tables 8 KB; ingress 6 KB; report writer 2 KB; 1,152 KB in all without the angle engine, plus 220,508 bits of arrays of 4,096 bits or less in flops at the full build | `make synth SYN_TOP=<unit> ABC_AREA=1`, flop arrays from `make synth` |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Full build not synthesized to gates, so 360 MHz is shown only unit by unit | `make synth` passed elaboration and the memory check (no array above 4,096 bits outside the RAM wrappers). ABC with the flow's speed script had not mapped the flat design after 40 minutes, and with `ABC_AREA=1` the angle engine alone needed 14 GB in ABC and was stopped. `SYNTH_HIERARCHICAL=1` warned that the sine tables of `hr_twiddle_rom` had no driver, so that netlist was not used and the warning is not explained yet. Best figures: eleven units synthesized alone meet 2,778 ps at the slow corner before placement, the worst being the range FFT at +312 ps. The angle engine, `hr_frag_map` and the `hr_top` glue are not timed. Two attempts were made |
+| Full build not synthesized to gates, so 360 MHz is shown only unit by unit | `make synth` passed elaboration and the memory check (no array above 4,096 bits outside the RAM wrappers). ABC with the flow's speed script had not mapped the flat design after 40 minutes, and with `ABC_AREA=1` the angle engine alone needed 14 GB in ABC and was stopped. `SYNTH_HIERARCHICAL=1` warned that the sine tables of `hr_twiddle_rom` had no driver, so that netlist was not used and the warning is not explained yet. Best figures: eleven units synthesized alone meet 2,778 ps at the slow corner before placement, the worst being the range FFT at +336 ps. The angle engine, `hr_frag_map` and the `hr_top` glue are not timed. Two attempts were made |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units were mapped with the flow's area script. No unit has been placed or routed, and `make pnr` does not exist yet |
 | On-chip RAM above the plan's budget | The memory-port beat FIFOs add 16 KB, the angle engine uses about 36.5 KB against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. The skid FIFO words grew from 130 to 162 bits to carry the arrival stamp |
 | Angle of the 10 to 12 dB targets only just within 0.05 bin, and silent clipping in the angle engine | `make accuracy` measured 0.046 bin (elevation) at worst after the accuracy descriptor was scaled for the 60 dB target (second attempt; the first measured 0.117 bin). The weakest targets' `H` sits at 78 to 103 LSB, and the 16-bit `H` and `Z` of the specification set this limit, so another scene set may exceed 0.05 bin. With `ACCURACY_ARGS=--noise 6` the 60 dB target exceeds full scale in `Z`, its elevation is 0.178 bin off, and the angle engine counts no saturation event for it |
@@ -135,7 +135,6 @@ targets:
 | Detection at 15 dB read as the SNR per virtual channel | The requirement does not say whether 15 dB includes the gain of the 64 channels. Read as 15 dB after that gain (about -3 dB per channel), the model with the ordinary CFAR offsets of 2 octaves detects 0 of the 750 targets (`accuracy.py detection --snr -3.06`) |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse (`cfar` unit test). With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
-| Range FFT saturation events near a frame boundary may be charged to the neighbouring frame | The range FFT raises them inside the transform without a context, so they are charged to the context last seen at its output (statistics words 24 and 47, header word 8). Calibration, detector and cube-conversion events carry their own context |
 | Raw writes of a frame wait for the previous frame's raw responses | The single raw tag counts one frame at a time, so under long write latency the first capture of the next frame can end early (seen in `raw-frames`, which the specification allows) |
 | A good fragment that ends a few cycles before its chirp times out is recorded missing | The fragment map bit is set only when the fragment's end report, about 7 cycles after its trailer, reaches the aligner before the chirp closes. Found by reading the RTL during the aligner proof, not by a test, and the specification does not yet say how close to the timeout a trailer may arrive |
 | Aligner proofs bounded | `make formal` proves buffer ownership of `hr_frame_seq` and the abort bound unbounded, but the aligner's fragment-map and ring-slot properties only to 24 and 21 cycles. No good fragment completes within that depth, so the received side of the map is reached only by the cover task, and the lane readout is not proved (`doc/test_plan.rst`) |
