@@ -169,9 +169,7 @@ read multiplexer. Shorter lines are flop FIFOs.
 The complex multiplier (``hr_cmul3``) registers its operands, forms the four
 partial products in the second stage and sums them in the third. Each
 product is an ``hr_mul_tree``, a Baugh-Wooley array of partial products
-reduced by levels of 3:2 compressors to two rows and a single adder. Written
-as a plain ``*``, the flow maps each product to a chain of parallel-prefix
-adders, which is several times larger.
+reduced by levels of 3:2 compressors to two rows and a single adder.
 
 Every saturation event of a core is charged to the context of the transform
 that raised it. The core keeps the context of each transform in flight next
