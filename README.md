@@ -118,9 +118,9 @@ targets:
 | Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches; 8 of 8 cover points | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 30 rows | every row killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | Clock on ASAP7, full build | 360 MHz | not measured: the full build passed elaboration and the memory check but technology mapping did not finish (see known issues) | `make synth` |
-| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering high-fanout nets) | 2,778 ps | slack: range FFT +336 ps, cube writer +1,132 ps, aligner +447 ps, ingress +890 ps, Doppler +826 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps; angle engine not mapped | `make synth SYN_TOP=<unit> ABC_AREA=1` |
-| Cells and macros, units synthesized alone | none | range FFT 184,259 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 349,913 and none; aligner 105,471 and 24 fakeram7_256x256; ingress 10,386 and 3 fakeregfile_64x64 (four instances); Doppler 288,748, 64 fakeram7_2048x39 and 66 fakeregfile_128x64; CFAR 119,327, 256 fakeram_512x8 and 96 fakeregfile_128x64; report writer 13,081 and 4 fakeregfile_64x64; memory port 65,054 and 16 fakeregfile_128x64; conditioner 58,869 and 16 fakeram_512x8; registers 22,465 and none; frame sequencer 12,205 and none | `make synth SYN_TOP=<unit> ABC_AREA=1` |
-| On-chip RAM, macro capacity of the units above | plan budget about 942 KB in all | ring 192 KB; Doppler 690 KB (corner turn 624 KB for 512 KB of data, input buffer 32 KB, accumulator 32 KB); CFAR 224 KB (map 128 KB, detection emitter 96 KB); memory port 16 KB; range FFT 16 KB; conditioner tables 8 KB; ingress 6 KB; report writer 2 KB; 1,154 KB in all without the angle engine, plus 220,508 bits of arrays of 4,096 bits or less in flops at the full build (measured before the FFT feedback lines of 32 and 64 words moved into register files) | `make synth SYN_TOP=<unit> ABC_AREA=1`, flop arrays from `make synth` |
+| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering high-fanout nets) | 2,778 ps | slack: range FFT +336 ps, cube writer +1,132 ps, aligner +447 ps, ingress +890 ps, Doppler +623 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps; angle engine not mapped | `make synth SYN_TOP=<unit> ABC_AREA=1` |
+| Cells and macros, units synthesized alone | none | range FFT 184,259 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 349,913 and none; aligner 105,471 and 24 fakeram7_256x256; ingress 10,386 and 3 fakeregfile_64x64 (four instances); Doppler 240,541, 64 fakeram7_2048x39, 66 fakeregfile_128x64 and 4 fakeregfile_64x64; CFAR 119,327, 256 fakeram_512x8 and 96 fakeregfile_128x64; report writer 13,081 and 4 fakeregfile_64x64; memory port 65,054 and 16 fakeregfile_128x64; conditioner 58,869 and 16 fakeram_512x8; registers 22,465 and none; frame sequencer 12,205 and none | `make synth SYN_TOP=<unit> ABC_AREA=1` |
+| On-chip RAM, macro capacity of the units above | plan budget about 942 KB in all | ring 192 KB; Doppler 692 KB (corner turn 624 KB for 512 KB of data, input buffer 32 KB, accumulator 32 KB); CFAR 224 KB (map 128 KB, detection emitter 96 KB); memory port 16 KB; range FFT 16 KB; conditioner tables 8 KB; ingress 6 KB; report writer 2 KB; 1,156 KB in all without the angle engine, plus 220,508 bits of arrays of 4,096 bits or less in flops at the full build (measured before the FFT feedback lines of 32 and 64 words moved into register files) | `make synth SYN_TOP=<unit> ABC_AREA=1`, flop arrays from `make synth` |
 
 ## Known issues
 
