@@ -194,7 +194,6 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Map accumulator saturated by strong targets at 64 LSB of input noise | The accuracy descriptor serves input noise of 4 to 64 LSB, and `ACC_PRESHIFT` 0 keeps the map's noise resolution at 4 LSB. At 64 LSB the targets above about 49 dB saturate their cell's accumulator, the map reads 65,535 there and CFAR forwards extra detections on the saturated neighbours (`make accuracy` scenes give 6 to 14 detections for 6 targets). No preshift serves both ends, because the 32-bit accumulator cannot hold 24 dB of noise span, 60 dB of SNR and the sum of 64 channels. The extra detections do not touch the SNR loss or the angle of the target's own cell, and the accumulator saturation is not counted |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse (`cfar` unit test). With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
-| Range FFT saturation events near a frame boundary may be charged to the neighbouring frame | The range FFT raises them inside the transform without a context, so they are charged to the context last seen at its output (statistics words 24 and 47, header word 8). Calibration, detector and cube-conversion events carry their own context |
 | Frame of a raw-capture write error not specified | The interface specification (Memory port and ordering, Errors) names the frame of a write on a cube, Doppler group or report tag, but not on a raw tag. `hr_top` charges such an error to the frame in post, although each raw tag now belongs to the frame of its cube buffer. No test injects an error on a raw write |
 | Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership of `hr_frame_seq` and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 17 (one frame of two chirps). IC3 (`abc pdr`) on the aligner properties stopped without a result after 200 to 400 s, and no k-induction invariants were written. With two-sample fragments a record is written at cycle 16 at the earliest, so the deadline task reaches a missed fragment and a chirp whose fragments all ended but not a chirp closed by its deadline with a fragment received (the cover reaches it at cycle 17), the ring bound reaches no record, and no sample reaches a lane within the lane bound (`doc/test_plan.rst`) |
 | Aligner slack predates the stamp deadline | The builder now chains, each cycle and for each slot, a 32-bit compare and select over the header deadlines of the four ports, and compares the four ports' oldest stamps with the oldest slot's deadline. `make synth SYN_TOP=hr_aligner` was not rerun after this change, so the +447 ps above is the figure from before it |
