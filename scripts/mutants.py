@@ -41,10 +41,13 @@ UNITS = [
     (["rtl/ingest/hr_aligner*.sv", "rtl/ingest/hr_frag_map.sv"], "aligner/default"),
     (["rtl/ingest/hr_conditioner*.sv"], "conditioner/default"),
     (["rtl/ingest/hr_range_fft*.sv"], "range_fft/default"),
+    (["rtl/ingest/hr_cube_writer_raw*.sv"], "cube_writer/default"),
     (["rtl/ingest/hr_cube_writer*.sv"], "ingest_chain/default"),
     (["rtl/post/hr_doppler*.sv"], "doppler/full"),
     (["rtl/post/hr_cfar*.sv"], "cfar/full"),
+    (["rtl/post/hr_angle*.sv"], "angle/reduced"),
     (["rtl/post/hr_report*.sv"], "report/default"),
+    (["rtl/top/hr_mem_port*.sv"], "mem_port/default"),
     (["rtl/top/hr_regs*.sv"], "regs/default"),
     (["rtl/top/hr_frame_seq*.sv"], "frame_seq/default"),
 ]
@@ -66,6 +69,7 @@ OPERATORS = [
 CONTROL_OPERATORS = {"eq", "ne", "lt", "le", "gt", "ge", "and", "or", "not"}
 SKIPPED = re.compile(r"^\s*(logic|localparam|parameter|input|output|typedef|import|module|"
                      r"function|task|for|case|unique|default|end\b(?! else if)|`)")
+CONSTANT = re.compile(r"(<=|=)\s*(\d+'[bdh][0-9a-fA-F_]+|'[01])\s*;$")
 ASSIGNMENT = re.compile(r"^\s*(assign\s+)?[\w.]+(\[[^\]]*\])*(\.\w+)*\s*(<=|=)\s")
 
 
@@ -154,7 +158,7 @@ def candidates(path):
         if not (code.endswith(";") or code.endswith("begin")):
             continue
         fault = mutate(code)
-        if fault:
+        if fault and fault[0] != "fill" and not CONSTANT.search(code):
             control = fault[0] in CONTROL_OPERATORS or re.search(r"\bif \(|\?", code)
             yield {"file": path, "line": str(number), "operator": fault[0],
                    "class": "control" if control else "datapath", "old_text": line.strip(),
@@ -166,7 +170,8 @@ def command_draw(arguments):
     if any(line.startswith(f"# Draw with seed {arguments.seed}:") for line in comments):
         raise SystemExit(f"draw: seed {arguments.seed} was used before, pick a new one")
     taken = {(row["file"], row["old_text"]) for row in rows}
-    files = sorted(path.relative_to(ROOT).as_posix() for path in (ROOT / "rtl").glob("*/*.sv"))
+    files = sorted(path.relative_to(ROOT).as_posix() for path in (ROOT / "rtl").glob("*/*.sv")
+                   if not arguments.files or any(path.match(pattern) for pattern in arguments.files))
     pool = [item for path in files if unit_test(path) for item in candidates(path)
             if (item["file"], item["old_text"]) not in taken]
     say(f"draw: {len(pool)} candidate lines in {len(files)} files")
@@ -186,7 +191,7 @@ def command_draw(arguments):
         say(f"draw: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['test']}")
     comments.append(f"# Draw with seed {arguments.seed}: {drawn[0]['id']} to {drawn[-1]['id']}, "
                     f"python3 scripts/mutants.py draw --seed {arguments.seed} "
-                    f"--count {arguments.count}")
+                    f"--count {arguments.count}" + "".join(f" {name}" for name in arguments.files))
     write_table(comments, rows + [{column: row[column] for column in COLUMNS} for row in drawn])
     return 0
 
@@ -334,6 +339,7 @@ def main():
     draw = commands.add_parser("draw", help="append rows drawn with shuf to the table")
     draw.add_argument("--seed", required=True)
     draw.add_argument("--count", type=int, default=30)
+    draw.add_argument("files", nargs="*", help="draw only from these RTL files or patterns")
     run = commands.add_parser("run", help="apply each row to a copy and run its test")
     run.add_argument("ids", nargs="*")
     run.add_argument("-j", "--jobs", type=int, default=2)
