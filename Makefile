@@ -160,9 +160,11 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 EXTRA_VERILATOR_FLAGS ?=
 
 # Cache compiled objects when ccache is present
-# Every build compiles the same Verilator runtime, which is most of its compile time.
+# Every build compiles the same Verilator runtime, which is most of its compile time. Paths are
+# hashed relative to the tree, so the mutant copies under build/mutants hit the same entries.
 ifneq ($(shell command -v ccache 2> /dev/null),)
-TEST_ENV := OBJCACHE=ccache CCACHE_DIR=$(abspath $(TEST_DIR))/ccache
+TEST_ENV := OBJCACHE=ccache CCACHE_DIR=$(abspath $(TEST_DIR))/ccache CCACHE_BASEDIR=$(CURDIR) \
+	CCACHE_NOHASHDIR=1
 endif
 
 UNIT_TESTS := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk))
@@ -267,7 +269,7 @@ FORCE:
 
 .PHONY: mutants
 
-# Run every row of dv/mutants/mutants.csv on its own copy under build/mutants, sharing one ccache
+# Run every row of dv/mutants/mutants.csv on its own copy under build/mutants with the tests' ccache
 mutants:
 	@python3 scripts/mutants.py run -j $(JOBS)
 

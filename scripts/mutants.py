@@ -237,11 +237,12 @@ def run_group(command, folder, log, timeout):
 
 
 def run_test(folder, test, timeout):
-    # Build and run one test variant with a compiler cache shared by every copy
+    # Build and run one test variant in the compiler cache of make test, with paths hashed
+    # relative to the copy so that only the mutated module compiles again
     target = f"build/test/{test}/status"
-    cache = f"TEST_ENV=OBJCACHE=ccache CCACHE_DIR={WORK}/ccache CCACHE_BASEDIR={WORK} " \
-            "CCACHE_NOHASHDIR=1" if shutil.which("ccache") else "TEST_ENV="
-    with (folder / "make.log").open("w") as log:
+    cache = f"TEST_ENV=OBJCACHE=ccache CCACHE_DIR={ROOT}/build/test/ccache " \
+            f"CCACHE_BASEDIR={folder} CCACHE_NOHASHDIR=1" if shutil.which("ccache") else "TEST_ENV="
+    with (folder / f"make_{test.replace('/', '_')}.log").open("w") as log:
         if not run_group(["make", "--no-print-directory", "-C", str(folder), target, cache],
                          folder, log, timeout):
             return "timeout"
@@ -295,8 +296,18 @@ def command_run(arguments):
     baseline = {}
     say(f"mutants: {len(selected)} rows, baseline of {len(tests)} tests, {arguments.jobs} jobs")
     copy_tree(WORK / "base")
+    sources = [path for name in ("rtl", "dv") for path in (ROOT / name).rglob("*")
+               if path.is_file() and "mutants" not in path.parts]
+    newest = max(path.stat().st_mtime for path in sources + [ROOT / "Makefile"])
 
     def run_baseline(test):
+        # Take the pass of make test when it is newer than every source, else run it here
+        status = ROOT / "build" / "test" / test / "status"
+        if status.exists() and status.stat().st_mtime > newest \
+                and status.read_text().strip() == "pass":
+            baseline[test] = "survived"
+            say(f"mutants: baseline {test} passed in make test")
+            return
         baseline[test] = run_test(WORK / "base", test, arguments.timeout)
         say(f"mutants: baseline {test} {'passes' if baseline[test] == 'survived' else 'fails'}")
 
