@@ -101,6 +101,29 @@ uint64_t get_scalar(Scalar scalar, int lsb, int width) {
   return (uint64_t(scalar) >> lsb) & ((uint64_t{1} << width) - 1);
 }
 
+// Weighted round robin of the interface rules, in beats, with both credits at zero after reset
+// While both classes request, class 0 is granted while its credit is positive and carries the
+// overshoot as debt, class 1 when its credit covers its burst, and otherwise both credits are
+// refilled by their weights before the choice. A weight of 0 counts as 1, and a class granted
+// alone is not charged.
+struct WrrReference {
+  std::array<int64_t, 2> credit{};
+
+  unsigned grant(bool enable, unsigned request, std::array<unsigned, 2> beats,
+                 std::array<unsigned, 2> weight) {
+    if (!enable) return 0;
+    if (request != 3) return request;
+    std::array<int64_t, 2> next = credit;
+    if (next[0] <= 0 && next[1] < beats[1]) {
+      for (int side = 0; side < 2; side++) next[side] += weight[side] == 0 ? 1 : weight[side];
+    }
+    unsigned granted = next[0] > 0 ? 1 : next[1] >= beats[1] ? 2 : 0;
+    if (granted != 0) next[granted - 1] -= beats[granted - 1];
+    credit = next;
+    return granted;
+  }
+};
+
 // One test phase
 struct Phase {
   const char *name;
@@ -218,6 +241,7 @@ class Bench {
   int run(const std::vector<Phase> &phases) {
     tags_.reset();
     reset(6);
+    check_arbiter(30000);
     for (const Phase &phase : phases) run_phase(phase);
     top_->final();
     return checker_.finish();
@@ -554,6 +578,47 @@ class Bench {
       writers_[w].segment = Segment::kOpening;
     }
     for (int r = 0; r < kReaders; r++) readers_[r].draining = !phase_.reader_on[r];
+  }
+
+  // ---------------------------------------------------------------------------
+  // Arbiter alone
+
+  // Drive the lone arbiter from reset with random requests, bursts and weights
+  // Both classes request in most cycles and the weights change every 400 cycles, so credits
+  // pass through zero, debt and refills many times.
+  void check_arbiter(uint64_t cycles) {
+    WrrReference reference;
+    hr_unit::Random random(0x77727272);
+    std::array<unsigned, 2> weight{};
+    uint64_t mismatches = 0;
+    checker_.progress("arbiter: %llu cycles against the weighted round-robin reference", (unsigned long long)cycles);
+    for (uint64_t cycle = 0; cycle < cycles; cycle++) {
+      if (cycle % 400 == 0) {
+        for (unsigned &value : weight) value = random.chance(0.1) ? 0 : 1 + random.below(random.chance(0.5) ? 8 : 255);
+      }
+      bool enable = cycle < 64 || random.chance(0.9);
+      unsigned request = random.chance(0.7) ? 3 : static_cast<unsigned>(random.bits(2));
+      std::array<unsigned, 2> beats{};
+      for (unsigned &value : beats) value = 1 + random.below(random.chance(0.5) ? 4 : kMaxBurst);
+      top_->wrr_enable = enable;
+      top_->wrr_request = request;
+      top_->wrr_beats_minus_one = (beats[0] - 1) | (beats[1] - 1) << 6;
+      top_->wrr_weight = weight[0] | weight[1] << 8;
+      top_->clk = 0;
+      top_->eval();
+      unsigned expected = reference.grant(enable, request, beats, weight);
+      if (top_->wrr_grant != expected && mismatches++ < 10) {
+        checker_.check(false, "arbiter cycle %llu: grant %u, expected %u, credits %lld and %lld after it",
+                       (unsigned long long)cycle, (unsigned)top_->wrr_grant, expected,
+                       (long long)reference.credit[0], (long long)reference.credit[1]);
+      }
+      top_->clk = 1;
+      top_->eval();
+      cycle_++;
+      checker_.count_cycle();
+    }
+    checker_.check(mismatches == 0, "arbiter: %llu grants differ from the reference", (unsigned long long)mismatches);
+    top_->wrr_request = 0;
   }
 
   // ---------------------------------------------------------------------------

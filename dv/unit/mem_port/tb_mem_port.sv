@@ -11,6 +11,11 @@ module tb_mem_port
     input  logic [    WeightWidth-1:0]                   cfg_doppler_weight,
     input  logic [    WeightWidth-1:0]                   cfg_angle_weight,
     input  logic [     SlotsWidth-1:0]                   cfg_ingest_slots,
+    input  logic                                         wrr_enable,
+    input  logic [                1:0]                   wrr_request,
+    input  logic [                1:0][BeatIndexWidth-1:0] wrr_beats_minus_one,
+    input  logic [                1:0][   WeightWidth-1:0] wrr_weight,
+    output logic [                1:0]                   wrr_grant,
     input  logic                                         abort_active,
     input  logic [     NumWriters-1:0]                   wr_cmd_valid,
     output logic [     NumWriters-1:0]                   wr_cmd_ready,
@@ -99,6 +104,17 @@ module tb_mem_port
     assign rd_beat_last[reader] = rd_beat[reader].last;
     assign rd_beat_error[reader] = rd_beat[reader].error;
   end
+
+  // Arbiter on its own, checked cycle by cycle
+  hr_mem_port_wrr u_wrr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (wrr_enable),
+      .request        (wrr_request),
+      .beats_minus_one(wrr_beats_minus_one),
+      .weight         (wrr_weight),
+      .grant          (wrr_grant)
+  );
 
   hr_mem_port u_dut (
       .clk                    (clk),
