@@ -35,6 +35,7 @@ struct FrameSetup {
   int raw_first;
   int raw_count;
   double all_good;
+  int good_mask = -1;  // MMICs good in every chirp, or random per chirp when negative
 };
 
 // A frame in flight and the raw image it must leave
@@ -140,6 +141,9 @@ class Bench {
     checker_.check(truncated_seen_, "no capture ended early under memory stalls");
     stall_every_ = 0;
 
+    checker_.progress("zero rows: two frames enter with every raw write held and every MMIC missing");
+    hold_zero_rows();
+
     checker_.progress("abort in mid-capture, then a clean frame");
     abort_frame({0, 9, 8, 0, 8, 0.7});
     run_frame({1, 6, 6, 0, 6, 0.6}, true);
@@ -210,7 +214,8 @@ class Bench {
     for (int chirp = 0; chirp < setup.chirps; ++chirp) {
       ++step_;
       const bool capture = chirp >= setup.raw_first && chirp < setup.raw_first + setup.raw_count;
-      const unsigned good = random_.chance(setup.all_good) ? 0xF : static_cast<unsigned>(random_.bits(4));
+      unsigned good = random_.chance(setup.all_good) ? 0xF : static_cast<unsigned>(random_.bits(4));
+      if (setup.good_mask >= 0) good = static_cast<unsigned>(setup.good_mask);
       for (int lane = 0; lane < kLanes; ++lane) {
         ingest::Item item;
         item.ctx = setup.ctx;
@@ -275,6 +280,19 @@ class Bench {
     for (int cycle = 0; cycle < 200; ++cycle) tick();
   }
 
+  // Hold the memory while two frames of 16 captures enter with every MMIC missing, so that each
+  // chirp queues zero rows on both lanes and nothing else. The zero queue must keep room for both
+  // frame ends, or the second frame never closes.
+  void hold_zero_rows() {
+    hold_ = true;
+    queue_frame({0, 4, 16, 0, 16, 0.0, 0x0});
+    queue_frame({1, 4, 16, 0, 16, 0.0, 0x0});
+    while (!lanes_[0].empty() || !lanes_[1].empty()) tick();
+    for (int cycle = 0; cycle < 200; ++cycle) tick();
+    hold_ = false;
+    finish_frames(false);
+  }
+
   // Cut a frame short with an abort and check that nothing is written after it
   void abort_frame(const FrameSetup &setup) {
     queue_frame(setup);
@@ -297,7 +315,7 @@ class Bench {
   void tick() {
     drive_lanes();
     drive_range();
-    const bool stalled = stall_every_ != 0 && (checker_.cycles() % stall_every_) < stall_length_;
+    const bool stalled = hold_ || (stall_every_ != 0 && (checker_.cycles() % stall_every_) < stall_length_);
     top_->raw_cmd_ready = !stalled && random_.chance(ready_);
     top_->raw_beat_ready = !stalled && random_.chance(ready_);
     if (check_rows_) {
@@ -723,6 +741,7 @@ class Bench {
   uint64_t latency_ = 20;
   uint64_t stall_every_ = 0;
   uint64_t stall_length_ = 0;
+  bool hold_ = false;
   uint64_t quiet_ = 0;
   uint64_t words_checked_ = 0;
   uint64_t bursts_ = 0;
