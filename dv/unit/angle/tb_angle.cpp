@@ -26,7 +26,7 @@
 
 namespace {
 
-constexpr uint32_t kTagGroupBase = 4;
+constexpr uint32_t kTagGroupBase = 5;
 constexpr uint32_t kBeatBytes = 32;
 constexpr uint32_t kPageBytes = 4096;
 constexpr uint32_t kEntries = 16 * TX_MAX;

@@ -23,9 +23,9 @@
 
 namespace {
 
-constexpr uint32_t kTagGroupBase = 4;
+constexpr uint32_t kTagGroupBase = 5;
 constexpr uint32_t kBeatBytes = 32;
-constexpr uint32_t kNumTags = 36;
+constexpr uint32_t kNumTags = 37;
 constexpr uint64_t kCycleLimit = 6000000;
 constexpr uint64_t kNever = ~uint64_t{0};
 // Cycles from the abort, or from the last write beat it still owed, until busy falls
