@@ -41,10 +41,14 @@ Drawing rows
 
 A draw appends rows with::
 
-   python3 scripts/mutants.py draw --seed 2 --count 30
+   python3 scripts/mutants.py draw --seed 3 --count 30
 
 The script lists every candidate line of the files in its unit list, shuffles
-the list with GNU ``shuf`` and takes the first ``--count`` lines. The random
+the list with GNU ``shuf`` and takes the first ``--count`` lines. File names or
+patterns after the options restrict the draw to those files::
+
+   python3 scripts/mutants.py draw --seed 3 --count 10 rtl/top/hr_frame_seq.sv 'rtl/top/hr_mem_port_*.sv'
+ The random
 source of ``shuf`` is a byte stream expanded from the seed with SHA-256, so
 the same seed, RTL and script give the same rows. A later draw must use a new
 seed and skips lines already in the table. The committed table, not a rerun,
@@ -53,8 +57,11 @@ is the record of a draw.
 A candidate is a statement line that ends in ``;`` or ``begin`` and is an
 assignment or an ``if`` condition. Declarations, port lists, loop and case
 headers, the reset branch of a flop (``if (!rst_n)``) and functions that only
-compute localparams are not drawn. Reset values are left out because most of
-them are reloaded before use, which makes the fault equivalent. The fault is
+compute localparams are not drawn. Constant loads are not drawn either: the
+``fill`` operator is skipped, and so is every assignment whose right-hand side
+is only a sized number or a fill (``busy_q <= 1'b0;``). Reset values and
+constant loads are left out because most of them are reloaded before use,
+which makes the fault equivalent. The fault is
 the first operator of the list below that fits the right-hand side or the
 condition, at its first place from the left.
 
@@ -93,8 +100,43 @@ Each file belongs to one unit test, listed in ``UNITS`` in the script. Lines
 inside the ``g_ram`` block of ``hr_fifo``, the ``g_wide`` block of
 ``hr_round_sat`` and the ``HR_ASAP7_MACROS`` part of the RAM wrappers name
 the test variant that builds them (``fifo/ram_w32_d16``,
-``round_sat/in6_out8`` and ``ram/macros``). The angle engine, the memory port
-and ``hr_top`` are not in the unit list yet.
+``round_sat/in6_out8`` and ``ram/macros``). ``hr_top`` is not in the unit list.
+The raw capture files name ``cube_writer/default``, which checks the raw
+image word by word, and the angle engine names ``angle/reduced``. After a
+run, a row's test can be changed by hand to a faster variant of the same unit
+test, provided that variant kills it too. The Doppler and CFAR rows name
+their ``reduced`` variants where these kill them.
+
+Draws
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Seed
+     - Rows
+     - Files
+   * - 1
+     - M01 to M30
+     - Every file of the unit list. This draw came before constant loads were
+       left out, and six of its rows are reset values.
+   * - 2
+     - M31 to M70
+     - The units with the hardest control: the aligner builder, readout and
+       lane, the conditioner detector, raw capture, Doppler accumulation and
+       output writer, CFAR rank and engine, angle search, elevation and
+       correction, the memory-port arbiters, round robin and tag tracking,
+       and the frame sequencer (19 files, 404 candidate lines).
+   * - 3
+     - M71
+     - The files of seed 2, one row to replace M64.
+
+The lines of ``hr_aligner_builder.sv``, ``hr_angle_elevation.sv`` and
+``hr_angle_correct.sv`` were drawn from the versions of these files that were
+about to be merged at the time of the draw. Their rows apply by old text, so
+they hold as long as those lines are unchanged. M64 changed a width cast, its
+copy does not build, and it has left the table.
 
 Running the table
 -----------------
@@ -108,7 +150,10 @@ to run only those::
 
    python3 scripts/mutants.py run M03 M17 -j 4 --timeout 1800
 
-The script first builds and runs every named test on an unchanged copy in
+The script first needs a pass of every named test on the unchanged tree. It
+takes the result of ``make test`` when ``build/test/<test>/status`` reads
+``pass`` and is newer than every file of ``rtl/``, ``dv/`` and the
+``Makefile``, and otherwise builds and runs the test on an unchanged copy in
 ``build/mutants/base/``. A row whose test fails there ends as
 ``no baseline``. For each other row it copies ``rtl/``, ``dv/``, the
 ``Makefile`` and the test runner to ``build/mutants/<id>/``, replaces the one
@@ -119,11 +164,15 @@ line and runs only the named test::
 The old text is looked up at the row's line. If the line moved, because the
 file was edited after the draw, the row applies at the one line of the file
 whose text, without indentation, is exactly the old text. If the old text is
-gone or found more than once, the row ends as ``does not apply``. Every copy
-shares one ``ccache`` folder with the base directory set to
-``build/mutants/``, so the Verilator runtime and every unchanged object are
-compiled once for all copies. Rows run in parallel, each result is printed as it finishes,
-and the last line has the form ``N passed, N failed``. The script exits
+gone or found more than once, the row ends as ``does not apply``.
+
+Every copy compiles into the ``ccache`` folder of ``make test``
+(``build/test/ccache``). Both hash paths relative to their own tree, and a
+copy has the same layout as the tree, so the Verilator runtime and every
+object whose generated C++ is unchanged come from the cache. Only the objects
+of the mutated module are compiled again. Rows run in parallel, each result
+is printed as it finishes, and the last line has the form
+``N passed, N failed``. The script exits
 non-zero if any row failed and writes ``killed`` or ``survived`` back to the
 ``status`` column.
 
@@ -180,12 +229,17 @@ copies the unchanged ``rtl/`` to ``build/mutants/<id>/gold/`` and the faulty
 one to ``build/mutants/<id>/gate/`` and runs ``sby -f <id>.sby`` there. The
 row passes only when SymbiYosys ends with ``PASS``.
 
-``miter.ys`` elaborates both copies with ``read_slang`` at the parameters of
-the row's test and builds a miter that compares every output of the two
+``miter.ys`` elaborates both copies with ``read_slang`` at the parameters
+named in ``scripts/mutant_miter.py`` and builds a miter that compares every output of the two
 copies in every cycle. Both copies start with every flop at zero, and
 ``rst_n`` is a free input, so reset can be asserted in any cycle and the
 reset values of the two copies take effect together. The engine is
 ``abc pdr``, which proves the property for every cycle with no depth limit.
+
+A proof runs at smaller parameters than the row's test when its reason does
+not depend on the size, and the row's reason then names the parameters and
+says why. M25 runs at the reduced Doppler sizes and M65 with a single rank
+stage.
 
 A large unit is cut to keep the proof small, and every cut is sound:
 
@@ -195,15 +249,24 @@ A large unit is cut to keep the proof small, and every cut is sound:
 - In a flat proof the kept submodules are flattened, and every flop without a
   reset is removed by ``expose -evert-dff``. Its next value is compared, and
   its present value becomes an input that both copies share, which also
-  covers any power-up value of these flops.
-
+  covers any power-up value of these flops. A flat proof with ``cut=False``
+  keeps these flops, for a fault whose effect on them is undone a few cycles
+  later.
 - A proof can also take a wrapper of its own from its folder, read into both
   copies unchanged. The proof of M06 connects the Doppler reader and feeder
   as the engine does and leaves every other input free, which covers every
   value the rest of the engine can drive.
+- A wrapper can constrain the inputs with ``assume`` to what the neighbouring
+  unit sends. Such a proof holds only for that traffic, and the assumption is
+  not proved by it. The proof of M40 assumes that the raw capture lane
+  receives every RX row whole, in sample order and at least two samples long,
+  and that a row starts at sample 0 after a flush. The same proof without the
+  assumptions fails within two cycles, which shows that the fault is visible
+  to the miter.
 
 A cut can fail a true equivalence, when a cut input differs only in a cycle
 where the submodule or flop ignores it. Such a row needs a larger proof. The
-requirements name eqy or mcy for these proofs. The faults proved so far change
-reset values, which only a sequential proof from a common reset can judge, so
-a SymbiYosys miter is used in place of the partitions of eqy.
+requirements name eqy or mcy for these proofs. Most faults proved so far
+change reset values or need an input assumption, which only a sequential
+proof from a common reset can judge, so a SymbiYosys miter is used in place
+of the partitions of eqy.

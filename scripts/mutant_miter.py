@@ -15,20 +15,24 @@ DOPPLER_PARAMS = "-G DOPPLER_LEN_MAX=256 -G TX_MAX=12 -G CORNER_HALF_BYTES=26214
 # Each proof names its top, files, parameters and the submodules cut out of it
 # Local files lie beside the proof and are read unchanged into both copies.
 # A flat proof flattens the kept submodules and also cuts every flop without a reset, so only
-# the reset state and the control it drives are searched.
+# the reset state and the control it drives are searched, unless it keeps them with cut=False.
 PROOFS = {
     "M06": dict(top="hr_doppler_pair", files=[DOPPLER[0], DOPPLER[1], DOPPLER[3]],
                 local=["pair.sv"], params="-G DOPPLER_LEN_MAX=256", boxes=[], flat=True),
     "M07": dict(top="hr_frame_seq", files=["rtl/top/hr_frame_seq_check.sv",
                                            "rtl/top/hr_frame_seq.sv"], params="", boxes=[]),
     "M25": dict(top="hr_doppler_writer", files=DOPPLER[:1] + ["rtl/post/hr_doppler_writer.sv"],
-                params="-G DOPPLER_LEN_MAX=256 -G CORNER_HALF_BYTES=262144", boxes=[],
-                flat=True),
+                params="-G DOPPLER_LEN_MAX=64 -G CORNER_HALF_BYTES=32768", boxes=[], flat=True),
     "M28": dict(top="hr_doppler", files=["rtl/post/hr_write_fence.sv"] + DOPPLER,
                 params=DOPPLER_PARAMS,
                 boxes="hr_doppler_reader hr_doppler_window hr_doppler_feeder "
                       "hr_doppler_transform hr_doppler_accumulate hr_doppler_corner_out "
                       "hr_doppler_writer hr_write_fence hr_ram_1r1w".split()),
+    "M40": dict(top="hr_raw_lane_rows", files=["rtl/ingest/hr_cube_writer_raw_pkg.sv",
+                                               "rtl/ingest/hr_cube_writer_raw_lane.sv"],
+                local=["rows.sv"], params="", boxes=["hr_fifo"], flat=True, cut=False),
+    "M65": dict(top="hr_cfar_rank", files=["rtl/post/hr_cfar_rank.sv"],
+                params="-G COUNT=64 -G WIDTH=1 -G TAG_WIDTH=1", boxes=[]),
 }
 
 
@@ -46,7 +50,7 @@ def miter_script(proof):
         lines.append(f"rename {proof['top']} {side}")
         if proof["boxes"]:
             lines.append(f"expose -evert {side}/c:*")
-        if proof.get("flat"):
+        if proof.get("flat") and proof.get("cut", True):
             lines.append(f"expose -evert-dff {side}/t:$dff")
         lines += [f"hierarchy -top {side}", f"design -stash {side}", ""]
     lines += ["# Compare every output, cut ports included, from one common start state",

@@ -331,8 +331,11 @@ def command_run(arguments):
                 shutil.rmtree(folder / "build", ignore_errors=True)
         report(row, outcome, f"{detail or ''} {time.monotonic() - started:.0f} s")
 
+    # Start the proofs first, since each is one long job
+    pending = [row for row in selected if row["id"] not in results]
+    pending.sort(key=lambda row: row["status"] != "equivalent")
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        list(pool.map(run_row, [row for row in selected if row["id"] not in results]))
+        list(pool.map(run_row, pending))
 
     # Record the outcomes that a run decides
     for row in selected:
