@@ -41,16 +41,16 @@ Drawing rows
 
 A draw appends rows with::
 
-   python3 scripts/mutants.py draw --seed 3 --count 30
+   python3 scripts/mutants.py draw --seed 4 --count 30
 
 The script lists every candidate line of the files in its unit list, shuffles
 the list with GNU ``shuf`` and takes the first ``--count`` lines. File names or
 patterns after the options restrict the draw to those files::
 
-   python3 scripts/mutants.py draw --seed 3 --count 10 rtl/top/hr_frame_seq.sv 'rtl/top/hr_mem_port_*.sv'
- The random
-source of ``shuf`` is a byte stream expanded from the seed with SHA-256, so
-the same seed, RTL and script give the same rows. A later draw must use a new
+   python3 scripts/mutants.py draw --seed 4 --count 10 rtl/top/hr_frame_seq.sv 'rtl/top/hr_mem_port_*.sv'
+
+The random source of ``shuf`` is a byte stream expanded from the seed with
+SHA-256, so the same seed, RTL and script give the same rows. A later draw must use a new
 seed and skips lines already in the table. The committed table, not a rerun,
 is the record of a draw.
 
@@ -61,9 +61,9 @@ compute localparams are not drawn. Constant loads are not drawn either: the
 ``fill`` operator is skipped, and so is every assignment whose right-hand side
 is only a sized number or a fill (``busy_q <= 1'b0;``). Reset values and
 constant loads are left out because most of them are reloaded before use,
-which makes the fault equivalent. The fault is
-the first operator of the list below that fits the right-hand side or the
-condition, at its first place from the left.
+which makes the fault equivalent. The fault is the first operator of the list
+below that fits the right-hand side or the condition, at its first place from
+the left.
 
 .. list-table::
    :header-rows: 1
@@ -119,8 +119,7 @@ Draws
      - Files
    * - 1
      - M01 to M30
-     - Every file of the unit list. This draw came before constant loads were
-       left out, and six of its rows are reset values.
+     - Every file of the unit list, before constant loads were left out.
    * - 2
      - M31 to M70
      - The units with the hardest control: the aligner builder, readout and
@@ -137,6 +136,53 @@ The lines of ``hr_aligner_builder.sv``, ``hr_angle_elevation.sv`` and
 about to be merged at the time of the draw. Their rows apply by old text, so
 they hold as long as those lines are unchanged. M64 changed a width cast, its
 copy does not build, and it has left the table.
+
+Current table
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Draw
+     - Rows
+     - Control
+     - Killed
+     - Equivalent
+     - Waived
+     - Survived
+   * - Seed 1
+     - 30
+     - 15
+     - 24
+     - 4
+     - 2
+     - 0
+   * - Seeds 2 and 3
+     - 40
+     - 28
+     - 37
+     - 2
+     - 0
+     - 1
+   * - All
+     - 70
+     - 43
+     - 61
+     - 6
+     - 2
+     - 1
+
+The rows of seeds 2 and 3 that first survived got a test or a proof: M42
+(the memory-port arbiter alone against a round-robin reference in the
+``mem_port`` test), M56 (two frames of zero rows entering raw capture with
+the memory held, in the ``cube_writer`` test), M40 and M65 (equivalence
+proofs). M36 still survives. Its fault lets the flush channel at the end of
+a frame write zeros into the odd bins of the accumulator after draining them,
+and the first channel of the next frame writes every bin before any is read,
+so the fault looks equivalent in the Doppler engine. This was found by
+reading the RTL, and no proof has been run, because the accumulator alone
+does not show it and a proof needs the feeder's order of channels.
 
 Running the table
 -----------------
