@@ -18,6 +18,7 @@ constexpr uint64_t kCycleLimit = 20'000'000;
 constexpr uint64_t kFrameCycleLimit = 400'000;
 constexpr uint32_t kMagic = 0x48524448;
 constexpr uint8_t kFill = 0xA5;
+constexpr uint32_t kTagReport = 4;
 constexpr int kFragWords = 128;
 constexpr uint64_t kNever = ~uint64_t{0};
 // Cycles from the abort, or from the last write beat it still owed, until busy falls
@@ -234,7 +235,7 @@ class Bench {
         }
       }
       if (top_.tag_close_valid) {
-        checker_.check(!closed_seen && top_.tag_close_tag == 3,
+        checker_.check(!closed_seen && top_.tag_close_tag == kTagReport,
                        "%s: tag close %u repeated or wrong", test.label.c_str(),
                        top_.tag_close_tag);
         checker_.check(pending_beats_.empty() && pending_cmds_ == 0,
@@ -247,7 +248,7 @@ class Bench {
         burst.address = top_.wr_cmd_address;
         burst.beats = top_.wr_cmd_beats_minus_one + 1;
         burst.header = burst.address < test.list_address + 64;
-        checker_.check(top_.wr_cmd_tag == 3, "%s: write tag %u", test.label.c_str(),
+        checker_.check(top_.wr_cmd_tag == kTagReport, "%s: write tag %u", test.label.c_str(),
                        top_.wr_cmd_tag);
         checker_.check(burst.address % 32 == 0 && burst.beats <= 64 &&
                            (burst.address % 4096) + 32ull * burst.beats <= 4096,
