@@ -222,6 +222,17 @@ is printed as it finishes, and the last line has the form
 non-zero if any row failed and writes ``killed`` or ``survived`` back to the
 ``status`` column.
 
+Rows run in the order proofs first, then tests, so that the longest jobs
+start early. On a clean clone of the table with both draws, limited to two
+cores (``taskset -c 0,1 make mutants JOBS=2``), the run took 2,051 s of wall
+time and 3,009 s of CPU time on a shared machine under heavy load. That run
+built 16 baselines, because no ``make test`` had run before it, and its
+proofs of M06, M07 and M25 took 205, 401 and 407 s of CPU time. M06 and M07
+have since moved to the reduced sizes, where they took 112 and 294 s. CI
+must finish within 60 minutes on two cores with lint, elaboration, tests and
+proofs, which leaves ``make mutants`` about 20 minutes. This measurement does
+not show that.
+
 .. list-table:: Outcomes
    :header-rows: 1
    :widths: 20 56 24
@@ -284,8 +295,8 @@ reset values of the two copies take effect together. The engine is
 
 A proof runs at smaller parameters than the row's test when its reason does
 not depend on the size, and the row's reason then names the parameters and
-says why. M25 runs at the reduced Doppler sizes and M65 with a single rank
-stage.
+says why. M06, M07 and M25 run at the sizes of the reduced build, and M65
+with a single rank stage.
 
 A large unit is cut to keep the proof small, and every cut is sound:
 

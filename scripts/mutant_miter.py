@@ -11,6 +11,8 @@ COMMON = [f"rtl/common/{name}.sv" for name in (
 DOPPLER = [f"rtl/post/hr_doppler{name}.sv" for name in (
     "_pkg _reader _window _feeder _transform _accumulate _corner_out _writer").split() + [""]]
 DOPPLER_PARAMS = "-G DOPPLER_LEN_MAX=256 -G TX_MAX=12 -G CORNER_HALF_BYTES=262144"
+REDUCED = ("-G RANGE_LEN_MAX=256 -G KEPT_BINS_MAX=128 -G DOPPLER_LEN_MAX=64 -G TX_MAX=4 "
+           "-G AZIMUTH_LEN_MAX=64 -G MAP_CELLS_MAX=8192 -G LIST_RECORDS_MAX=1024")
 
 # Each proof names its top, files, parameters and the submodules cut out of it
 # Local files lie beside the proof and are read unchanged into both copies.
@@ -18,9 +20,9 @@ DOPPLER_PARAMS = "-G DOPPLER_LEN_MAX=256 -G TX_MAX=12 -G CORNER_HALF_BYTES=26214
 # the reset state and the control it drives are searched, unless it keeps them with cut=False.
 PROOFS = {
     "M06": dict(top="hr_doppler_pair", files=[DOPPLER[0], DOPPLER[1], DOPPLER[3]],
-                local=["pair.sv"], params="-G DOPPLER_LEN_MAX=256", boxes=[], flat=True),
+                local=["pair.sv"], params="-G DOPPLER_LEN_MAX=64", boxes=[], flat=True),
     "M07": dict(top="hr_frame_seq", files=["rtl/top/hr_frame_seq_check.sv",
-                                           "rtl/top/hr_frame_seq.sv"], params="", boxes=[]),
+                                           "rtl/top/hr_frame_seq.sv"], params=REDUCED, boxes=[]),
     "M25": dict(top="hr_doppler_writer", files=DOPPLER[:1] + ["rtl/post/hr_doppler_writer.sv"],
                 params="-G DOPPLER_LEN_MAX=64 -G CORNER_HALF_BYTES=32768", boxes=[], flat=True),
     "M28": dict(top="hr_doppler", files=["rtl/post/hr_write_fence.sv"] + DOPPLER,
