@@ -358,14 +358,15 @@ Opening and closing chirps
 --------------------------
 
 A chirp opens when the first accepted header of any of its fragments reaches
-the aligner, or when a later chirp opens while it has not. Opening starts the
-chirp's timer, which runs for the descriptor's chirp timeout in cycles.
-Chirps open and close in sequence order. A chirp is ready to close when:
+the aligner, or when a later chirp opens while it has not. Chirps open and
+close in sequence order. A chirp is ready to close when:
 
 * all four fragments have ended (good or bad);
-* its timer has expired;
-* a fragment of a later chirp needs its slot (the chirp is closed as timed
-  out);
+* its deadline has passed and the aligner holds the end of every fragment
+  whose trailer met the deadline (see Chirp deadline);
+* a header of the chirp three places later in the sequence, or of a chirp
+  beyond it, reaches the aligner and needs its slot (the chirp is closed as
+  timed out);
 * the frame-end timer of its frame has expired.
 
 A ready chirp closes once every earlier chirp has closed. A fragment that
@@ -376,6 +377,47 @@ the aligner, and the first fragment stays. A fragment cut by the close of its
 chirp is taken to its end and dropped. Once a later frame has opened, a chirp
 of an older frame at or beyond that frame's trigger count can never be sent,
 so it closes at once as empty.
+
+Chirp deadline
+--------------
+
+The chirp timeout is measured on the cycle stamps of the ingress beats (see
+Logs and histograms under Registers). Each beat carries the stamp of the
+cycle in which it was accepted on its port, so the outcome of a fragment
+depends only on when its beats crossed the AXI4-Stream handshake, and not on
+skid FIFO occupancy, on the delay of the ingress pipeline or on the order in
+which the aligner sees the ports.
+
+The first stamp ``F(c)`` of chirp ``c`` is the earliest stamp among the
+header beats of chirp ``c`` and of every later chirp in the sequence, over
+all ports, counting only headers that pass every ingress check (neither a
+bad header nor late or duplicate at the port). Later chirps take part because
+a header of a later chirp opens every earlier chirp that has not yet opened.
+The deadline of chirp ``c`` is
+
+``D(c) = F(c) + TIMEOUT``
+
+where ``TIMEOUT`` is the chirp timeout of the descriptor of the frame that
+contains ``c``. A fragment of chirp ``c`` meets the deadline when the stamp
+of its trailer beat (the beat with ``tlast``) is ``D(c) - 1`` or earlier. In
+other words, the trailer's handshake takes place at most ``TIMEOUT - 1``
+cycles after the earliest header handshake. Stamps are compared modulo
+2**32, as for arrival offsets.
+
+For example, with a chirp timeout of 1000 cycles and the first header of
+chirp 5 accepted at stamp 4000 on port 2, a trailer of chirp 5 accepted at
+stamp 4999 on any port meets the deadline, and one accepted at stamp 5000
+does not.
+
+The deadline has passed once the cycle counter has reached ``D(c)``. The
+aligner then waits until every beat stamped before ``D(c)`` has left the skid
+FIFOs and the ingress checkers, and until the end of each fragment among them
+has reached the event builder, before it closes the chirp as timed out. The
+close therefore follows the deadline by the ingress and aligner pipeline
+delay, and comes later while a skid FIFO still holds beats stamped before the
+deadline. A fragment whose trailer is accepted at or after the deadline is
+cut by the close, or recorded missing if its end reaches the aligner before
+the close.
 
 Frame end
 ---------
@@ -395,10 +437,16 @@ a chirp.
 Fragment map
 ------------
 
-Each context keeps one bit per (chirp, MMIC). A bit is set exactly when the
-fragment arrived complete, with ``N`` payload beats and a good CRC, before its
-chirp closed. When a chirp closes, every fragment that is not set is counted once
-as missing. The map is written with the detection list of the frame.
+Each context keeps one bit per (chirp, MMIC). When the chirp closes because
+all fragments have ended or by its deadline, a bit is set exactly when the
+first fragment of that (chirp, MMIC) passed the header checks, arrived
+complete with ``N`` payload beats and a good CRC, and met the chirp deadline.
+When the chirp is closed by a later chirp that needs its slot or by the
+frame-end timer, the bit is set only for such a fragment whose end reached the
+aligner before the close. These two closes are meant for stalled links and
+frames whose triggers stop early, and the stamps alone do not decide them.
+When a chirp closes, every fragment that is not set is counted once as
+missing. The map is written with the detection list of the frame.
 
 Readout
 -------
@@ -680,6 +728,20 @@ SNR
 CFAR forwards at most ``C`` detections per frame. The detections beyond that
 are counted as CFAR overflow and not forwarded.
 
+Integrated SNR
+  Detection performance is stated against the integrated SNR of a target.
+  It is the target's power in its own range-Doppler cell after the range
+  and Doppler transforms, divided by the mean noise power of a cell, both
+  per virtual channel. Both are taken from the chain without rounding or
+  saturation (DC removal, RX calibration, range window and FFT, Doppler
+  window and FFT) with the frame's tables, and the noise includes the
+  rounding of the input samples. The cell of a target is the one nearest to
+  its range and Doppler frequency, so a target between cells has a lower
+  integrated SNR than one of the same amplitude on a cell. Because the map
+  adds the powers of the ``V`` channels, a target's expected accumulator
+  value exceeds that of a noise cell by the integrated SNR times the noise
+  cell's value.
+
 Angle engine
 ------------
 
@@ -689,16 +751,36 @@ cell (``V / 8`` beats, as one burst or as two where the cell straddles a 4 KB
 boundary) from the Doppler output, once every
 Doppler output write of group ``g`` has its response.
 
+Every detection is scaled on its own before the phase correction, so the
+angle arithmetic works near full scale whatever the signal level, and the
+exponent is undone in the record's power field. Each step below that
+saturates raises saturation events as defined in Common operations, and the
+angle engine counts them for the frame.
+
+Block scaling
+  For a part ``u`` (re or im) let ``mag(u) = u`` when ``u >= 0`` and
+  ``mag(u) = -1 - u`` otherwise. ``m`` is the largest ``mag(u)`` over both
+  parts of all ``V`` gathered values, channels that the antenna table
+  disables included (0 to 32,767). The block exponent is ``s = 0`` when
+  ``m = 0``, otherwise ``s = 13 - floor(log2 m)`` (−1 to 13). Each part
+  becomes ``xs = u * 2**s`` when ``s >= 0`` and ``xs = rnd(u, 1)`` when
+  ``s = -1``. Scaled parts lie in −16,384 to 16,384, so this step never
+  saturates. The largest part is left one bit below full scale because the
+  rotation that follows can raise a part by up to a factor of sqrt(2).
+
 Doppler phase correction
   ``ks = k - D`` when ``k >= D / 2``, otherwise ``ks = k``.
   ``step = (ks * RECIPROCAL) mod 2**32``, where the descriptor's
   ``RECIPROCAL`` is ``round(2**32 / (T D))``. The phase of slot position
   ``p`` is ``phase[p] = (p * step) mod 2**32``, built by accumulation.
-  ``y = sat(rnd(cmul(x, W(1024, phase[p] >> 22)), 16), 16)`` per part.
+  ``y = sat(rnd(cmul(xs, W(1024, phase[p] >> 22)), 16), 16)`` per part.
+  Saturation events are counted.
 
 Virtual-array calibration
   ``y2 = sat(rnd(cmul(y, vacal[v]), 14), 16)`` per part, with ``vacal[v]``
-  the virtual-array calibration entry (Q2.14).
+  the virtual-array calibration entry (Q2.14). Saturation events are counted.
+  Both this step and the phase correction apply to all ``V`` channels, so a
+  channel that the antenna table disables still raises its events here.
 
 Grid mapping
   The antenna-table entry of ``v`` gives an enable bit, an azimuth column
@@ -706,17 +788,20 @@ Grid mapping
   ``G[e][a]`` starts at zero. A column at or above ``A`` is taken modulo
   ``A``. For each enabled channel in ascending ``v``:
   ``G[e][a] = sat(G[e][a] + y2, 16)`` per part, so two channels on one grid
-  point are summed. A row is occupied when at least one enabled channel maps
+  point are summed. An addition that clamps either part raises one
+  saturation event. A row is occupied when at least one enabled channel maps
   to it, whatever the data.
 
 Azimuth FFT
   For each occupied row ``e``: ``Y[e] = fft(G[e], log2 A, AZ_SCALE)`` and
   ``Z[e][a] = sat(rnd(Y[e][a], AZ_SHIFT), 16)`` per part, with ``a`` the
-  natural bin index. The angle engine counts no saturation events.
+  natural bin index. Saturation events of the transforms and of ``Z`` are
+  counted.
 
 Power profile
   ``P[a] = usat(sum over occupied e of (Z[e][a].re**2 + Z[e][a].im**2), 32)``,
-  with the sum formed exactly before the clamp.
+  with the sum formed exactly before the clamp. A clamped ``P[a]`` raises one
+  saturation event.
 
 Peaks
   The first peak ``a1`` is the index of the largest ``P``, the lowest index on
@@ -733,15 +818,23 @@ Interpolation
   ``den = 2 (2 P0 - Pm - Pp)``. The fraction is 0 when ``den`` is 0.
   Otherwise the divider computes ``q = floor(256 |num| / den)`` (43-bit
   dividend, 36-bit divisor, 8-bit quotient) and the fraction is
-  ``min(q, 127)`` with the sign of ``num``.
+  ``min(q, 127)`` with the sign of ``num``. The limits of ``q`` and of the
+  fraction raise no saturation event.
 
 Elevation FFT
   For each kept peak ``a``, the column ``u[e] = Z[e][a]`` (zero for rows that
   are not occupied) gives ``F = fft(u, 4, EL_SCALE)``,
   ``H[e] = sat(rnd(F[e], EL_SHIFT), 16)`` per part and
-  ``Pe[e] = H[e].re**2 + H[e].im**2``. The elevation peak is the largest
-  ``Pe``, lowest index on a tie, interpolated as above with neighbours modulo
-  16.
+  ``Pe[e] = H[e].re**2 + H[e].im**2``. Saturation events of the transform and
+  of ``H`` are counted, for kept peaks only. The elevation peak is the
+  largest ``Pe``, lowest index on a tie, interpolated as above with
+  neighbours modulo 16.
+
+Magnitude
+  The power field of a peak's record undoes the block exponent:
+  ``rnd(P[a], 2 s)`` when ``s >= 0`` and ``usat(4 P[a], 32)`` when
+  ``s = -1``. A clamp raises one saturation event. The second-peak test and
+  the interpolation use the scaled ``P``.
 
 Record
   A bin index ``i`` of an ``L``-point transform is reported signed:
@@ -749,6 +842,11 @@ Record
   ``256 as + fraction`` and the elevation field ``256 es + fraction``, both
   16-bit two's complement (Q8.8 bins). The first peak's record comes before
   the second peak's.
+
+The saturation events of every forwarded detection are counted in statistics
+word 59 and in header word 9, also when its records are later dropped at the
+list capacity. A detection's events are counted before its last record
+leaves the angle engine.
 
 Report writer
 -------------
@@ -890,8 +988,8 @@ Frame header (16 words of 32 bits):
      - Saturation events in the ingest chain (calibration, range FFT and
        cube conversion)
    * - 9
-     - Saturation events in the post chain (Doppler FFT and output
-       conversion)
+     - Saturation events in the post chain, the sum of the unclamped counts of
+       statistics words 25 and 59, clamped to ``2**32 - 1``
    * - 10
      - Detections not forwarded by CFAR
    * - 11 to 15
@@ -918,7 +1016,8 @@ Record (16 bytes):
      - Flags: bit 0 set on the second peak's record, bit 1 set on both
        records of a detection that has a kept second peak
    * - 12 to 15
-     - Azimuth power ``P[a]`` of the peak
+     - Azimuth power of the peak, ``P[a]`` with the block exponent undone
+       (Magnitude in Angle engine)
 
 Statistics block (64 words of 32 bits, counts saturate at 2**32 - 1):
 
@@ -986,7 +1085,9 @@ Statistics block (64 words of 32 bits, counts saturate at 2**32 - 1):
    * - 55 + m
      - Headers of MMIC ``m`` that joined a chirp (the headers counted in the
        skew histogram)
-   * - 59 to 63
+   * - 59
+     - Angle engine saturation events
+   * - 60 to 63
      - Zero
 
 The block covers its frame alone. Each event is charged to the frame that
@@ -1003,8 +1104,8 @@ in time, so words 0 to 27 and 34 to 58 add up to the frame's own events:
   the sample that raised them. An ingest event is charged only while its
   context is open, so a late fragment seen after the close of its frame's
   context is charged to no frame.
-* Doppler saturation, CFAR detections and records belong to the frame in
-  post.
+* Doppler and angle saturation, CFAR detections and records belong to the
+  frame in post.
 * Memory errors are charged as for header status bit 0 and split by AXI ID.
   Raw-capture errors (ID 1) are not counted in the block. The block is
   assembled when the last record has been taken, which is before the header
@@ -1648,12 +1749,20 @@ descriptor that breaks a limit in this table, or whose ``T D`` exceeds 1,024,
 is refused at load. The sequencer does not check ``RECIPROCAL``.
 ``RAW_FIRST`` must keep its limit even when ``RAW_COUNT`` is 0.
 
-Choose ``DOPPLER_SHIFT``, ``AZ_SHIFT`` and ``EL_SHIFT`` as small as the
-strongest target you expect allows without saturating ``z``, ``Z`` or ``H``
-or clamping ``P``, and ``ACC_PRESHIFT`` so that its accumulator stays below
-``2**32``. The elevation interpolation is sensitive to independent rounding
-errors at its three bins, so a target 50 dB below the strongest one (``H``
-near 100 LSB) needs every bit to stay within 0.05 bin of the float estimate.
+Choose ``DOPPLER_SHIFT`` as small as the strongest target you expect allows
+without saturating ``z``, and ``ACC_PRESHIFT`` so that its accumulator stays
+below ``2**32``. Because the angle engine scales every detection itself,
+``AZ_SCALE``, ``AZ_SHIFT``, ``EL_SCALE`` and ``EL_SHIFT`` depend on the
+antenna table and the calibration, not on the scene. With calibration gains
+of at most 1, a grid point that holds one channel has a magnitude of at most
+23,170 (16,384 sqrt(2)). Let ``nc`` be the most enabled channels in one row,
+``nr`` the occupied rows, and ``a`` and ``b`` the scaled stages in
+``AZ_SCALE`` and ``EL_SCALE``. Nothing saturates when
+``Zmax = 23,170 nc / 2**(a + AZ_SHIFT)`` and ``nr Zmax / 2**(b + EL_SHIFT)``
+stay below 32,768 and ``nr Zmax**2`` stays below ``2**32``. The smallest
+shifts that meet these bounds give the interpolation the most bits. For 16
+columns in 4 rows without scaled stages they are ``AZ_SHIFT`` 4 and
+``EL_SHIFT`` 2.
 
 Tables
 ======

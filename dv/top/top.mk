@@ -15,7 +15,13 @@ TOP_SLOW_CASES := latency
 TOP_CASES += abort-ingest abort-post abort-overlap reset-traffic chirp-gap stalled-mmic desc-change list-overflow write-error seq-regs random reduced
 TOP_CASES += full-array-short full-range full-doppler full-list full-steady-short sustained-short
 TOP_CASES += review-8
-TOP_SLOW_CASES += latency-rows full-array full-steady sustained accuracy-rtl
+TOP_CASES += random-1 random-2 random-3 saturation-edge chirp-deadline raw-back-to-back
+TOP_SLOW_CASES += latency-rows full-array full-steady sustained
+
+# Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
+ACCURACY_NOISE := 4 16 64
+ACCURACY_RTL_CASES := accuracy-rtl accuracy-rtl-noise16 accuracy-rtl-noise64
+TOP_SLOW_CASES += $(ACCURACY_RTL_CASES) detection-rtl
 TOP_FULL_SCENES := full-array full-array-short full-range full-doppler full-list full-steady full-steady-short \
 	sustained sustained-short latency-rows
 
@@ -34,7 +40,7 @@ PYTHON ?= python3
 # The makefile that includes this one, for the parallel runs
 TOP_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 
-.PHONY: test-top test-top-runs latency
+.PHONY: test-top test-top-runs latency random
 .PHONY: full sustained accuracy detection
 
 $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
@@ -74,12 +80,13 @@ $(TOP_FULL_SCENES:%=$(TOP_SCENES)/%.stamp): $(TOP_SCENES)/%.stamp: $(TOP_TB_DIR)
 	@$(PYTHON) $(TOP_TB_DIR)/scenes_full.py --case $* --out $(TOP_SCENES) > $(TOP_SCENES)/$*.log 2>&1 \
 		|| { echo "scenes: $* FAILED, see $(TOP_SCENES)/$*.log"; tail -5 $(TOP_SCENES)/$*.log; exit 1; }
 	@touch $@
-$(TOP_SCENES)/accuracy-rtl.stamp: $(TOP_TB_DIR)/accuracy.py $(TOP_TB_DIR)/scenes_full.py
+$(ACCURACY_RTL_CASES:%=$(TOP_SCENES)/%.stamp) $(TOP_SCENES)/detection-rtl.stamp: $(TOP_SCENES)/%.stamp: \
+		$(TOP_TB_DIR)/accuracy.py $(TOP_TB_DIR)/scenes_full.py
 	@mkdir -p $(TOP_SCENES)
-	@echo "scenes: accuracy-rtl"
+	@echo "scenes: $*"
 	@$(PYTHON) -m pip install --quiet numpy scipy
-	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py scene --out $(TOP_SCENES) > $(TOP_SCENES)/accuracy-rtl.log 2>&1 \
-		|| { echo "scenes: accuracy-rtl FAILED, see $(TOP_SCENES)/accuracy-rtl.log"; exit 1; }
+	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py scene --case $* --out $(TOP_SCENES) > $(TOP_SCENES)/$*.log 2>&1 \
+		|| { echo "scenes: $* FAILED, see $(TOP_SCENES)/$*.log"; tail -5 $(TOP_SCENES)/$*.log; exit 1; }
 	@touch $@
 
 define top_case_rule
@@ -91,7 +98,11 @@ $(TOP_BUILD_DIR)/$(1)/status: $(or $(TOP_BIN_$(1)),$(TOP_BIN)) $(TOP_SCENES)/$(1
 		$(abspath $(or $(TOP_BIN_$(1)),$(TOP_BIN))) $(RUN_FLAGS) +case=$(1) +scenes=$(abspath $(TOP_SCENES))
 endef
 
-$(foreach case,$(TOP_CASES) $(TOP_SLOW_CASES),$(eval $(call top_case_rule,$(case))))
+# Seeds of `make random`, each run as the case random-<seed>
+SEEDS ?= 10
+TOP_RANDOM_CASES := $(addprefix random-,$(shell seq 1 $(SEEDS)))
+
+$(foreach case,$(sort $(TOP_CASES) $(TOP_SLOW_CASES) $(TOP_RANDOM_CASES)),$(eval $(call top_case_rule,$(case))))
 
 TOP_STATUS := $(foreach case,$(TOP_CASES),$(TOP_BUILD_DIR)/$(case)/status)
 
@@ -108,6 +119,23 @@ test-top:
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
+# Random case on seeds 1 to SEEDS, listing every failing seed
+TOP_RANDOM_STATUS := $(foreach case,$(TOP_RANDOM_CASES),$(TOP_BUILD_DIR)/$(case)/status)
+
+random:
+	@rm -f $(TOP_RANDOM_STATUS)
+	@$(MAKE) --no-print-directory -f $(TOP_MAKEFILE) -k -j$(JOBS) $(TOP_RANDOM_STATUS) || true
+	@failed=; \
+	for case in $(TOP_RANDOM_CASES); do \
+	  status=$(TOP_BUILD_DIR)/$$case/status; \
+	  if [ ! -f $$status ] || [ "$$(cat $$status)" != pass ]; then \
+	    failed="$$failed $${case#random-}"; \
+	    echo "failed: top/$$case: $$(tail -n 1 $(TOP_BUILD_DIR)/$$case/run.log 2> /dev/null)"; \
+	  fi; \
+	done; \
+	echo "random: $(words $(TOP_RANDOM_CASES)) seeds, $$(echo $$failed | wc -w) failed$${failed:+ (seeds$$failed)}"; \
+	[ -z "$$failed" ]
+
 latency: $(TOP_BUILD_DIR)/latency/status $(TOP_BUILD_DIR)/latency-rows/status
 	@[ "$$(cat $(TOP_BUILD_DIR)/latency/status)" = pass ] && [ "$$(cat $(TOP_BUILD_DIR)/latency-rows/status)" = pass ]
 
@@ -119,13 +147,25 @@ sustained: $(TOP_BUILD_DIR)/sustained/status
 	@grep -E "sustained:|tready|window|covered" $(TOP_BUILD_DIR)/sustained/run.log | tail -8
 	@[ "$$(cat $(TOP_BUILD_DIR)/sustained/status)" = pass ]
 
-# The model gives the fixed-point side of every scene, and one scene also runs through the design
-accuracy: $(TOP_BIN) $(TOP_BUILD_DIR)/accuracy-rtl/status
-	@$(PYTHON) -m pip install --quiet numpy scipy
-	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py accuracy --out $(TOP_BUILD_DIR)/accuracy --harness $(abspath $(TOP_BIN)) \
-		$(ACCURACY_ARGS)
-	@[ "$$(cat $(TOP_BUILD_DIR)/accuracy-rtl/status)" = pass ]
+# The model gives the fixed-point side of every scene, and one scene of each noise level and of the detection
+# run also goes through the design. Each part reports on its own before the verdict.
+ACCURACY_RTL_STATUS := $(ACCURACY_RTL_CASES:%=$(TOP_BUILD_DIR)/%/status)
 
-detection: $(TOP_BIN)
+accuracy: $(TOP_BIN) $(ACCURACY_RTL_STATUS)
 	@$(PYTHON) -m pip install --quiet numpy scipy
-	@$(PYTHON) $(TOP_TB_DIR)/accuracy.py detection --out $(TOP_BUILD_DIR)/detection --harness $(abspath $(TOP_BIN))
+	@failed=0; \
+	$(PYTHON) $(TOP_TB_DIR)/accuracy.py accuracy --out $(TOP_BUILD_DIR)/accuracy --harness $(abspath $(TOP_BIN)) \
+		--noise $(ACCURACY_NOISE) --min-span 24 $(ACCURACY_ARGS) || failed=1; \
+	for status in $(ACCURACY_RTL_STATUS); do \
+	  if [ "$$(cat $$status 2> /dev/null)" != pass ]; then echo "accuracy: $$(basename $$(dirname $$status)) failed"; failed=1; fi; \
+	done; \
+	[ $$failed -eq 0 ]
+
+detection: $(TOP_BIN) $(TOP_BUILD_DIR)/detection-rtl/status
+	@$(PYTHON) -m pip install --quiet numpy scipy
+	@failed=0; \
+	$(PYTHON) $(TOP_TB_DIR)/accuracy.py detection --out $(TOP_BUILD_DIR)/detection --harness $(abspath $(TOP_BIN)) \
+		|| failed=1; \
+	if [ "$$(cat $(TOP_BUILD_DIR)/detection-rtl/status 2> /dev/null)" != pass ]; then \
+	  echo "detection: detection-rtl failed"; failed=1; fi; \
+	[ $$failed -eq 0 ]

@@ -193,6 +193,7 @@ module hr_top
   logic [NumMmic-1:0] ingress_aligner_valid;
   logic [NumMmic-1:0] aligner_ingress_ready;
   frag_beat_t [NumMmic-1:0] ingress_aligner_beat;
+  logic [NumMmic-1:0][StampWidth-1:0] ingress_aligner_oldest_stamp;
   logic [NumMmic-1:0] ingress_bad_header;
   logic [NumMmic-1:0] ingress_late_duplicate;
   logic [NumMmic-1:0] ingress_sequence_gap;
@@ -298,6 +299,7 @@ module hr_top
   logic doppler_group_done_valid;
   logic [GroupWidth-1:0] doppler_group_done_group;
   logic [5:0] doppler_sat_event_count;
+  logic [7:0] angle_sat_event_count;
   logic doppler_done_q;
   logic cfar_angle_valid;
   logic angle_cfar_ready;
@@ -359,6 +361,7 @@ module hr_top
         .frag_valid          (ingress_aligner_valid[port]),
         .frag_ready          (aligner_ingress_ready[port]),
         .frag_beat           (ingress_aligner_beat[port]),
+        .oldest_stamp_q      (ingress_aligner_oldest_stamp[port]),
         .bad_header_pulse    (ingress_bad_header[port]),
         .late_duplicate_pulse(ingress_late_duplicate[port]),
         .sequence_gap_pulse  (ingress_sequence_gap[port]),
@@ -378,43 +381,44 @@ module hr_top
       .NUM_MMIC     (NumMmic),
       .RANGE_LEN_MAX(RANGE_LEN_MAX)
   ) u_aligner (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .discard         (seq_abort_active),
-      .ctx_info        (seq_ctx_info),
-      .ctx_open_pulse  (seq_ctx_open_pulse),
-      .chirp_trigger   (seq_chirp_trigger),
-      .frag_valid      (ingress_aligner_valid),
-      .frag_ready      (aligner_ingress_ready),
-      .frag_beat       (ingress_aligner_beat),
-      .lane_valid      (aligner_conditioner_valid),
-      .lane_ready      (conditioner_aligner_ready),
-      .lane_data       (aligner_conditioner_lane),
-      .map_write_valid (aligner_map_write_valid),
-      .map_write_buffer(aligner_map_write_buffer),
-      .map_write_chirp (aligner_map_write_chirp),
-      .map_write_bits  (aligner_map_write_bits),
-      .map_limit_valid (aligner_map_limit_valid),
-      .map_limit_buffer(aligner_map_limit_buffer),
-      .map_limit_chirps(aligner_map_limit_chirps),
-      .chirp_closed    (aligner_chirp_closed),
-      .chirp_missing   (aligner_chirp_missing),
-      .chirp_empty     (aligner_chirp_empty),
-      .missing_count   (aligner_missing_count),
-      .chirp_ctx       (aligner_chirp_ctx),
-      .late_fragment   (aligner_late_fragment),
-      .late_ctx        (aligner_late_ctx),
-      .ctx_end         (aligner_ctx_end),
-      .ctx_end_ctx     (aligner_ctx_end_ctx),
-      .skew_shift      (regs_skew_shift),
-      .offset_valid    (aligner_offset_valid),
-      .offset_ctx      (aligner_offset_ctx),
-      .offset_joined   (aligner_offset_joined),
-      .offset          (aligner_offset),
-      .read_index      (regs_log_read_index),
-      .arrival_data    (aligner_arrival_data),
-      .histogram_data  (aligner_histogram_data),
-      .arrival_pointer (aligner_arrival_pointer)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .discard          (seq_abort_active),
+      .ctx_info         (seq_ctx_info),
+      .ctx_open_pulse   (seq_ctx_open_pulse),
+      .chirp_trigger    (seq_chirp_trigger),
+      .frag_valid       (ingress_aligner_valid),
+      .frag_ready       (aligner_ingress_ready),
+      .frag_beat        (ingress_aligner_beat),
+      .frag_oldest_stamp(ingress_aligner_oldest_stamp),
+      .lane_valid       (aligner_conditioner_valid),
+      .lane_ready       (conditioner_aligner_ready),
+      .lane_data        (aligner_conditioner_lane),
+      .map_write_valid  (aligner_map_write_valid),
+      .map_write_buffer (aligner_map_write_buffer),
+      .map_write_chirp  (aligner_map_write_chirp),
+      .map_write_bits   (aligner_map_write_bits),
+      .map_limit_valid  (aligner_map_limit_valid),
+      .map_limit_buffer (aligner_map_limit_buffer),
+      .map_limit_chirps (aligner_map_limit_chirps),
+      .chirp_closed     (aligner_chirp_closed),
+      .chirp_missing    (aligner_chirp_missing),
+      .chirp_empty      (aligner_chirp_empty),
+      .missing_count    (aligner_missing_count),
+      .chirp_ctx        (aligner_chirp_ctx),
+      .late_fragment    (aligner_late_fragment),
+      .late_ctx         (aligner_late_ctx),
+      .ctx_end          (aligner_ctx_end),
+      .ctx_end_ctx      (aligner_ctx_end_ctx),
+      .skew_shift       (regs_skew_shift),
+      .offset_valid     (aligner_offset_valid),
+      .offset_ctx       (aligner_offset_ctx),
+      .offset_joined    (aligner_offset_joined),
+      .offset           (aligner_offset),
+      .read_index       (regs_log_read_index),
+      .arrival_data     (aligner_arrival_data),
+      .histogram_data   (aligner_histogram_data),
+      .arrival_pointer  (aligner_arrival_pointer)
   );
 
   // Keep the fragment map of each cube buffer
@@ -708,7 +712,8 @@ module hr_top
       .record_ready   (report_angle_ready),
       .record         (angle_report_record),
       .detections_end (angle_detections_end),
-      .busy           (angle_busy)
+      .busy           (angle_busy),
+      .sat_event_count(angle_sat_event_count)
   );
 
   // The angle engine owns both angle-side tables and answers for each
@@ -960,6 +965,7 @@ module hr_top
       .cube_saturation         (writer_saturation),
       .cube_saturation_ctx     (writer_saturation_ctx),
       .doppler_saturation      (doppler_sat_event_count),
+      .angle_saturation        (angle_sat_event_count),
       .post_start              (seq_post_start),
       .post_buffer             (seq_post_buffer),
       .records_dropped         (report_records_dropped),
