@@ -41,22 +41,29 @@ Drawing rows
 
 A draw appends rows with::
 
-   python3 scripts/mutants.py draw --seed 2 --count 30
+   python3 scripts/mutants.py draw --seed 4 --count 30
 
 The script lists every candidate line of the files in its unit list, shuffles
-the list with GNU ``shuf`` and takes the first ``--count`` lines. The random
-source of ``shuf`` is a byte stream expanded from the seed with SHA-256, so
-the same seed, RTL and script give the same rows. A later draw must use a new
+the list with GNU ``shuf`` and takes the first ``--count`` lines. File names or
+patterns after the options restrict the draw to those files::
+
+   python3 scripts/mutants.py draw --seed 4 --count 10 rtl/top/hr_frame_seq.sv 'rtl/top/hr_mem_port_*.sv'
+
+The random source of ``shuf`` is a byte stream expanded from the seed with
+SHA-256, so the same seed, RTL and script give the same rows. A later draw must use a new
 seed and skips lines already in the table. The committed table, not a rerun,
 is the record of a draw.
 
 A candidate is a statement line that ends in ``;`` or ``begin`` and is an
 assignment or an ``if`` condition. Declarations, port lists, loop and case
 headers, the reset branch of a flop (``if (!rst_n)``) and functions that only
-compute localparams are not drawn. Reset values are left out because most of
-them are reloaded before use, which makes the fault equivalent. The fault is
-the first operator of the list below that fits the right-hand side or the
-condition, at its first place from the left.
+compute localparams are not drawn. Constant loads are not drawn either: the
+``fill`` operator is skipped, and so is every assignment whose right-hand side
+is only a sized number or a fill (``busy_q <= 1'b0;``). Reset values and
+constant loads are left out because most of them are reloaded before use,
+which makes the fault equivalent. The fault is the first operator of the list
+below that fits the right-hand side or the condition, at its first place from
+the left.
 
 .. list-table::
    :header-rows: 1
@@ -93,8 +100,89 @@ Each file belongs to one unit test, listed in ``UNITS`` in the script. Lines
 inside the ``g_ram`` block of ``hr_fifo``, the ``g_wide`` block of
 ``hr_round_sat`` and the ``HR_ASAP7_MACROS`` part of the RAM wrappers name
 the test variant that builds them (``fifo/ram_w32_d16``,
-``round_sat/in6_out8`` and ``ram/macros``). The angle engine, the memory port
-and ``hr_top`` are not in the unit list yet.
+``round_sat/in6_out8`` and ``ram/macros``). ``hr_top`` is not in the unit list.
+The raw capture files name ``cube_writer/default``, which checks the raw
+image word by word, and the angle engine names ``angle/reduced``. After a
+run, a row's test can be changed by hand to a faster variant of the same unit
+test, provided that variant kills it too. The Doppler and CFAR rows name
+their ``reduced`` variants where these kill them.
+
+Draws
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Seed
+     - Rows
+     - Files
+   * - 1
+     - M01 to M30
+     - Every file of the unit list, before constant loads were left out.
+   * - 2
+     - M31 to M70
+     - The units with the hardest control: the aligner builder, readout and
+       lane, the conditioner detector, raw capture, Doppler accumulation and
+       output writer, CFAR rank and engine, angle search, elevation and
+       correction, the memory-port arbiters, round robin and tag tracking,
+       and the frame sequencer (19 files, 404 candidate lines).
+   * - 3
+     - M71
+     - The files of seed 2, one row to replace M64.
+
+The lines of ``hr_aligner_builder.sv``, ``hr_angle_elevation.sv`` and
+``hr_angle_correct.sv`` were drawn from the versions of these files that were
+about to be merged at the time of the draw. Their rows apply by old text, so
+they hold as long as those lines are unchanged. M64 changed a width cast, its
+copy does not build, and it has left the table.
+
+Current table
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Draw
+     - Rows
+     - Control
+     - Killed
+     - Equivalent
+     - Waived
+     - Survived
+   * - Seed 1
+     - 30
+     - 15
+     - 24
+     - 4
+     - 2
+     - 0
+   * - Seeds 2 and 3
+     - 40
+     - 28
+     - 37
+     - 2
+     - 0
+     - 1
+   * - All
+     - 70
+     - 43
+     - 61
+     - 6
+     - 2
+     - 1
+
+The rows of seeds 2 and 3 that first survived got a test or a proof: M42
+(the memory-port arbiter alone against a round-robin reference in the
+``mem_port`` test), M56 (two frames of zero rows entering raw capture with
+the memory held, in the ``cube_writer`` test), M40 and M65 (equivalence
+proofs). M36 still survives. Its fault lets the flush channel at the end of
+a frame write zeros into the odd bins of the accumulator after draining them,
+and the first channel of the next frame writes every bin before any is read,
+so the fault looks equivalent in the Doppler engine. This was found by
+reading the RTL, and no proof has been run, because the accumulator alone
+does not show it and a proof needs the feeder's order of channels.
 
 Running the table
 -----------------
@@ -108,7 +196,10 @@ to run only those::
 
    python3 scripts/mutants.py run M03 M17 -j 4 --timeout 1800
 
-The script first builds and runs every named test on an unchanged copy in
+The script first needs a pass of every named test on the unchanged tree. It
+takes the result of ``make test`` when ``build/test/<test>/status`` reads
+``pass`` and is newer than every file of ``rtl/``, ``dv/`` and the
+``Makefile``, and otherwise builds and runs the test on an unchanged copy in
 ``build/mutants/base/``. A row whose test fails there ends as
 ``no baseline``. For each other row it copies ``rtl/``, ``dv/``, the
 ``Makefile`` and the test runner to ``build/mutants/<id>/``, replaces the one
@@ -119,13 +210,28 @@ line and runs only the named test::
 The old text is looked up at the row's line. If the line moved, because the
 file was edited after the draw, the row applies at the one line of the file
 whose text, without indentation, is exactly the old text. If the old text is
-gone or found more than once, the row ends as ``does not apply``. Every copy
-shares one ``ccache`` folder with the base directory set to
-``build/mutants/``, so the Verilator runtime and every unchanged object are
-compiled once for all copies. Rows run in parallel, each result is printed as it finishes,
-and the last line has the form ``N passed, N failed``. The script exits
+gone or found more than once, the row ends as ``does not apply``.
+
+Every copy compiles into the ``ccache`` folder of ``make test``
+(``build/test/ccache``). Both hash paths relative to their own tree, and a
+copy has the same layout as the tree, so the Verilator runtime and every
+object whose generated C++ is unchanged come from the cache. Only the objects
+of the mutated module are compiled again. Rows run in parallel, each result
+is printed as it finishes, and the last line has the form
+``N passed, N failed``. The script exits
 non-zero if any row failed and writes ``killed`` or ``survived`` back to the
 ``status`` column.
+
+Rows run in the order proofs first, then tests, so that the longest jobs
+start early. On a clean clone of the table with both draws, limited to two
+cores (``taskset -c 0,1 make mutants JOBS=2``), the run took 2,051 s of wall
+time and 3,009 s of CPU time on a shared machine under heavy load. That run
+built 16 baselines, because no ``make test`` had run before it, and its
+proofs of M06, M07 and M25 took 205, 401 and 407 s of CPU time. M06 and M07
+have since moved to the reduced sizes, where they took 112 and 294 s. CI
+must finish within 60 minutes on two cores with lint, elaboration, tests and
+proofs, which leaves ``make mutants`` about 20 minutes. This measurement does
+not show that.
 
 .. list-table:: Outcomes
    :header-rows: 1
@@ -180,12 +286,17 @@ copies the unchanged ``rtl/`` to ``build/mutants/<id>/gold/`` and the faulty
 one to ``build/mutants/<id>/gate/`` and runs ``sby -f <id>.sby`` there. The
 row passes only when SymbiYosys ends with ``PASS``.
 
-``miter.ys`` elaborates both copies with ``read_slang`` at the parameters of
-the row's test and builds a miter that compares every output of the two
+``miter.ys`` elaborates both copies with ``read_slang`` at the parameters
+named in ``scripts/mutant_miter.py`` and builds a miter that compares every output of the two
 copies in every cycle. Both copies start with every flop at zero, and
 ``rst_n`` is a free input, so reset can be asserted in any cycle and the
 reset values of the two copies take effect together. The engine is
 ``abc pdr``, which proves the property for every cycle with no depth limit.
+
+A proof runs at smaller parameters than the row's test when its reason does
+not depend on the size, and the row's reason then names the parameters and
+says why. M06, M07 and M25 run at the sizes of the reduced build, and M65
+with a single rank stage.
 
 A large unit is cut to keep the proof small, and every cut is sound:
 
@@ -195,15 +306,24 @@ A large unit is cut to keep the proof small, and every cut is sound:
 - In a flat proof the kept submodules are flattened, and every flop without a
   reset is removed by ``expose -evert-dff``. Its next value is compared, and
   its present value becomes an input that both copies share, which also
-  covers any power-up value of these flops.
-
+  covers any power-up value of these flops. A flat proof with ``cut=False``
+  keeps these flops, for a fault whose effect on them is undone a few cycles
+  later.
 - A proof can also take a wrapper of its own from its folder, read into both
   copies unchanged. The proof of M06 connects the Doppler reader and feeder
   as the engine does and leaves every other input free, which covers every
   value the rest of the engine can drive.
+- A wrapper can constrain the inputs with ``assume`` to what the neighbouring
+  unit sends. Such a proof holds only for that traffic, and the assumption is
+  not proved by it. The proof of M40 assumes that the raw capture lane
+  receives every RX row whole, in sample order and at least two samples long,
+  and that a row starts at sample 0 after a flush. The same proof without the
+  assumptions fails within two cycles, which shows that the fault is visible
+  to the miter.
 
 A cut can fail a true equivalence, when a cut input differs only in a cycle
 where the submodule or flop ignores it. Such a row needs a larger proof. The
-requirements name eqy or mcy for these proofs. The faults proved so far change
-reset values, which only a sequential proof from a common reset can judge, so
-a SymbiYosys miter is used in place of the partitions of eqy.
+requirements name eqy or mcy for these proofs. Most faults proved so far
+change reset values or need an input assumption, which only a sequential
+proof from a common reset can judge, so a SymbiYosys miter is used in place
+of the partitions of eqy.
