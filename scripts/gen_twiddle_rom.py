@@ -12,6 +12,7 @@ OCTANT_ENTRIES = TABLE_POINTS // 8 + 1
 QUARTER = TABLE_POINTS // 4
 ONE = 65536
 MAGNITUDE_WIDTH = 17
+SINE_WIDTH = 16
 ADDRESS_WIDTH = 8
 TWIDDLE_MIN = -(1 << 17)
 TWIDDLE_MAX = (1 << 17) - 1
@@ -70,16 +71,21 @@ def check_table(cosine, sine):
             if not TWIDDLE_MIN <= part <= TWIDDLE_MAX:
                 print(f"k={k}: {part} does not fit 18 bits")
                 mismatches += 1
-    for value in cosine + sine:
-        if not 0 <= value < (1 << MAGNITUDE_WIDTH):
-            print(f"magnitude {value} does not fit {MAGNITUDE_WIDTH} bits")
-            mismatches += 1
+    for values, width in ((cosine, MAGNITUDE_WIDTH), (sine, SINE_WIDTH)):
+        for value in values:
+            if not 0 <= value < (1 << width):
+                print(f"magnitude {value} does not fit {width} bits")
+                mismatches += 1
     return mismatches
 
 
 def render(cosine, sine):
     # Split the table so each half stays a 128-word ROM, and give the last
-    # entry (k = 128, where cosine and sine are equal) its own constant
+    # entry (k = 128, where cosine and sine are equal) its own constant.
+    # The sine table is one bit narrower than the port because no sine of the
+    # octant reaches 2^16. A top bit that is always zero makes Yosys drop that
+    # ROM lane and leave the rest of the output register reading a net with no
+    # driver until the register is trimmed.
     half_entries = OCTANT_ENTRIES - 1
     low_width = ADDRESS_WIDTH - 1
     assert cosine[half_entries] == sine[half_entries]
@@ -98,10 +104,14 @@ def render(cosine, sine):
         f"  localparam logic [{MAGNITUDE_WIDTH - 1}:0] Diagonal = {MAGNITUDE_WIDTH}'d{cosine[half_entries]};",
         "",
         f"  logic [{MAGNITUDE_WIDTH - 1}:0] table_cosine;",
-        f"  logic [{MAGNITUDE_WIDTH - 1}:0] table_sine;",
+        f"  logic [{SINE_WIDTH - 1}:0] table_sine;",
         "",
     ]
-    for name, values, label in (("table_cosine", cosine, "cos"), ("table_sine", sine, "sin")):
+    tables = (
+        ("table_cosine", cosine, "cos", MAGNITUDE_WIDTH),
+        ("table_sine", sine, "sin", SINE_WIDTH),
+    )
+    for name, values, label, width in tables:
         lines += [
             f"  // Look up round(65536 {label}(2 pi k / 1024)) for k below 128",
             "  always_comb begin",
@@ -110,7 +120,7 @@ def render(cosine, sine):
         label_width = len(f"{low_width}'d{half_entries - 1}:")
         for k in range(half_entries):
             label = f"{low_width}'d{k}:".ljust(label_width)
-            lines.append(f"      {label} {name} = {MAGNITUDE_WIDTH}'d{values[k]};")
+            lines.append(f"      {label} {name} = {width}'d{values[k]};")
         lines += [
             "    endcase",
             "  end",
@@ -122,7 +132,7 @@ def render(cosine, sine):
         "  always_ff @(posedge clk) begin",
         "    if (enable) begin",
         f"      read_cosine <= read_address[{low_width}] ? Diagonal : table_cosine;",
-        f"      read_sine   <= read_address[{low_width}] ? Diagonal : table_sine;",
+        f"      read_sine   <= read_address[{low_width}] ? Diagonal : {{{MAGNITUDE_WIDTH - SINE_WIDTH}'b0, table_sine}};",
         "    end",
         "  end",
         "",
