@@ -347,6 +347,63 @@ synth:
 	python3 scripts/synth_report.py $(SYN_DIR) $(SYN_TOP)
 
 # ---------------------------------------------------------------------------
+# Gate-level unit tests
+#
+# The unit test of SYN_TOP runs on the netlist that make synth wrote for that top, with the
+# platform's cell models and the macro models of the RAM test. The netlist has the unit's default
+# parameters, so only the test variant that sets the same ones runs. Signals inside the unit are
+# gone from a netlist, so the testbench ties its internal cover events low and skips their check.
+# With GATE_FROM=hr_top the unit is taken from the full-build netlist instead, where hierarchical
+# synthesis keeps it as a module named after its instance, and renamed back to the unit name.
+# These runs are not part of CI.
+
+GATE_UNIT_hr_range_fft := range_fft
+GATE_VARIANT_hr_range_fft := default
+GATE_INSTANCE_hr_range_fft := u_range_fft
+GATE_UNIT_hr_cube_writer := cube_writer
+GATE_VARIANT_hr_cube_writer := default
+GATE_INSTANCE_hr_cube_writer := u_cube_writer
+GATE_UNIT_hr_angle := angle
+GATE_VARIANT_hr_angle := full
+
+GATE_UNIT = $(GATE_UNIT_$(SYN_TOP))
+GATE_VARIANT = $(GATE_VARIANT_$(SYN_TOP))
+GATE_FROM ?= $(SYN_TOP)
+GATE_DIR = $(BUILD_DIR)/gate/$(SYN_TOP)_from_$(GATE_FROM)
+GATE_NETLIST = $(SYN_DIR)/results/asap7/$(GATE_FROM)/base/1_2_yosys.v
+GATE_MODULE = \\$(SYN_TOP)\$$$(GATE_FROM)\.$(GATE_INSTANCE_$(SYN_TOP))
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_PACKAGES = $(filter %_pkg.sv,$(shell cat $(RTL_LIST)))
+# The cell models carry timing checks and UDP tables that Verilator ignores or warns about, and
+# the testbench sets parameters that the netlist no longer has.
+GATE_VERILATOR_FLAGS := -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Wno-SPECIFYIGN \
+	+define+HR_GATE_LEVEL -CFLAGS -DHR_GATE_LEVEL
+
+.PHONY: gate
+gate:
+	@if [ -z "$(GATE_UNIT)" ]; then echo "gate: no unit test for SYN_TOP=$(SYN_TOP)"; exit 1; fi
+	@if [ ! -f $(GATE_NETLIST) ]; then \
+	  echo "gate: missing netlist $(GATE_NETLIST), run make synth SYN_TOP=$(GATE_FROM) first"; exit 1; fi
+	@mkdir -p $(GATE_DIR)
+	@echo "netlist: $(SYN_TOP) from the $(GATE_FROM) netlist"
+	@if [ "$(GATE_FROM)" = "$(SYN_TOP)" ]; then cp $(GATE_NETLIST) $(GATE_DIR)/netlist.v; \
+	else sed -e 's/$(GATE_MODULE) /$(SYN_TOP) /g' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v; fi
+	@grep -q "^module $(SYN_TOP) *(" $(GATE_DIR)/netlist.v \
+		|| { echo "netlist: no module $(SYN_TOP) in $(GATE_NETLIST)"; exit 1; }
+	@echo "build: gate $(GATE_UNIT)/$(GATE_VARIANT)"
+	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(GATE_VERILATOR_FLAGS) \
+		--Mdir $(GATE_DIR)/obj -o Vtb --top-module $($(GATE_UNIT)_TOP) \
+		$($(GATE_UNIT)_FLAGS) $($(GATE_UNIT)_FLAGS_$(GATE_VARIANT)) $(GATE_PACKAGES) \
+		$(filter dv/%,$($(GATE_UNIT)_SOURCES)) dv/unit/ram/asap7_macro_models.sv $(GATE_CELLS) \
+		$(GATE_DIR)/netlist.v $(abspath $($(GATE_UNIT)_CPP)) > $(GATE_DIR)/build.log 2>&1 \
+		|| { echo "build: gate FAILED, see $(GATE_DIR)/build.log"; \
+		     grep -E '%Error|error:' $(GATE_DIR)/build.log | head -20; exit 1; }
+	@echo "run: gate $(GATE_UNIT)/$(GATE_VARIANT)"
+	@scripts/run_test.sh gate/$(GATE_UNIT) $(GATE_DIR) ./obj/Vtb $(RUN_FLAGS) $($(GATE_UNIT)_ARGS)
+	@[ "$$(cat $(GATE_DIR)/status)" = pass ]
+
+# ---------------------------------------------------------------------------
 # Formatting and cleanup
 
 format-check:

@@ -160,9 +160,14 @@ module tb_cube_writer (
   assign raw_beat_last = raw_beat.last;
 
   // Flag the cases the testbench must reach
+  // A netlist keeps none of these internal signals, so a gate-level run ties them low.
+`ifdef HR_GATE_LEVEL
+  assign cover_events = '0;
+`else
   assign cover_events[0] = u_dut.u_raw.g_lane[0].u_lane.zero_push &&
       u_dut.u_raw.g_lane[0].u_lane.eof_push;
   assign cover_events[1] = u_dut.u_raw.g_lane[1].u_lane.item_truncate;
   assign cover_events[2] = u_dut.u_raw.grant && u_dut.u_raw.data_ready == 2'b11;
+`endif
 
 endmodule

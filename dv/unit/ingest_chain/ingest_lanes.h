@@ -297,6 +297,11 @@ class Coverage {
 
   // Every event must have been reached at least once
   void report(hr_unit::Checker &checker) const {
+#ifdef HR_GATE_LEVEL
+    // Internal cover events are tied low on a netlist
+    checker.progress("cover events not observable on the netlist, not checked");
+    return;
+#endif
     for (size_t bit = 0; bit < names_.size(); ++bit) {
       checker.progress("cover %s: %llu cycles", names_[bit], static_cast<unsigned long long>(counts_[bit]));
       checker.check(counts_[bit] > 0, "cover event never reached: %s", names_[bit]);

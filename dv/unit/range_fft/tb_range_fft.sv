@@ -104,6 +104,10 @@ module tb_range_fft (
   );
 
   // Flag the cases the testbench must reach
+  // A netlist keeps none of these internal signals, so a gate-level run ties them low.
+`ifdef HR_GATE_LEVEL
+  assign cover_events = '0;
+`else
   assign cover_events[0] = |{
       u_dut.g_path[1].u_path.lane_in_valid && !u_dut.g_path[1].u_path.in_is_sample &&
           !u_dut.g_path[1].u_path.marker_push_ready,
@@ -117,5 +121,6 @@ module tb_range_fft (
           !u_dut.g_path[1].u_path.core_in_ready,
       u_dut.g_path[0].u_path.lane_in_valid && u_dut.g_path[0].u_path.in_is_sample &&
           !u_dut.g_path[0].u_path.core_in_ready};
+`endif
 
 endmodule
