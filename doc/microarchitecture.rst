@@ -129,6 +129,37 @@ Memories
 Every RAM is an ``hr_ram_sp`` or ``hr_ram_1r1w`` instance with one cycle of
 read latency. Arrays above 4,096 bits map to ASAP7 macros in synthesis.
 
+The on-chip RAM of the full build is budgeted as follows. ``make synth`` prints
+the macro capacity and the flop arrays of each unit against the total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Budget
+   * - Aligner ring
+     - 192 KB
+   * - CFAR log2 map
+     - 128 KB
+   * - Doppler corner turn
+     - 512 KB
+   * - Doppler input buffer
+     - 32 KB
+   * - Doppler accumulator
+     - 16 KB
+   * - Cube writer reorder buffer
+     - 8 KB
+   * - Fragment maps
+     - 1.5 KB
+   * - FFT delay lines
+     - about 20 KB
+   * - Angle engine buffers
+     - about 24 KB
+   * - Tables
+     - about 8 KB
+   * - Total
+     - about 942 KB
+
 Lane markers
 ------------
 

@@ -9,21 +9,49 @@ load_design 1_synth.odb 1_synth.sdc
 set sta_recovery_removal_checks_enabled 0
 set_false_path -from [get_ports rst_n]
 
-# Count cells, area and macros
+# Count cells, flops, area and macros, in all and per unit
+# A unit is the first instance below the top, or the top itself for its own glue logic.
+set flops [dict create]
+foreach register [all_registers -cells] {
+  dict set flops [get_full_name $register] 1
+}
 set summary_file $::env(REPORTS_DIR)/hr_synth_summary.txt
 set summary [open $summary_file w]
 set cells 0
 set area 0.0
+set units [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
-  incr cells
-  set area [expr { $area + [ord::dbu_to_microns [$master getWidth]] \
+  set name [$inst getName]
+  set cell_area [expr { [ord::dbu_to_microns [$master getWidth]] \
     * [ord::dbu_to_microns [$master getHeight]] }]
+  set unit $::env(DESIGN_NAME)
+  if { [string first "/" $name] >= 0 } {
+    set unit [lindex [split $name "/"] 0]
+  } elseif { [regexp {^(\S*?u_[A-Za-z0-9_]+)\.} [string map {\\ ""} $name] -> prefix] } {
+    set unit $prefix
+  }
+  if { ![dict exists $units $unit] } {
+    dict set units $unit [list 0 0 0.0]
+  }
+  lassign [dict get $units $unit] unit_cells unit_flops unit_area
+  incr unit_cells
+  if { [dict exists $flops $name] } {
+    incr unit_flops
+  }
+  dict set units $unit [list $unit_cells $unit_flops [expr { $unit_area + $cell_area }]]
+  incr cells
+  set area [expr { $area + $cell_area }]
   if { [$master isBlock] } {
-    puts $summary "macro [$inst getName] [$master getName]"
+    puts $summary "macro $name [$master getName]"
   }
 }
+dict for {unit counts} $units {
+  lassign $counts unit_cells unit_flops unit_area
+  puts $summary [format "unit %s cells %d flops %d area %.1f" $unit $unit_cells $unit_flops $unit_area]
+}
 puts $summary "cells $cells"
+puts $summary "flops [dict size $flops]"
 puts $summary [format "area %.1f" $area]
 close $summary
 
