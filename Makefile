@@ -335,8 +335,11 @@ coverage:
 
 SYN_DIR := $(abspath $(BUILD_DIR))/syn
 SYN_TOP ?= hr_top
+# Map each kept module on its own with the area script. ABC on the flat full build did not finish,
+# and on the angle engine alone it ran out of memory.
+SYN_SETTINGS ?= SYNTH_HIERARCHICAL=1 ABC_AREA=1
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	HR_ROOT=$(CURDIR) WORK_HOME=$(SYN_DIR) NUM_CORES=$(JOBS) DESIGN_NAME=$(SYN_TOP)
+	HR_ROOT=$(CURDIR) WORK_HOME=$(SYN_DIR) NUM_CORES=$(JOBS) DESIGN_NAME=$(SYN_TOP) $(SYN_SETTINGS)
 
 .PHONY: synth
 synth:
@@ -353,8 +356,9 @@ synth:
 # platform's cell models and the macro models of the RAM test. The netlist has the unit's default
 # parameters, so only the test variant that sets the same ones runs. Signals inside the unit are
 # gone from a netlist, so the testbench ties its internal cover events low and skips their check.
-# With GATE_FROM=hr_top the unit is taken from the full-build netlist instead, where hierarchical
-# synthesis keeps it as a module named after its instance, and renamed back to the unit name.
+# With GATE_FROM=hr_top the unit is taken from the full-build netlist instead. Hierarchical
+# synthesis names every kept module after its instance path, so the modules below the unit's
+# instance are cut out by name and the unit's own module is renamed back to the unit name.
 # These runs are not part of CI.
 
 GATE_UNIT_hr_range_fft := range_fft
@@ -388,7 +392,9 @@ gate:
 	@mkdir -p $(GATE_DIR)
 	@echo "netlist: $(SYN_TOP) from the $(GATE_FROM) netlist"
 	@if [ "$(GATE_FROM)" = "$(SYN_TOP)" ]; then cp $(GATE_NETLIST) $(GATE_DIR)/netlist.v; \
-	else sed -e 's/$(GATE_MODULE) /$(SYN_TOP) /g' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v; fi
+	else awk -v path='$$$(GATE_FROM).$(GATE_INSTANCE_$(SYN_TOP))' \
+	  '/^module / {keep = index($$0, path " ") || index($$0, path ".")} keep {print} /^endmodule/ {keep = 0}' \
+	  $(GATE_NETLIST) | sed -e 's/$(GATE_MODULE) /$(SYN_TOP) /g' > $(GATE_DIR)/netlist.v; fi
 	@grep -q "^module $(SYN_TOP) *(" $(GATE_DIR)/netlist.v \
 		|| { echo "netlist: no module $(SYN_TOP) in $(GATE_NETLIST)"; exit 1; }
 	@echo "build: gate $(GATE_UNIT)/$(GATE_VARIANT)"
