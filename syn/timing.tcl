@@ -10,14 +10,12 @@ set sta_recovery_removal_checks_enabled 0
 set_false_path -from [get_ports rst_n]
 
 # Count cells, flops, area and macros, in all and per unit
-# A unit is the first instance below the top, or the top itself for its own glue logic.
-set flops [dict create]
-foreach register [all_registers -cells] {
-  dict set flops [get_full_name $register] 1
-}
+# A unit is the first instance below the top, or the top itself for its own glue logic. Flops
+# and latches are told by their ASAP7 cell names, which keeps the timing graph unbuilt here.
 set summary_file $::env(REPORTS_DIR)/hr_synth_summary.txt
 set summary [open $summary_file w]
 set cells 0
+set flops 0
 set area 0.0
 set units [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
@@ -36,8 +34,9 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
   lassign [dict get $units $unit] unit_cells unit_flops unit_area
   incr unit_cells
-  if { [dict exists $flops $name] } {
+  if { [regexp {^(DFF|SDF|ASYNC_DFF|DHL|DLL)} [$master getName]] } {
     incr unit_flops
+    incr flops
   }
   dict set units $unit [list $unit_cells $unit_flops [expr { $unit_area + $cell_area }]]
   incr cells
@@ -51,7 +50,7 @@ dict for {unit counts} $units {
   puts $summary [format "unit %s cells %d flops %d area %.1f" $unit $unit_cells $unit_flops $unit_area]
 }
 puts $summary "cells $cells"
-puts $summary "flops [dict size $flops]"
+puts $summary "flops $flops"
 puts $summary [format "area %.1f" $area]
 close $summary
 
@@ -61,6 +60,7 @@ puts $summary "netlist synthesized"
 close $summary
 report_worst_slack -max -digits 1 >> $summary_file
 report_tns -digits 1 >> $summary_file
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end -digits 1
 
 # Buffer high-fanout nets, then report the worst setup paths at the slow corner
 # Synthesis leaves nets of several hundred loads on one small driver, which alone cost
