@@ -73,7 +73,8 @@ targets:
 | `make accuracy` | The accuracy target: model against a float64 chain, one scene through the design |
 | `make detection` | The detection target through the model |
 | `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 17 minutes on 6 jobs |
-| `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit) |
+| `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it |
+| `make gate SYN_TOP=<unit>` | The unit test of the range FFT, cube writer or angle engine on that unit's netlist from `make synth`, with the ASAP7 cell models (`GATE_FROM=hr_top` takes the unit from the full-build netlist). Not run by CI |
 | `make format-check` | Verible formatting of `rtl/` |
 
 ## Features
@@ -117,18 +118,20 @@ targets:
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
 | Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches; 8 of 8 cover points | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 30 rows | every row killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| Clock on ASAP7, full build | 360 MHz | not measured: the full build passed elaboration and the memory check but technology mapping did not finish (see known issues) | `make synth` |
-| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering high-fanout nets) | 2,778 ps | slack: range FFT +312 ps, cube writer +1,132 ps, aligner +447 ps, ingress +890 ps, Doppler +826 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps; angle engine not mapped | `make synth SYN_TOP=<unit> ABC_AREA=1` |
-| Cells and macros, units synthesized alone | none | range FFT 330,959 cells and 14 fakeregfile_128x64; cube writer 349,913 and none; aligner 105,471 and 24 fakeram7_256x256; ingress 10,386 and 3 fakeregfile_64x64 (four instances); Doppler 288,748, 64 fakeram7_2048x39 and 66 fakeregfile_128x64; CFAR 119,327, 256 fakeram_512x8 and 96 fakeregfile_128x64; report writer 13,081 and 4 fakeregfile_64x64; memory port 65,054 and 16 fakeregfile_128x64; conditioner 58,869 and 16 fakeram_512x8; registers 22,465 and none; frame sequencer 12,205 and none | `make synth SYN_TOP=<unit> ABC_AREA=1` |
-| On-chip RAM, macro capacity of the units above | plan budget about 942 KB in all | ring 192 KB; Doppler 690 KB (corner turn 624 KB for 512 KB of data, input buffer 32 KB, accumulator 32 KB); CFAR 224 KB (map 128 KB, detection emitter 96 KB); memory port 16 KB; range FFT 14 KB; conditioner tables 8 KB; ingress 6 KB; report writer 2 KB; 1,152 KB in all without the angle engine, plus 220,508 bits of arrays of 4,096 bits or less in flops at the full build | `make synth SYN_TOP=<unit> ABC_AREA=1`, flop arrays from `make synth` |
+| Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met as synthesized: worst slack -2,732 ps (total -88,166,704 ps), worst endpoint `u_aligner.g_mmic[3].u_port/collect_full_q`, the 20 worst endpoints all in the aligner ports. The figure after buffering high-fanout nets was not reached (see known issues) | `make synth` |
+| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering high-fanout nets) | 2,778 ps | slack: range FFT +312 ps, cube writer +1,132 ps, aligner +447 ps, ingress +890 ps, Doppler +826 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps; angle engine not mapped (flat) | `make synth SYN_TOP=<unit> ABC_AREA=1`, flat, before hierarchical synthesis became the default |
+| Cells, flops, area and macros, full build | none | 3,342,244 cells, 342,598 flops, 823,565 um^2 (cells and macros). Per unit (cells, flops, um^2, macros): angle engine 1,427,258, 98,003, 183,853, 57 fakeregfile_128x64; cube writer 424,841, 75,865, 61,319, 8 fakeregfile_64x64; Doppler 403,263, 33,798, 284,225, 64 fakeram7_2048x39 and 66 fakeregfile_128x64; range FFT 360,948, 22,538, 45,978, 14 fakeregfile_128x64; CFAR 186,243, 32,918, 97,727, 256 fakeram_512x8 and 96 fakeregfile_128x64; aligner 134,090, 21,666, 85,429, 24 fakeram7_256x256; `hr_frag_map` 93,111, 16,488, 13,067, none; conditioner 89,513, 7,513, 13,791, 16 fakeram_512x8; memory port 69,093, 12,240, 13,992, 16 fakeregfile_128x64; ingress (four) 65,147, 10,816, 12,018, 12 fakeregfile_64x64; top-level events 28,948, 3,620, 3,643; registers 26,807, 3,471, 3,607; report writer 17,181, 2,405, 3,163, 4 fakeregfile_64x64; frame sequencer 14,270, 1,254, 1,623; other `hr_top` glue 1,531, 3, 129 | `make synth` |
+| On-chip RAM, full build | budget about 942 KB (`doc/microarchitecture.rst`, Memories) | 1,213 KB of macro capacity (Doppler 690 KB, CFAR 224 KB, aligner 192 KB, angle engine 57 KB, memory port 16 KB, range FFT 14 KB, conditioner 8 KB, ingress 6 KB, cube writer 4 KB, report writer 2 KB) and 235,138 bits (28.7 KB) of arrays of 4,096 bits or less in flops, 1,242 KB in all | `make synth` |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Full build not synthesized to gates, so 360 MHz is shown only unit by unit | `make synth` passed elaboration and the memory check (no array above 4,096 bits outside the RAM wrappers). ABC with the flow's speed script had not mapped the flat design after 40 minutes, and with `ABC_AREA=1` the angle engine alone needed 14 GB in ABC and was stopped. `SYNTH_HIERARCHICAL=1` warned that the sine tables of `hr_twiddle_rom` had no driver, so that netlist was not used and the warning is not explained yet. Best figures: eleven units synthesized alone meet 2,778 ps at the slow corner before placement, the worst being the range FFT at +312 ps. The angle engine, `hr_frag_map` and the `hr_top` glue are not timed. Two attempts were made |
-| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units were mapped with the flow's area script. No unit has been placed or routed, and `make pnr` does not exist yet |
-| On-chip RAM above the plan's budget | The memory-port beat FIFOs add 16 KB, the angle engine uses about 36.5 KB against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. The skid FIFO words grew from 130 to 162 bits to carry the arrival stamp |
+| Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy. As synthesized it misses 2,778 ps by 2,732 ps, and the 20 worst endpoints are in the aligner ports (`collect_full_q`, `beat_count_q`, `collect_q`). Unbuffered nets of high fanout make up much of that, as in the CFAR unit run. The timing script's `repair_design` on the whole build was still working when this was written, so the buffered slack and the worst paths after buffering are not known, and no timing fix was attempted. The aligner is not a unit this change touched |
+| Gate-level runs not completed | `make gate SYN_TOP=hr_range_fft GATE_FROM=hr_top` cuts the range FFT out of the full-build netlist and builds its unit test on it with Verilator and the ASAP7 cell models. Verilator was still reading the 360,948-cell netlist after 13 minutes at 3.5 GB when it was stopped to leave memory for the full-build timing, so no gate-level result exists yet. The `smoke` case on the full netlist (3,342,244 cells) would take many times as long and was not tried, and the angle engine (not kept as a module in the full build) and cube writer gate-level runs were not started |
+| `hr_twiddle_rom` warning of the hierarchical run explained by reading Yosys's output, not yet by simulation | Every sine of the octant is below 2^16, so bit 16 of the sine table was always zero. Yosys dropped that constant lane of the ROM and merged the output register into the ROM's read port, which left the unmerged rest of the register reading `table_sine[15:0]` with no driver until the register was trimmed. The `check` between the two synthesis passes of the hierarchical flow reported it, the final check reported no problem, and a Yosys run of the ROM alone produced the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. The full-build netlist above was made before that change |
+| Unit timing is a first estimate only | Wires are not estimated before placement, and each unit's ports carry a third of the period as external delay when it is synthesized alone. No unit has been placed or routed |
+| On-chip RAM above the plan's budget | The full build holds 1,242 KB against about 942 KB (`make synth`). The memory-port beat FIFOs add 16 KB, the angle engine uses 57 KB of macros and 8 KB of flop arrays against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. The skid FIFO words grew from 130 to 162 bits to carry the arrival stamp. Buffers whose banks are each 4,096 bits or less but which are larger as a whole, such as the Doppler window table (two banks of 256 x 16 bits) and the cube writer reorder banks, are still in flops |
 | Angle of the 10 to 12 dB targets only just within 0.05 bin, and silent clipping in the angle engine | `make accuracy` measured 0.046 bin (elevation) at worst after the accuracy descriptor was scaled for the 60 dB target (second attempt; the first measured 0.117 bin). The weakest targets' `H` sits at 78 to 103 LSB, and the 16-bit `H` and `Z` of the specification set this limit, so another scene set may exceed 0.05 bin. With `ACCURACY_ARGS=--noise 6` the 60 dB target exceeds full scale in `Z`, its elevation is 0.178 bin off, and the angle engine counts no saturation event for it |
 | SNR loss larger beside a strong target | `make accuracy` measured 0.402 dB at worst and 0.346 dB on average. The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin at about 60 dB below it. In a trial scene set with the earlier `DOPPLER_SHIFT` of 2, a 36.6 dB target in the same Doppler bin as a 60 dB one lost 0.9 dB. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. `accuracy-rtl` runs one accuracy scene through the design and matches the model |
