@@ -127,7 +127,7 @@ targets:
 
 | Item | Reason |
 | --- | --- |
-| Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy. As synthesized it misses 2,778 ps by 2,732 ps, and the 20 worst endpoints are in the aligner ports (`collect_full_q`, `beat_count_q`, `collect_q`). Unbuffered nets of high fanout make up much of that, as in the CFAR unit run. The timing script's `repair_design` on the whole build was still working when this was written, so the buffered slack and the worst paths after buffering are not known, and no timing fix was attempted. The aligner is not a unit this change touched |
+| Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy. As synthesized it misses 2,778 ps by 2,732 ps, and the 20 worst endpoints are in the aligner ports (`collect_full_q`, `beat_count_q`, `collect_q`). Unbuffered nets of high fanout make up much of that, as in the CFAR unit run. The timing script's `repair_design` on the whole build used 14 GB and had made no progress past its first iteration after 20 minutes, when it was stopped because the shared machine ran out of memory. The buffered slack and the worst paths after buffering are therefore not known, and no timing fix was attempted. The aligner is not a unit this change touched |
 | Gate-level runs not completed | `make gate SYN_TOP=hr_range_fft GATE_FROM=hr_top` cuts the range FFT out of the full-build netlist and builds its unit test on it with Verilator and the ASAP7 cell models. Verilator was still reading the 360,948-cell netlist after 13 minutes at 3.5 GB when it was stopped to leave memory for the full-build timing, so no gate-level result exists yet. The `smoke` case on the full netlist (3,342,244 cells) would take many times as long and was not tried, and the angle engine (not kept as a module in the full build) and cube writer gate-level runs were not started |
 | `hr_twiddle_rom` warning of the hierarchical run explained by reading Yosys's output, not yet by simulation | Every sine of the octant is below 2^16, so bit 16 of the sine table was always zero. Yosys dropped that constant lane of the ROM and merged the output register into the ROM's read port, which left the unmerged rest of the register reading `table_sine[15:0]` with no driver until the register was trimmed. The `check` between the two synthesis passes of the hierarchical flow reported it, the final check reported no problem, and a Yosys run of the ROM alone produced the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. The full-build netlist above was made before that change |
 | Unit timing is a first estimate only | Wires are not estimated before placement, and each unit's ports carry a third of the period as external delay when it is synthesized alone. No unit has been placed or routed |
