@@ -201,6 +201,37 @@ while the pipeline is empty. ``sat_event_count`` has one 4-bit count per
 context. The range FFT uses the ingest contexts, and the Doppler and angle
 engines use a single context.
 
+The on-chip RAM of the full build is budgeted as follows. ``make synth`` prints
+the macro capacity and the flop arrays of each unit against the total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Budget
+   * - Aligner ring
+     - 192 KB
+   * - CFAR log2 map
+     - 128 KB
+   * - Doppler corner turn
+     - 512 KB
+   * - Doppler input buffer
+     - 32 KB
+   * - Doppler accumulator
+     - 16 KB
+   * - Cube writer reorder buffer
+     - 8 KB
+   * - Fragment maps
+     - 1.5 KB
+   * - FFT delay lines
+     - about 20 KB
+   * - Angle engine buffers
+     - about 24 KB
+   * - Tables
+     - about 8 KB
+   * - Total
+     - about 942 KB
+
 Lane markers
 ------------
 
