@@ -341,7 +341,8 @@ coverage:
 	@$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) JOBS=$(JOBS) \
 	  EXTRA_VERILATOR_FLAGS='$(COVERAGE_VERILATOR_FLAGS)'; tests=$$?; \
 	VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) $(PYTHON) scripts/coverage.py --merged $(COVERAGE_DIR)/merged.dat \
-	  --exclusions dv/coverage_exclusions.txt $(COVERAGE_DATS) || exit 1; \
+	  --exclusions dv/coverage_exclusions.txt \
+	  --not-reached doc/test_plan.rst $(COVERAGE_DATS) || exit 1; \
 	[ $$tests -eq 0 ] || { echo "coverage: figures above are complete, but make test failed"; exit 1; }
 
 # ---------------------------------------------------------------------------

@@ -284,7 +284,10 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points are ``cover property`` statements in the cover checkers of
-``rtl/sva/``, bound by ``rtl/sva/hr_cover_bind.sv``.
+``rtl/sva/``, bound by ``rtl/sva/hr_cover_bind.sv``. The checker
+``hr_top_cover`` is bound into ``hr_top`` and reads the units through the
+bind, so it is counted only by the top-level cases. A point counts once per
+cycle in which its expression holds, summed over every run and build.
 
 .. list-table::
    :header-rows: 1
@@ -317,6 +320,113 @@ The cover points are ``cover property`` statements in the cover checkers of
    * - ``c_list_overflow``
      - ``hr_report_source_cover``
      - A detection record past the list capacity
+
+The descriptor bins of ``hr_top_cover`` sample the descriptor that the
+sequencer loads at ``frame_start``. Each range has a bin at its minimum, one
+at the build's maximum and one for every value in between.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover points
+     - Descriptor field
+     - Minimum
+     - Maximum
+   * - ``c_samples_min``, ``_mid``, ``_max``
+     - ``N``
+     - 16
+     - ``RANGE_LEN_MAX``
+   * - ``c_kept_min``, ``_mid``, ``_max``
+     - ``K``
+     - 16
+     - ``KEPT_BINS_MAX``
+   * - ``c_doppler_min``, ``_mid``, ``_max``
+     - ``D``
+     - 16
+     - ``DOPPLER_LEN_MAX``
+   * - ``c_tx_min``, ``_mid``, ``_max``
+     - ``T``
+     - 1
+     - ``TX_MAX``
+   * - ``c_azimuth_min``, ``_mid``, ``_max``
+     - ``A``
+     - 16
+     - ``AZIMUTH_LEN_MAX``
+   * - ``c_antenna_rows_min``, ``_mid``, ``_max``
+     - Antenna-table rows in use (``16 T``)
+     - 16
+     - ``16 TX_MAX``
+
+The other points of ``hr_top_cover`` cover the corner cases of the
+requirements, every error class and back-pressure on every interface.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``c_gap_one_mmic``
+     - A chirp-index gap on exactly one port
+   * - ``c_stalled_mmic_late``
+     - A fragment arriving for a chirp that its timer already closed
+   * - ``c_desc_change_in_doppler``
+     - A descriptor with other ``N``, ``K``, ``D`` or ``T`` loaded while the
+       Doppler engine runs the previous frame
+   * - ``c_adc_saturation``, ``c_interference_burst``
+     - A sample flagged past ``ADC_LEVEL``, and one flagged by the
+       interference detector
+   * - ``c_clean_after_write_error``
+     - A frame done without the memory-error status after a frame done with it
+   * - ``c_error_crc``, ``c_error_gap``, ``c_error_duplicate``
+     - The ingress CRC, sequence-gap and late-or-duplicate events
+   * - ``c_error_late``, ``c_error_timeout``
+     - A late fragment and a chirp closed with fragments missing
+   * - ``c_error_write``
+     - A write error reported by the memory port
+   * - ``c_error_write_slverr``, ``c_error_write_decerr``,
+       ``c_error_read_slverr``, ``c_error_read_decerr``
+     - An SLVERR or DECERR response on B or R
+   * - ``c_error_list_overflow``, ``c_error_raw_truncation``
+     - A step of the dropped-record count, and a raw capture cut short
+   * - ``c_abort_ingest_only``, ``c_abort_post_only``,
+       ``c_abort_ingest_and_post``
+     - An abort request with only an ingest context open, with only a frame
+       in post, and with both
+   * - ``c_stall_s0_axis`` to ``c_stall_s3_axis``
+     - ``tvalid`` high and ``tready`` low on each ingress port
+   * - ``c_stall_axi_aw``, ``_w``, ``_ar``
+     - ``valid`` high and ``ready`` low on AW, W and AR
+   * - ``c_stall_axi_b``, ``_r``
+     - ``bvalid`` or ``rvalid`` high with the block's ``bready`` or
+       ``rready`` low
+   * - ``c_stall_apb``
+     - An APB wait state (``psel`` and ``penable`` high, ``pready`` low)
+   * - ``c_stall_ingress_aligner``, ``c_stall_aligner_conditioner``,
+       ``c_stall_conditioner_fft``, ``c_stall_fft_writer``
+     - Back-pressure on the ingest streams, on any port or lane
+   * - ``c_stall_write_command``, ``c_stall_write_beat``,
+       ``c_stall_read_command``, ``c_stall_read_beat``
+     - Back-pressure between the units and the memory port, on any requester
+   * - ``c_stall_cfar_angle``, ``c_stall_angle_report``,
+       ``c_stall_table_request``
+     - Back-pressure on the detection and record streams and on the table
+       requests of the register block
+
+Cover points not reached
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/coverage.py`` reads the table below. A missed cover point fails
+``make coverage`` unless it is listed here, and a listed point that is hit
+fails it too, so that the list stays current.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reason
+   * - ``c_stall_axi_b``
+     - The block holds ``bready`` high from the end of reset, so B never
+       waits on it
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~

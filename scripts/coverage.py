@@ -40,6 +40,17 @@ def excluded(exclusions, name, line):
     return False
 
 
+def read_not_reached(path):
+    # Take the cover points of the list-table under the heading "Cover points not reached"
+    with open(path) as file:
+        text = file.read()
+    match = re.search(r"\nCover points not reached\n~+\n(.*?)(?:\n[^\n]+\n[~=-]{3,}\n|\Z)", text, re.S)
+    if not match:
+        fail(f"{path}: no section Cover points not reached")
+    rows = re.findall(r"^\s*\* - ``(\w+)``\n\s+- (\S.*)$", match[1], re.M)
+    return {label for label, _ in rows}
+
+
 def span_lines(point):
     lines = {int(point["l"])}
     for part in filter(None, point.get("S", "").split(",")):
@@ -56,6 +67,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--merged", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--not-reached", required=True)
     parser.add_argument("dats", nargs="+")
     args = parser.parse_args()
 
@@ -118,15 +130,22 @@ def main():
         print(f"{label:40} {line_hit:6} /{line_total:6} {percent(line_hit, line_total):5.1f}%"
               f" {branch_hit:6} /{branch_total:6} {percent(branch_hit, branch_total):5.1f}%")
 
-    # List the cover points
+    # List the cover points, with the misses that the test plan gives a reason for
+    not_reached = read_not_reached(args.not_reached)
     print("cover points:")
     for (name, label), count in sorted(covers.items()):
-        print(f"  {label:32} {os.path.basename(name):32} {count:10} {'hit' if count else 'MISSED'}")
+        state = "hit" if count else "not reached, listed" if label in not_reached else "MISSED"
+        print(f"  {label:32} {os.path.basename(name):32} {count:10} {state}")
 
     # Judge the totals, the cover points and the exclusion list
     errors = [f"exclusion {item['pattern']} matches nothing" for item in exclusions if not item["used"]]
     errors += [f"no counts in {name}" for name in unmeasured]
-    errors += [f"cover point {label} missed" for (_, label), count in sorted(covers.items()) if not count]
+    errors += [f"cover point {label} missed" for (_, label), count in sorted(covers.items())
+               if not count and label not in not_reached]
+    errors += [f"cover point {label} listed as not reached but hit" for (_, label), count in sorted(covers.items())
+               if count and label in not_reached]
+    errors += [f"cover point {label} listed as not reached but unknown" for label in sorted(not_reached)
+               if label not in {label for _, label in covers}]
     errors += [] if covers else ["no cover points found"]
     line_hit, line_total, branch_hit, branch_total = figures["total"]
     for kind, hit, total in (("lines", line_hit, line_total), ("branches", branch_hit, branch_total)):

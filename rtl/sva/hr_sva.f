@@ -26,4 +26,5 @@ rtl/sva/hr_frame_seq_cover.sv
 rtl/sva/hr_aligner_builder_cover.sv
 rtl/sva/hr_mem_port_cover.sv
 rtl/sva/hr_report_source_cover.sv
+rtl/sva/hr_top_cover.sv
 rtl/sva/hr_cover_bind.sv
