@@ -322,10 +322,37 @@ Checkers
 The concurrent assertions of the FIFO and the skid buffer are in
 ``rtl/sva/hr_fifo_chk.sv``, ``rtl/sva/hr_fifo_ram_chk.sv`` and
 ``rtl/sva/hr_skid_chk.sv``, bound in ``rtl/sva/hr_common_bind.sv``. They check
-that the output holds while stalled, that the FIFO refuses pushes when full
-and offers nothing when empty, that ``fill_count`` follows every transfer,
-that the prefetch buffer always has room for a RAM read, and that both blocks
-stay closed in reset.
+that the FIFO refuses pushes when full and offers nothing when empty, that
+``fill_count`` follows every transfer, that the prefetch buffer always has
+room for a RAM read, and that both blocks refuse input in reset.
+
+The output of both blocks is checked by the shared stream checker
+``rtl/sva/hr_stream_chk.sv``, which the other units also bind to their
+valid-ready interfaces. For each stream of a bundle it checks that an offer
+is held with a stable payload until it is taken, and, where its parameters
+ask for it, that ``valid`` or ``ready`` is low in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+   * - ``WIDTH``
+     - Payload bits of one stream
+   * - ``STREAMS``
+     - Streams checked side by side, each with its own ``valid``, ``ready``
+       and payload
+   * - ``RESET_VALID``
+     - ``valid`` must be low in reset
+   * - ``RESET_READY``
+     - ``ready`` must be low in reset
+   * - ``RESET_AT_EDGE``
+     - The reset checks start from the second cycle of a reset, for a reset
+       input that includes a synchronous clear
+
+The ``withdraw`` input excuses a dropped or changed offer in the cycle
+after it is high. A unit whose abort empties a stream ties it to the abort,
+and every other binding ties it low.
 
 Verification
 ------------

@@ -7,49 +7,50 @@ module hr_cfar_chk
     parameter int unsigned BUNDLE_LANES = 5,
     parameter int unsigned PRE_LANES = 3
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             start,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       start,
     // Waive the C++ word warning on abort, which only touches generated model names
     /* verilator lint_off SYMRSVDWORD */
-    input logic                             abort,
+    input logic                       abort,
     /* verilator lint_on SYMRSVDWORD */
-    input logic                             busy,
-    input logic                             done,
-    input logic                             map_wr_valid,
-    input logic       [   MapAddrWidth-1:0] map_wr_address,
-    input logic                             group_done_valid,
-    input logic       [     GroupWidth-1:0] group_done_group,
-    input logic                             det_valid,
-    input logic                             det_ready,
-    input detection_t                       det,
-    input logic       [   Log2LenWidth-1:0] log2_doppler,
-    input logic       [GroupCountWidth-1:0] groups,
-    input logic       [GroupCountWidth-1:0] groups_done,
-    input logic       [ ListCountWidth-1:0] capacity,
-    input logic                             write_busy,
-    input logic                             read_enable,
-    input logic       [   BUNDLE_LANES-1:0] bundle_push,
-    input logic       [   BUNDLE_LANES-1:0] bundle_push_ready,
-    input logic       [   BUNDLE_LANES-1:0] bundle_pop_valid,
-    input logic                             bundle_pop,
-    input logic       [      PRE_LANES-1:0] pre_push,
-    input logic       [      PRE_LANES-1:0] pre_push_ready,
-    input logic       [      PRE_LANES-1:0] pre_pop_valid,
-    input logic                             pre_pop,
-    input logic                             ca_push,
-    input logic                             ca_push_ready,
-    input logic                             ca_valid,
-    input logic                             ca_pop,
-    input logic                             result_valid,
-    input logic       [      SlotWidth-1:0] result_slot,
-    input logic       [      SlotWidth-1:0] emit_slot,
-    input logic       [      PairCells-1:0] emit_forward,
-    input logic       [      PairCells-1:0] emit_push_ready,
-    input logic       [GroupCountWidth-1:0] emit_group,
-    input logic       [GroupCountWidth-1:0] emit_written,
-    input logic                             reader_active,
-    input logic                             engine_active
+    input logic                       busy,
+    input logic                       done,
+    input logic                       map_wr_valid,
+    input logic [   MapAddrWidth-1:0] map_wr_address,
+    input logic                       group_done_valid,
+    input logic [     GroupWidth-1:0] group_done_group,
+    input logic                       det_valid,
+    input logic                       det_ready,
+    input logic [       BinWidth-1:0] det_range_bin,
+    input logic [   DopplerWidth-1:0] det_doppler_bin,
+    input logic [   Log2LenWidth-1:0] log2_doppler,
+    input logic [GroupCountWidth-1:0] groups,
+    input logic [GroupCountWidth-1:0] groups_done,
+    input logic [ ListCountWidth-1:0] capacity,
+    input logic                       write_busy,
+    input logic                       read_enable,
+    input logic [   BUNDLE_LANES-1:0] bundle_push,
+    input logic [   BUNDLE_LANES-1:0] bundle_push_ready,
+    input logic [   BUNDLE_LANES-1:0] bundle_pop_valid,
+    input logic                       bundle_pop,
+    input logic [      PRE_LANES-1:0] pre_push,
+    input logic [      PRE_LANES-1:0] pre_push_ready,
+    input logic [      PRE_LANES-1:0] pre_pop_valid,
+    input logic                       pre_pop,
+    input logic                       ca_push,
+    input logic                       ca_push_ready,
+    input logic                       ca_valid,
+    input logic                       ca_pop,
+    input logic                       result_valid,
+    input logic [      SlotWidth-1:0] result_slot,
+    input logic [      SlotWidth-1:0] emit_slot,
+    input logic [      PairCells-1:0] emit_forward,
+    input logic [      PairCells-1:0] emit_push_ready,
+    input logic [GroupCountWidth-1:0] emit_group,
+    input logic [GroupCountWidth-1:0] emit_written,
+    input logic                       reader_active,
+    input logic                       engine_active
 );
 
   localparam int unsigned AbortBusyCycles = 8;
@@ -75,31 +76,24 @@ module hr_cfar_chk
       sent_q <= '0;
     end else if (det_fire) begin
       seen_q         <= 1'b1;
-      last_range_q   <= det.range_bin;
-      last_doppler_q <= det.doppler_bin;
+      last_range_q   <= det_range_bin;
+      last_doppler_q <= det_doppler_bin;
       sent_q         <= sent_q + 1'b1;
     end
   end
 
-  // Hold a detection until it is taken or an abort drops it
-  a_det_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    det_valid && !det_ready |=> abort || (det_valid && $stable(
-      det
-  )));
-
   // Leave in map order, within the capacity
   a_det_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    det_fire && seen_q |-> {det.range_bin, det.doppler_bin} > {last_range_q, last_doppler_q});
+    det_fire && seen_q |-> {det_range_bin, det_doppler_bin} > {last_range_q, last_doppler_q});
 
   a_det_capacity :
   assert property (@(posedge clk) disable iff (!rst_n) det_fire |-> sent_q < {1'b0, capacity});
 
   a_det_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
-    det_fire |-> (det.range_bin >> CellWidth) < BinWidth'(groups) &&
-      det.doppler_bin <= DopplerWidth'((9'd1 << log2_doppler) - 9'd1));
+    det_fire |-> (det_range_bin >> CellWidth) < BinWidth'(groups) &&
+      det_doppler_bin <= DopplerWidth'((9'd1 << log2_doppler) - 9'd1));
 
   // Start only when idle, finish only when every part is idle
   a_start_idle :

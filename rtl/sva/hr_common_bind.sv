@@ -1,7 +1,6 @@
 // Checker bindings of the common library
 
 bind hr_fifo hr_fifo_chk #(
-    .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_fifo_chk (
     .clk       (clk),
@@ -10,8 +9,20 @@ bind hr_fifo hr_fifo_chk #(
     .push_ready(push_ready),
     .pop_valid (pop_valid),
     .pop_ready (pop_ready),
-    .pop_data  (pop_data),
     .fill_count(fill_count)
+);
+
+bind hr_fifo hr_stream_chk #(
+    .WIDTH        (WIDTH),
+    .RESET_VALID  (1'b1),
+    .RESET_AT_EDGE(1'b1)
+) u_pop_chk (
+    .clk     (clk),
+    .rst_n   (rst_n && !clear),
+    .valid   (pop_valid),
+    .ready   (pop_ready),
+    .data    (pop_data),
+    .withdraw(1'b0)
 );
 
 bind hr_fifo_ram hr_fifo_ram_chk u_fifo_ram_chk (
@@ -21,13 +32,21 @@ bind hr_fifo_ram hr_fifo_ram_chk u_fifo_ram_chk (
     .prefetch_ready(prefetch_ready)
 );
 
-bind hr_skid hr_skid_chk #(
-    .WIDTH(WIDTH)
-) u_skid_chk (
-    .clk      (clk),
-    .rst_n    (rst_n && !clear),
-    .in_ready (in_ready),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data)
+bind hr_skid hr_skid_chk u_skid_chk (
+    .clk     (clk),
+    .rst_n   (rst_n && !clear),
+    .in_ready(in_ready)
+);
+
+bind hr_skid hr_stream_chk #(
+    .WIDTH        (WIDTH),
+    .RESET_VALID  (1'b1),
+    .RESET_AT_EDGE(1'b1)
+) u_out_chk (
+    .clk     (clk),
+    .rst_n   (rst_n && !clear),
+    .valid   (out_valid),
+    .ready   (out_ready),
+    .data    (out_data),
+    .withdraw(1'b0)
 );

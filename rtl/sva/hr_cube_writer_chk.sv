@@ -8,12 +8,11 @@ module hr_cube_writer_chk (
     input logic                [    hr_pkg::NumLanes-1:0]      range_in_ready,
     input hr_pkg::range_out_t  [    hr_pkg::NumLanes-1:0]      range_in,
     input logic                                                wr_cmd_valid,
-    input logic                                                wr_cmd_ready,
     input hr_pkg::wr_cmd_t                                     wr_cmd,
     input logic                [hr_pkg::ContextWidth-1:0]      wr_cmd_ctx,
     input logic                                                wr_beat_valid,
     input logic                                                wr_beat_ready,
-    input hr_pkg::wr_beat_t                                    wr_beat,
+    input logic                                                wr_beat_last,
     input logic                                                tag_close_valid,
     input logic                [    hr_pkg::TagWidth-1:0]      tag_close_tag,
     input logic                [hr_pkg::ContextWidth-1:0]      tag_close_ctx,
@@ -77,13 +76,6 @@ module hr_cube_writer_chk (
   end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    // Hold an offered input until it is taken
-    a_in_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        range_in_valid[lane] && !range_in_ready[lane] |=> range_in_valid[lane] && $stable(
-        range_in[lane]
-    ));
-
     // Never push a beat the queue has no room for
     a_beat_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -96,26 +88,11 @@ module hr_cube_writer_chk (
           !(half_free[lane][half] && half_full[lane][half]));
     end
 
-    a_reset_closed :
-    assert property (@(posedge clk) !rst_n |-> !range_in_ready[lane]);
-
     // Give a passed-over lane the next grant while it still asks
     a_fair_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
         owed_q[lane] && row_request[lane] && (grant != '0) |-> grant[lane]);
   end
-
-  // Hold an offered command or beat until it is taken
-  a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
-      wr_cmd
-  ));
-  a_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(
-      wr_beat
-  ));
 
   // Write aligned two-beat rows inside the context's buffer with its tag
   a_cmd_shape :
@@ -130,7 +107,7 @@ module hr_cube_writer_chk (
       wr_cmd.address - buffer_base + AxiAddrWidth'(64) <= buffer_size);
   a_beat_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_beat_valid |-> wr_beat.last == beat_odd_q);
+      wr_beat_valid |-> wr_beat_last == beat_odd_q);
 
   // Close a tag only after both lanes passed its end of frame, and write nothing after
   a_close_after_end_frame :
@@ -141,6 +118,6 @@ module hr_cube_writer_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wr_cmd_valid |-> !closed_q[wr_cmd_ctx]);
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !wr_cmd_valid && !wr_beat_valid && !tag_close_valid);
+  assert property (@(posedge clk) !rst_n |-> !tag_close_valid);
 
 endmodule

@@ -1,23 +1,22 @@
 // Raw capture writer checker
 
 module hr_cube_writer_raw_chk (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    wr_cmd_valid,
-    input logic                                    wr_cmd_ready,
-    input hr_pkg::wr_cmd_t                         wr_cmd,
-    input logic                                    wr_beat_valid,
-    input logic                                    wr_beat_ready,
-    input hr_pkg::wr_beat_t                        wr_beat,
-    input logic                                    tag_close_valid,
-    input logic             [hr_pkg::TagWidth-1:0] tag_close_tag,
-    input logic                                    burst_active,
-    input logic             [hr_pkg::NumLanes-1:0] beat_push,
-    input logic             [hr_pkg::NumLanes-1:0] beat_push_ready,
-    input logic             [hr_pkg::NumLanes-1:0] data_push,
-    input logic             [hr_pkg::NumLanes-1:0] data_push_ready,
-    input logic             [hr_pkg::NumLanes-1:0] zero_push,
-    input logic             [hr_pkg::NumLanes-1:0] zero_push_ready
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   wr_cmd_valid,
+    input hr_pkg::wr_cmd_t                        wr_cmd,
+    input logic                                   wr_beat_valid,
+    input logic                                   wr_beat_ready,
+    input logic                                   wr_beat_last,
+    input logic                                   tag_close_valid,
+    input logic            [hr_pkg::TagWidth-1:0] tag_close_tag,
+    input logic                                   burst_active,
+    input logic            [hr_pkg::NumLanes-1:0] beat_push,
+    input logic            [hr_pkg::NumLanes-1:0] beat_push_ready,
+    input logic            [hr_pkg::NumLanes-1:0] data_push,
+    input logic            [hr_pkg::NumLanes-1:0] data_push_ready,
+    input logic            [hr_pkg::NumLanes-1:0] zero_push,
+    input logic            [hr_pkg::NumLanes-1:0] zero_push_ready
 );
 
   import hr_pkg::*;
@@ -35,18 +34,6 @@ module hr_cube_writer_raw_chk (
     end
   end
 
-  // Hold an offered command or beat until it is taken
-  a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
-      wr_cmd
-  ));
-  a_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(
-      wr_beat
-  ));
-
   // Write aligned eight-beat bursts on a raw tag, the last flag on the eighth beat
   a_cmd_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -54,7 +41,7 @@ module hr_cube_writer_raw_chk (
       wr_cmd.address[7:0] == '0 && (wr_cmd.tag == TagRawA || wr_cmd.tag == TagRawB));
   a_beat_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_beat_valid |-> wr_beat.last == (beat_index_q == '1));
+      wr_beat_valid |-> wr_beat_last == (beat_index_q == '1));
 
   // Close a raw tag only between bursts
   a_close_between_bursts :
@@ -73,6 +60,6 @@ module hr_cube_writer_raw_chk (
   end
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !wr_cmd_valid && !wr_beat_valid && !tag_close_valid);
+  assert property (@(posedge clk) !rst_n |-> !tag_close_valid);
 
 endmodule

@@ -19,11 +19,8 @@ module hr_doppler_chk
     input logic                                 rd_beat_valid,
     input logic                                 rd_beat_ready,
     input logic                                 wr_cmd_valid,
-    input logic                                 wr_cmd_ready,
     input wr_cmd_t                              wr_cmd,
     input logic                                 wr_beat_valid,
-    input logic                                 wr_beat_ready,
-    input wr_beat_t                             wr_beat,
     input logic                                 map_wr_valid,
     input logic           [   MapAddrWidth-1:0] map_wr_address,
     input logic           [   Log2LenWidth-1:0] cfg_log2_doppler,
@@ -34,9 +31,6 @@ module hr_doppler_chk
     input logic           [       SLOT_WIDTH:0] freed_count,
     input logic                                 buffer_read_enable,
     input logic           [GroupCountWidth-1:0] groups_read_done,
-    input logic                                 feed_valid,
-    input logic                                 feed_ready,
-    input feed_t                                feed_data,
     input logic           [      PathCount-1:0] path_ready,
     input logic           [      PathCount-1:0] path_valid,
     input logic           [      PathCount-1:0] path_first,
@@ -75,39 +69,6 @@ module hr_doppler_chk
 
   assign occupancy = started_count - freed_count;
   assign map_cells = (MapAddrWidth + 1)'((32'(cfg_last_group) + 32'd1) << (cfg_log2_doppler + 3'd4));
-
-  // Hold every request until it is taken
-  property p_rd_cmd_hold;
-    @(posedge clk) disable iff (!rst_n) rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
-        rd_cmd
-    );
-  endproperty
-  a_rd_cmd_hold :
-  assert property (p_rd_cmd_hold);
-
-  property p_wr_cmd_hold;
-    @(posedge clk) disable iff (!rst_n) wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
-        wr_cmd
-    );
-  endproperty
-  a_wr_cmd_hold :
-  assert property (p_wr_cmd_hold);
-
-  property p_wr_beat_hold;
-    @(posedge clk) disable iff (!rst_n) wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(
-        wr_beat
-    );
-  endproperty
-  a_wr_beat_hold :
-  assert property (p_wr_beat_hold);
-
-  property p_feed_hold;
-    @(posedge clk) disable iff (!rst_n) feed_valid && !feed_ready |=> feed_valid && $stable(
-        feed_data
-    );
-  endproperty
-  a_feed_hold :
-  assert property (p_feed_hold);
 
   // Keep bursts aligned, short and inside one 4 KB page
   property p_rd_burst;

@@ -1,7 +1,6 @@
 // FIFO checker
 
 module hr_fifo_chk #(
-    parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 16
 ) (
     input logic                       clk,
@@ -10,7 +9,6 @@ module hr_fifo_chk #(
     input logic                       push_ready,
     input logic                       pop_valid,
     input logic                       pop_ready,
-    input logic [          WIDTH-1:0] pop_data,
     input logic [$clog2(DEPTH+1)-1:0] fill_count
 );
 
@@ -21,15 +19,6 @@ module hr_fifo_chk #(
 
   assign push_fire = push_valid && push_ready;
   assign pop_fire  = pop_valid && pop_ready;
-
-  // Hold the head until it is taken
-  property p_pop_stable;
-    @(posedge clk) disable iff (!rst_n) pop_valid && !pop_ready |=> pop_valid && $stable(
-        pop_data
-    );
-  endproperty
-  a_pop_stable :
-  assert property (p_pop_stable);
 
   // Refuse pushes when full
   property p_no_overflow;
@@ -62,7 +51,7 @@ module hr_fifo_chk #(
   property p_reset_closed;
     @(posedge clk) !rst_n && $past(
         !rst_n
-    ) |-> !push_ready && !pop_valid && fill_count == '0;
+    ) |-> !push_ready && fill_count == '0;
   endproperty
   a_reset_closed :
   assert property (p_reset_closed);

@@ -6,36 +6,33 @@ module hr_ingress_chk
     parameter int unsigned SKID_DEPTH = 64,
     parameter int unsigned FILL_WIDTH = 7
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         s_axis_tvalid,
-    input logic                         s_axis_tready,
-    input logic                         s_axis_tlast,
-    input logic       [StreamWidth-1:0] s_axis_tdata,
-    input logic                         discard,
-    input logic                         frag_valid,
-    input logic                         frag_ready,
-    input frag_beat_t                   frag_beat,
-    input logic                         bad_header_pulse,
-    input logic                         late_duplicate_pulse,
-    input logic                         sequence_gap_pulse,
-    input logic                         length_error_pulse,
-    input logic                         crc_error_pulse,
-    input logic                         fifo_push_valid,
-    input logic                         fifo_push_ready,
-    input logic                         fifo_pop_valid,
-    input logic                         fifo_pop_ready,
-    input logic       [ FILL_WIDTH-1:0] fifo_fill_count,
-    input logic       [ FILL_WIDTH-1:0] stale_count_q,
-    input logic                         skid_in_valid,
-    input logic                         skid_in_ready,
-    input logic                         insert_pending_q,
-    input logic                         output_open_q,
-    input logic                         pipe_enable,
-    input logic                         event_charged,
-    input logic       [            3:0] crc_log_pointer,
-    input logic       [ FILL_WIDTH-1:0] skid_high_water,
-    input logic       [ StampWidth-1:0] cycle_stamp
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        s_axis_tready,
+    input logic                        discard,
+    input logic                        frag_valid,
+    input logic                        frag_ready,
+    input frag_beat_t                  frag_beat,
+    input logic                        bad_header_pulse,
+    input logic                        late_duplicate_pulse,
+    input logic                        sequence_gap_pulse,
+    input logic                        length_error_pulse,
+    input logic                        crc_error_pulse,
+    input logic                        fifo_push_valid,
+    input logic                        fifo_push_ready,
+    input logic                        fifo_pop_valid,
+    input logic                        fifo_pop_ready,
+    input logic       [FILL_WIDTH-1:0] fifo_fill_count,
+    input logic       [FILL_WIDTH-1:0] stale_count_q,
+    input logic                        skid_in_valid,
+    input logic                        skid_in_ready,
+    input logic                        insert_pending_q,
+    input logic                        output_open_q,
+    input logic                        pipe_enable,
+    input logic                        event_charged,
+    input logic       [           3:0] crc_log_pointer,
+    input logic       [FILL_WIDTH-1:0] skid_high_water,
+    input logic       [StampWidth-1:0] cycle_stamp
 );
 
   localparam int unsigned SampleCountWidth = 11;
@@ -76,25 +73,7 @@ module hr_ingress_chk
     end
   end
 
-  // Check the input handshake
-  a_input_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid)
-  else $error("tvalid dropped before tready");
-
-  a_input_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=> $stable(
-      s_axis_tdata
-  ) && $stable(
-      s_axis_tlast
-  ))
-  else $error("tdata or tlast changed while stalled");
-
   // Tie ready to the FIFO alone
-  a_tready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
-  else $error("tready high in reset");
-
   a_tready_full :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -137,17 +116,7 @@ module hr_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) discard |-> !fifo_push_valid)
   else $error("push while discarding");
 
-  // Check the output handshake
-  a_output_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) frag_valid && !frag_ready |=> frag_valid)
-  else $error("frag_valid dropped before frag_ready");
-
-  a_output_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) frag_valid && !frag_ready |=> $stable(
-      frag_beat
-  ))
-  else $error("frag_beat changed while stalled");
-
+  // Check the output beats
   a_output_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       frag_valid |-> frag_beat.kind inside {BeatHeader, BeatPayload, BeatTrailer})

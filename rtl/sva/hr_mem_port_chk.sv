@@ -7,7 +7,6 @@ module hr_mem_port_chk
     input logic                                              clk,
     input logic                                              rst_n,
     input logic     [     SlotsWidth-1:0]                    cfg_ingest_slots,
-    input logic                                              abort_active,
     input logic     [     NumWriters-1:0]                    wr_cmd_valid,
     input logic     [     NumWriters-1:0]                    wr_cmd_ready,
     input wr_cmd_t  [     NumWriters-1:0]                    wr_cmd,
@@ -15,11 +14,7 @@ module hr_mem_port_chk
     input logic     [     NumWriters-1:0]                    wr_beat_ready,
     input wr_beat_t [     NumWriters-1:0]                    wr_beat,
     input logic     [     NumReaders-1:0]                    rd_cmd_valid,
-    input logic     [     NumReaders-1:0]                    rd_cmd_ready,
     input rd_cmd_t  [     NumReaders-1:0]                    rd_cmd,
-    input logic     [     NumReaders-1:0]                    rd_beat_valid,
-    input logic     [     NumReaders-1:0]                    rd_beat_ready,
-    input rd_beat_t [     NumReaders-1:0]                    rd_beat,
     input logic     [     NumWriters-1:0]                    tag_close_valid,
     input logic     [     NumWriters-1:0][     TagWidth-1:0] tag_close_tag,
     input logic     [        NumTags-1:0]                    tag_open,
@@ -41,7 +36,7 @@ module hr_mem_port_chk
     input logic     [WriteCountWidth-1:0]                    writes_outstanding,
     input logic     [ ReadCountWidth-1:0]                    reads_outstanding,
     input logic     [     AxiIdWidth-1:0]                    m_axi_awid,
-    input logic     [   AxiAddrWidth-1:0]                    m_axi_awaddr,
+    input logic     [               11:0]                    m_axi_awaddr,
     input logic     [    AxiLenWidth-1:0]                    m_axi_awlen,
     input logic     [                2:0]                    m_axi_awsize,
     input logic     [                1:0]                    m_axi_awburst,
@@ -49,17 +44,15 @@ module hr_mem_port_chk
     input logic     [                2:0]                    m_axi_awprot,
     input logic                                              m_axi_awvalid,
     input logic                                              m_axi_awready,
-    input logic     [   AxiDataWidth-1:0]                    m_axi_wdata,
     input logic     [   AxiStrbWidth-1:0]                    m_axi_wstrb,
     input logic                                              m_axi_wlast,
     input logic                                              m_axi_wvalid,
     input logic                                              m_axi_wready,
     input logic     [     AxiIdWidth-1:0]                    m_axi_bid,
-    input logic     [                1:0]                    m_axi_bresp,
     input logic                                              m_axi_bvalid,
     input logic                                              m_axi_bready,
     input logic     [     AxiIdWidth-1:0]                    m_axi_arid,
-    input logic     [   AxiAddrWidth-1:0]                    m_axi_araddr,
+    input logic     [               11:0]                    m_axi_araddr,
     input logic     [    AxiLenWidth-1:0]                    m_axi_arlen,
     input logic     [                2:0]                    m_axi_arsize,
     input logic     [                1:0]                    m_axi_arburst,
@@ -68,8 +61,6 @@ module hr_mem_port_chk
     input logic                                              m_axi_arvalid,
     input logic                                              m_axi_arready,
     input logic     [     AxiIdWidth-1:0]                    m_axi_rid,
-    input logic     [   AxiDataWidth-1:0]                    m_axi_rdata,
-    input logic     [                1:0]                    m_axi_rresp,
     input logic                                              m_axi_rlast,
     input logic                                              m_axi_rvalid,
     input logic                                              m_axi_rready
@@ -100,62 +91,6 @@ module hr_mem_port_chk
                                    input logic [AxiLenWidth-1:0] beats_minus_one);
     return 32'(page_beat) + 32'(beats_minus_one) < PageBeats;
   endfunction
-
-  // Reset
-
-  // Close every handshake in reset
-  property p_reset_closed;
-    @(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready &&
-        !m_axi_bready && wr_cmd_ready == '0 && wr_beat_ready == '0 && rd_cmd_ready == '0 &&
-        rd_beat_valid == '0;
-  endproperty
-  a_reset_closed :
-  assert property (p_reset_closed);
-
-  // Handshakes toward the memory
-
-  property p_aw_hold;
-    @(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
-        $stable(
-        {m_axi_awid, m_axi_awaddr, m_axi_awlen}
-    );
-  endproperty
-  a_aw_hold :
-  assert property (p_aw_hold);
-
-  property p_w_hold;
-    @(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
-        {m_axi_wdata, m_axi_wlast}
-    );
-  endproperty
-  a_w_hold :
-  assert property (p_w_hold);
-
-  property p_ar_hold;
-    @(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
-        $stable(
-        {m_axi_arid, m_axi_araddr, m_axi_arlen}
-    );
-  endproperty
-  a_ar_hold :
-  assert property (p_ar_hold);
-
-  // Hold responses from the memory
-  property p_b_hold;
-    @(posedge clk) disable iff (!rst_n) m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
-        {m_axi_bid, m_axi_bresp}
-    );
-  endproperty
-  a_b_hold :
-  assert property (p_b_hold);
-
-  property p_r_hold;
-    @(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
-        {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
-    );
-  endproperty
-  a_r_hold :
-  assert property (p_r_hold);
 
   // Keep the fixed attributes
   property p_aw_attributes;
@@ -189,24 +124,6 @@ module hr_mem_port_chk
   // Requester streams
 
   for (genvar writer = 0; writer < NumWriters; writer++) begin : g_writer_streams
-    property p_cmd_hold;
-      @(posedge clk) disable iff (!rst_n) wr_cmd_valid[writer] && !wr_cmd_ready[writer] |=>
-          wr_cmd_valid[writer] && $stable(
-          wr_cmd[writer]
-      );
-    endproperty
-    a_cmd_hold :
-    assert property (p_cmd_hold);
-
-    property p_beat_hold;
-      @(posedge clk) disable iff (!rst_n) wr_beat_valid[writer] && !wr_beat_ready[writer] |=>
-          wr_beat_valid[writer] && $stable(
-          wr_beat[writer]
-      );
-    endproperty
-    a_beat_hold :
-    assert property (p_beat_hold);
-
     // Accept only aligned bursts of 1 to 64 beats inside one 4 KB page, with a known tag
     property p_cmd_legal;
       @(posedge clk) disable iff (!rst_n) wr_cmd_valid[writer] |-> wr_cmd[writer].address[4:0] ==
@@ -227,15 +144,6 @@ module hr_mem_port_chk
   end
 
   for (genvar reader = 0; reader < NumReaders; reader++) begin : g_reader_streams
-    property p_cmd_hold;
-      @(posedge clk) disable iff (!rst_n) rd_cmd_valid[reader] && !rd_cmd_ready[reader] |=>
-          rd_cmd_valid[reader] && $stable(
-          rd_cmd[reader]
-      );
-    endproperty
-    a_cmd_hold :
-    assert property (p_cmd_hold);
-
     property p_cmd_legal;
       @(posedge clk) disable iff (!rst_n) rd_cmd_valid[reader] |-> rd_cmd[reader].address[4:0] ==
           '0 && rd_cmd[reader].beats_minus_one < AxiLenWidth'(MaxBurstBeats) && in_page(
@@ -244,16 +152,6 @@ module hr_mem_port_chk
     endproperty
     a_cmd_legal :
     assert property (p_cmd_legal);
-
-    // Hold read data until it is taken, unless an abort flushes it
-    property p_beat_hold;
-      @(posedge clk) disable iff (!rst_n) rd_beat_valid[reader] && !rd_beat_ready[reader] |=>
-          abort_active || (rd_beat_valid[reader] && $stable(
-          rd_beat[reader]
-      ));
-    endproperty
-    a_beat_hold :
-    assert property (p_beat_hold);
   end
 
   // Burst framing of each write requester

@@ -7,32 +7,31 @@ module hr_regs_chk
     parameter int unsigned IRQ_BITS = 10,
     parameter int unsigned COUNTERS = 29
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            psel,
-    input logic                            penable,
-    input logic                            pready,
-    input logic                            pslverr,
-    input logic                            access,
-    input logic                            access_error,
-    input logic       [         2:0]       producer,
-    input logic       [  TABLES-1:0]       table_req_valid,
-    input logic       [  TABLES-1:0]       table_req_ready,
-    input table_req_t                      table_req,
-    input logic       [IRQ_BITS-1:0]       irq_set,
-    input logic       [IRQ_BITS-1:0]       irq_status,
-    input logic       [IRQ_BITS-1:0]       irq_enable,
-    input logic                            irq_frame_done,
-    input logic                            irq_error,
-    input logic       [COUNTERS-1:0][31:0] counter_value,
-    input logic                            window_hit,
-    input logic                            pwrite
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        psel,
+    input logic                        penable,
+    input logic                        pready,
+    input logic                        pslverr,
+    input logic                        access,
+    input logic                        access_error,
+    input logic   [         2:0]       producer,
+    input logic   [  TABLES-1:0]       table_req_valid,
+    input table_e                      table_id,
+    input logic   [         9:0]       table_index,
+    input logic   [IRQ_BITS-1:0]       irq_set,
+    input logic   [IRQ_BITS-1:0]       irq_status,
+    input logic   [IRQ_BITS-1:0]       irq_enable,
+    input logic                        irq_frame_done,
+    input logic                        irq_error,
+    input logic   [COUNTERS-1:0][31:0] counter_value,
+    input logic                        window_hit,
+    input logic                        pwrite
 );
 
   // Hold every response and interrupt low in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq_frame_done && !irq_error &&
-                   table_req_valid == '0);
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq_frame_done && !irq_error);
 
   // Answer a log or histogram read after one wait state, and refuse a write there at once
   a_window_wait :
@@ -61,29 +60,17 @@ module hr_regs_chk
       producer
   ));
 
-  // Forward one table access at a time, held until taken
+  // Forward one table access at a time
   a_table_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(table_req_valid));
 
   a_table_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) table_req_valid != '0 |-> psel && penable && !pready);
 
-  a_table_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (table_req_valid & ~table_req_ready) != '0 |=> table_req_valid == $past(
-      table_req_valid
-  ));
-
-  a_table_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (table_req_valid & ~table_req_ready) != '0 |=> $stable(
-      table_req
-  ));
-
   a_table_address :
   assert property (@(posedge clk) disable iff (!rst_n) table_req_valid != '0 |->
-                   table_req_valid[table_req.table_id] && !(table_req.table_id == TableRxCal &&
-                   table_req.index >= 10'd16));
+                   table_req_valid[table_id] && !(table_id == TableRxCal &&
+                   table_index >= 10'd16));
 
   // Keep every event and register the interrupt lines
   for (genvar bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin : g_irq

@@ -5,29 +5,27 @@ module hr_report_chk
 #(
     parameter int unsigned QUEUE_DEPTH = 8
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        start,
-    input logic                        abort_active,
-    input logic                        busy,
-    input logic     [AxiAddrWidth-1:5] list_beat,
-    input logic     [AxiAddrWidth-6:0] stats_beat,
-    input logic     [            12:0] tail_beats,
-    input logic                        record_valid,
-    input logic                        record_ready,
-    input record_t                     record,
-    input logic                        other_writes_done,
-    input logic                        report_tag_readable,
-    input logic                        tag_close_valid,
-    input logic                        header_request,
-    input logic                        source_waiting,
-    input logic                        wr_cmd_valid,
-    input logic                        wr_cmd_ready,
-    input wr_cmd_t                     wr_cmd,
-    input logic                        wr_beat_valid,
-    input logic                        wr_beat_ready,
-    input wr_beat_t                    wr_beat,
-    input logic                        frame_done
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       start,
+    input logic                       abort_active,
+    input logic                       busy,
+    input logic    [AxiAddrWidth-1:5] list_beat,
+    input logic    [AxiAddrWidth-6:0] stats_beat,
+    input logic    [            12:0] tail_beats,
+    input logic                       record_ready,
+    input logic                       other_writes_done,
+    input logic                       report_tag_readable,
+    input logic                       tag_close_valid,
+    input logic                       header_request,
+    input logic                       source_waiting,
+    input logic                       wr_cmd_valid,
+    input logic                       wr_cmd_ready,
+    input wr_cmd_t                    wr_cmd,
+    input logic                       wr_beat_valid,
+    input logic                       wr_beat_ready,
+    input logic                       wr_beat_last,
+    input logic                       frame_done
 );
 
   localparam int unsigned PointerWidth = $clog2(QUEUE_DEPTH);
@@ -53,7 +51,7 @@ module hr_report_chk
 
   assign cmd_fire   = wr_cmd_valid && wr_cmd_ready;
   assign beat_fire  = wr_beat_valid && wr_beat_ready;
-  assign burst_end  = beat_fire && wr_beat.last;
+  assign burst_end  = beat_fire && wr_beat_last;
   assign match      = lengths_q != '0 && sents_q != '0;
   assign cmd_beat   = wr_cmd.address[AxiAddrWidth-1:5];
   assign region_end = stats_beat + BeatAddrWidth'(tail_beats);
@@ -111,20 +109,6 @@ module hr_report_chk
     end
   end
 
-  // Hold commands and beats until they are taken, except that an abort withdraws a command and
-  // turns the owed beats to zeros
-  a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || abort_active)
-    wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
-      wr_cmd
-  ));
-
-  a_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || abort_active)
-    wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(
-      wr_beat
-  ));
-
   // Issue no command during an abort except that of a burst whose beats have begun
   a_abort_no_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -135,13 +119,7 @@ module hr_report_chk
       abort_active
   ) && lengths_q == sents_q && beat_count_q == '0 |-> !busy);
 
-  // Expect the same of the record stream
-  a_record_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || abort_active)
-    record_valid && !record_ready |=> record_valid && $stable(
-      record
-  ));
-
+  // Start only when idle and take records only while busy
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 

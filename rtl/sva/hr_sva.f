@@ -1,3 +1,4 @@
+rtl/sva/hr_stream_chk.sv
 rtl/sva/hr_fft_delay_chk.sv
 rtl/sva/hr_fft_stage_chk.sv
 rtl/sva/hr_fft_sdf_chk.sv
@@ -22,6 +23,7 @@ rtl/sva/hr_frame_seq_chk.sv
 rtl/sva/hr_aligner_map_chk.sv
 rtl/sva/hr_frame_seq_owner_chk.sv
 rtl/sva/hr_top_bind.sv
+rtl/sva/hr_stream_bind.sv
 rtl/sva/hr_frame_seq_cover.sv
 rtl/sva/hr_aligner_builder_cover.sv
 rtl/sva/hr_mem_port_cover.sv

@@ -144,4 +144,4 @@ targets:
 | Top-level cases in `make test` take up to 90 s | `full-doppler` and `full-steady-short` run 67 s and 90 s on 8 cores, and `make test` builds the `hr_top` harness twice (full and reduced) |
 | CI run time above the half-hour aim on small machines | `.ci/run` took 1,580 s on 8 cores. The unit and top-level builds, the top-level cases and the equivalence proofs scale with the cores, so a 2-core machine would take well over an hour (an estimate, not run) |
 | Largest cube not run | The largest cube run end to end is the 25 MB cube of `full-array`; a 32 MB buffer has not run |
-| Handshake assertions repeated across checkers | Several bound checkers repeat the same stream-stability assertions; one shared stream checker would serve them all |
+| Handshake assertions repeated in the aligner, angle and FFT checkers | The other units bind the shared stream checker `hr_stream_chk`, but `hr_aligner_chk`, `hr_angle_chk`, `hr_fft_sdf_chk` and `hr_range_fft_chk` still carry their own hold, stability and reset assertions |
