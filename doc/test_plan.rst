@@ -437,6 +437,10 @@ then stopped because the reduced ``hr_top`` harness was built without the
 coverage flags. The harness rule was corrected, the ``reduced`` case was run
 again in the same build folder, and ``scripts/coverage.py`` was run on all 73
 count files. Every total meets the 90 % target and every cover point was hit.
+That run predates ``hr_top_cover``, so only the first eight cover points above
+have measured counts. The points of ``hr_top_cover`` have not yet been
+counted by a complete ``make coverage`` run, and until one completes, the list
+of points not reached holds only those that the design cannot reach.
 
 .. list-table::
    :header-rows: 1

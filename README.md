@@ -139,7 +139,7 @@ targets:
 | Frame of a raw-capture write error not specified | The interface specification (Memory port and ordering, Errors) names the frame of a write on a cube, Doppler group or report tag, but not on a raw tag. `hr_top` charges such an error to the frame in post, although each raw tag now belongs to the frame of its cube buffer. No test injects an error on a raw write |
 | A good fragment that ends a few cycles before its chirp times out is recorded missing | The fragment map bit is set only when the fragment's end report, about 7 cycles after its trailer, reaches the aligner before the chirp closes. Found by reading the RTL during the aligner proof, not by a test, and the specification does not yet say how close to the timeout a trailer may arrive |
 | Aligner proofs bounded | `make formal` proves buffer ownership of `hr_frame_seq` and the abort bound unbounded, but the aligner's fragment-map and ring-slot properties only to 19 and 17 cycles, depths cut so that each task stays within a third of its time-out. No good fragment completes within that depth, so the received side of the map is reached only by the cover task, and the lane readout is not proved (`doc/test_plan.rst`) |
-| `make coverage` not run by `.ci/run` | It took 1,006 s on 6 jobs, which with `make check` would bring CI to about 40 minutes. Its last run stopped on the reduced harness, which lacked the coverage flags; after that rule was corrected the reduced case was rerun and the counts of all 73 runs passed the check (`doc/test_plan.rst`), but the whole target has not been rerun since |
+| `make coverage` not run by `.ci/run` | It took 1,006 s on 6 jobs, which with `make check` would bring CI to about 40 minutes. Its last run stopped on the reduced harness, which lacked the coverage flags; after that rule was corrected the reduced case was rerun and the counts of all 73 runs passed the check (`doc/test_plan.rst`), but the whole target has not been rerun since, so the top-level cover points of `hr_top_cover` have no complete count |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | Top-level cases in `make test` take up to 90 s | `full-doppler` and `full-steady-short` run 67 s and 90 s on 8 cores, and `make test` builds the `hr_top` harness twice (full and reduced) |
 | CI run time above the half-hour aim on small machines | `.ci/run` took 1,580 s on 8 cores. The unit and top-level builds, the top-level cases and the equivalence proofs scale with the cores, so a 2-core machine would take well over an hour (an estimate, not run) |
