@@ -424,6 +424,11 @@ fails it too, so that the list stays current.
 
    * - Cover point
      - Reason
+   * - ``c_error_read_decerr``
+     - No top-level case answers with DECERR. The memory model of the
+       ``mem_port`` unit test does, but ``hr_top_cover`` is not bound there
+   * - ``c_error_write_decerr``
+     - As ``c_error_read_decerr``, for write responses
    * - ``c_stall_axi_b``
      - The block holds ``bready`` high from the end of reset, so B never
        waits on it
@@ -440,7 +445,8 @@ count files. Every total meets the 90 % target and every cover point was hit.
 That run predates ``hr_top_cover``, so only the first eight cover points above
 have measured counts. The points of ``hr_top_cover`` have not yet been
 counted by a complete ``make coverage`` run, and until one completes, the list
-of points not reached holds only those that the design cannot reach.
+of points not reached holds only those that the design or the testbench
+cannot reach.
 
 .. list-table::
    :header-rows: 1
