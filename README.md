@@ -213,8 +213,11 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership of `hr_frame_seq` and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 17 (one frame of two chirps). IC3 (`abc pdr`) on the aligner properties stopped without a result after 200 to 400 s, and no k-induction invariants were written. With two-sample fragments a record is written at cycle 16 at the earliest, so the deadline task reaches a missed fragment and a chirp whose fragments all ended but not a chirp closed by its deadline with a fragment received (the cover reaches it at cycle 17), the ring bound reaches no record, and no sample reaches a lane within the lane bound (`doc/test_plan.rst`) |
 | Aligner slack predates the stamp deadline | The builder now chains, each cycle and for each slot, a 32-bit compare and select over the header deadlines of the four ports, and compares the four ports' oldest stamps with the oldest slot's deadline. `make synth SYN_TOP=hr_aligner` was not rerun after this change, so the +447 ps above is the figure from before it |
 | `make coverage` not run by `.ci/run` | It took 1,006 s on 6 jobs, which with `make check` would bring CI to about 40 minutes. Its last run stopped on the reduced harness, which lacked the coverage flags; after that rule was corrected the reduced case was rerun and the counts of all 73 runs passed the check (`doc/test_plan.rst`), but the whole target has not been rerun since |
+| A good fragment that ends a few cycles before its chirp times out is recorded missing | The fragment map bit is set only when the fragment's end report, about 7 cycles after its trailer, reaches the aligner before the chirp closes. Found by reading the RTL during the aligner proof, not by a test, and the specification does not yet say how close to the timeout a trailer may arrive |
+| Aligner proofs bounded | `make formal` proves buffer ownership of `hr_frame_seq` and the abort bound unbounded, but the aligner's fragment-map and ring-slot properties only to 19 and 17 cycles, depths cut so that each task stays within a third of its time-out. No good fragment completes within that depth, so the received side of the map is reached only by the cover task, and the lane readout is not proved (`doc/test_plan.rst`) |
+| `make coverage` not run by `.ci/run` | It took 1,006 s on 6 jobs, which with `make check` would bring CI to about 40 minutes. Its last run stopped on the reduced harness, which lacked the coverage flags; after that rule was corrected the reduced case was rerun and the counts of all 73 runs passed the check (`doc/test_plan.rst`), but the whole target has not been rerun since, so the top-level cover points of `hr_top_cover` have no complete count |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | Top-level cases in `make test` take up to 90 s | `full-doppler` and `full-steady-short` run 67 s and 90 s on 8 cores, and `make test` builds the `hr_top` harness twice (full and reduced) |
 | CI run time above the half-hour aim on small machines | `.ci/run` took 1,580 s on 8 cores. The unit and top-level builds, the top-level cases and the equivalence proofs scale with the cores, so a 2-core machine would take well over an hour (an estimate, not run) |
 | Largest cube not run | The largest cube run end to end is the 25 MB cube of `full-array`; a 32 MB buffer has not run |
-| Handshake assertions repeated across checkers | Several bound checkers repeat the same stream-stability assertions; one shared stream checker would serve them all |
+| Handshake assertions repeated in the aligner, angle and FFT checkers | The other units bind the shared stream checker `hr_stream_chk`, but `hr_aligner_chk`, `hr_angle_chk`, `hr_fft_sdf_chk` and `hr_range_fft_chk` still carry their own hold, stability and reset assertions |
