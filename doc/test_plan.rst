@@ -47,7 +47,8 @@ Unit tests
        cycle before the chirp deadline, at it and one cycle after on each
        MMIC, a gap, late and duplicate fragments, a fragment needing an open
        slot, back-to-back
-       frames with ``frame_start`` before the last trailer, triggers that stop
+       frames with ``frame_start`` before the last trailer, a header of one
+       frame taken in the cycle the next frame opens, triggers that stop
        early, one MMIC dead for a frame with the skids never full, skew
        histograms and arrival-time logs at seven ``SKEW_SHIFT`` values with
        offsets across the stamp wrap, at the edge of the last bin and past

@@ -131,6 +131,8 @@ module hr_aligner_map_chk
       end
 
       // Lower the first stamp of this chirp, the earlier ones and every chirp of an older frame
+      // A frame opening in this cycle is newer than the header even though newest_q still names
+      // the header's own context, so its chirps are left alone.
       for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
         if (!discard && frag_valid[mmic] && frag_ready[mmic] && frag_beat[mmic].kind == BeatHeader &&
             !ctx_open_pulse[frag_beat[mmic].ctx]) begin
@@ -138,7 +140,7 @@ module hr_aligner_map_chk
             for (int chirp = 0; chirp < ChirpsMax; chirp++) begin
               if ((ctx == int'(frag_beat[mmic].ctx) && chirp <= int'(frag_beat[mmic].chirp)) ||
                   (ctx != int'(frag_beat[mmic].ctx) && frag_beat[mmic].ctx == newest_q &&
-                   ctx_info[ctx].open)) begin
+                   !ctx_open_pulse[ctx] && ctx_info[ctx].open)) begin
                 if (!first_valid_q[ctx][chirp] || stamp_before(
                         frag_beat[mmic].stamp, first_stamp_q[ctx][chirp]
                     )) begin

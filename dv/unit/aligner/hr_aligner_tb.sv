@@ -18,6 +18,7 @@ module hr_aligner_tb
     input logic [NumContexts-1:0][  ChirpWidth-1:0] ctx_raw_first,
     input logic [NumContexts-1:0][             4:0] ctx_raw_count,
     input logic [NumContexts-1:0]                   ctx_buffer_b,
+    input logic [NumContexts-1:0]                   ctx_open,
     input logic [NumContexts-1:0][    ChirpWidth:0] ctx_trigger_count,
     input logic [NumContexts-1:0]                   ctx_open_pulse,
     input logic                                     chirp_trigger,
@@ -104,7 +105,7 @@ module hr_aligner_tb
   always_comb begin
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       ctx_info[ctx]                    = '0;
-      ctx_info[ctx].open               = 1'b1;
+      ctx_info[ctx].open               = ctx_open[ctx];
       ctx_info[ctx].cube_tag           = ctx_buffer_b[ctx] ? TagCubeB : TagCubeA;
       ctx_info[ctx].trigger_count      = ctx_trigger_count[ctx];
       ctx_info[ctx].desc.tx_count      = ctx_tx_count[ctx];

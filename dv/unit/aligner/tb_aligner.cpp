@@ -78,6 +78,8 @@ struct Case {
   int64_t discard_at = -1;  // raise discard for 24 cycles here
   int64_t readout_limit = 0;  // cycles from first to last sample of a chirp on a lane, 0 for no check
   bool offer_at_start = false;  // a header must be offered in the first cycle of the case
+  int header_at_open = -1;      // frame whose opening cycle must also take a header of an older frame
+  bool reset_first = false;     // reset the block first, so neither context holds state of an earlier case
   int skew_shift = -1;          // SKEW_SHIFT of the case, -1 to take the next of the rotation
   // Outcomes the stimulus is meant to produce, checked against the reference
   struct Intent {
@@ -222,6 +224,7 @@ class Bench {
     top_->read_index = read_index_;
     top_->discard = 0;
     top_->ctx_open_pulse = 0;
+    top_->ctx_open = ctx_open_;
     top_->chirp_trigger = 0;
     top_->frag_valid = 0;
     top_->lane_ready = 0;
@@ -318,6 +321,8 @@ class Bench {
     set4(top_->ctx_buffer_b, ctx, frame & 1, 1);
     trigger_counts_[ctx] = 0;
     top_->ctx_open_pulse = 1u << ctx;
+    ctx_open_ |= 1u << ctx;
+    top_->ctx_open = ctx_open_;
     ref_aligner::Frame model;
     model.ctx = ctx;
     model.chirps = desc.chirps();
@@ -474,6 +479,7 @@ class Bench {
       if (item.kind == kEndFrame) {
         if (++run.ctx_eof_seen[item.ctx] == kLanes) {
           run.ctx_frame[item.ctx] = -1;
+          ctx_open_ &= ~(1u << item.ctx);
           run.frames_done++;
         }
       } else if (item.chirp < static_cast<int>(run.readout_end[frame].size())) {
@@ -535,6 +541,11 @@ class Bench {
 
   void run_case(const Case &test) {
     checker_.progress("case %s", test.name.c_str());
+    if (test.reset_first) {
+      reset(5);
+      check_windows_clear(test);
+    }
+    ctx_open_ = 0;
     Run run;
     run.test = &test;
     run.start = cycle_;
@@ -622,6 +633,15 @@ class Bench {
         std::printf("trace: close frame %d chirp %d bits %x at %lld\n", close.frame, close.chirp, close.bits,
                     (long long)(close.cycle - run.start));
       }
+    }
+    if (test.header_at_open >= 0) {
+      const int64_t open = run.frames.at(test.header_at_open).open_cycle;
+      bool taken = false;
+      for (const ref_aligner::Fragment &fragment : run.fragments) {
+        if (fragment.frame < test.header_at_open && fragment.header == open) taken = true;
+      }
+      checker_.check(taken, "%s: no header of an older frame taken as frame %d opened", test.name.c_str(),
+                     test.header_at_open);
     }
     if (test.offer_at_start) {
       checker_.check(run.first_offer == 0, "%s: first header offered at cycle %lld, expected 0", test.name.c_str(),
@@ -961,6 +981,7 @@ class Bench {
   int64_t cycle_ = 0;
   std::vector<int> frame_ctx_;
   std::array<size_t, 2> trigger_counts_{};
+  uint32_t ctx_open_ = 0;
   uint32_t skew_shift_ = 4;
   uint32_t read_index_ = 0;
   size_t case_index_ = 0;
@@ -1359,6 +1380,29 @@ std::vector<Case> build_cases() {
     after.frames.push_back(regular_frame(clean, 5, 20, 400));
     add_fragments(after, 0, {{0, 5, 10, 15}});
     cases.push_back(after);
+  }
+
+  // The last header of one frame is taken in the cycle the next frame opens, in a context unused
+  // since reset. It belongs to an earlier chirp, so it must not pull the deadlines of the new frame
+  // forward, and the trailers of chirp 1 of the new frame, taken more than a timeout after it,
+  // still count.
+  {
+    Case test;
+    test.name = "open_header";
+    test.beat_cycles = 4;
+    test.lane_ready = 0.8;
+    const int64_t timeout = 300;
+    Desc desc{4, 1, 4, timeout, 6000, 0, 0};
+    test.frames.push_back(regular_frame(desc, 10, 40, 400));
+    const int64_t last = test.frames[0].triggers.back();
+    test.frames.push_back(regular_frame(desc, last + 30, 40, 400));
+    add_fragments(test, 0, {{0, 10, 20, 30}});
+    add_fragments(test, 1, {{0, 10, 20, 30}});
+    test.header_at_open = 1;
+    test.reset_first = true;
+    test.intents = {{0, 15, 3, Outcome::Good}, {1, 0, 0, Outcome::Good}, {1, 1, 0, Outcome::Good},
+                    {1, 1, 3, Outcome::Good}};
+    cases.push_back(test);
   }
 
   for (size_t i = 0; i < cases.size(); i++) seed_fragments(cases[i], i + 1);
