@@ -72,7 +72,7 @@ Units and their streams
    * - ``hr_angle``
      - ``detection_t`` stream, read data, readable status of the group tags,
        virtual-array calibration and antenna tables
-     - read stream, ``record_t`` stream
+     - read stream, ``record_t`` stream, saturation events per cycle
    * - ``hr_report``
      - ``record_t`` stream, end of detections, statistics, fragment-map reads
      - write stream, frame-done pulse

@@ -94,7 +94,12 @@ Unit tests
    * - ``angle``
      - ``hr_angle``
      - Records bit-exact for random detections, two-peak scenes, a 16-row
-       antenna table, two channels on one grid point, cycles per detection
+       antenna table, two channels on one grid point, cycles per detection.
+       Block exponents at both ends (a largest part of 32,767, -32,768,
+       16,384, 16,383, -16,384 and 1, parts of only 0 and -1, all zeros,
+       every part at full scale), and saturation events per frame equal to
+       the model's, with every event of a detection out before its last
+       record
    * - ``report``
      - ``hr_report``
      - Capacity below the record count with two-peak detections, 4 KB
