@@ -91,7 +91,16 @@ module hr_angle_chk
     input logic                               item_ready,
     input peak_item_t                         item,
     input logic                               divided_valid,
-    input logic                               record_push_ready
+    input logic                               record_push_ready,
+    // Block scaling
+    input logic                               exponent_push,
+    input logic                               exponent_push_ready,
+    input logic                               info_pop_valid,
+    input logic                               exponent_pop_valid,
+    input logic                               scaled_valid,
+    input iq16_t                              scaled_sample,
+    input logic                               turn_valid,
+    input logic                               turn_saturated
 );
 
   localparam int unsigned OutstandingWidth = 8;
@@ -377,5 +386,33 @@ module hr_angle_chk
   endproperty
   a_done_counted :
   assert property (p_done_counted);
+
+  // Queue an exponent only beside its detection, and never one without room
+  property p_exponent_room;
+    @(posedge clk) disable iff (!rst_n) exponent_push |-> exponent_push_ready;
+  endproperty
+  a_exponent_room :
+  assert property (p_exponent_room);
+
+  property p_exponent_behind_info;
+    @(posedge clk) disable iff (!rst_n) exponent_pop_valid |-> info_pop_valid;
+  endproperty
+  a_exponent_behind_info :
+  assert property (p_exponent_behind_info);
+
+  // Keep every scaled part within 2**14, so the phase correction never clamps
+  property p_scaled_range;
+    @(posedge clk) disable iff (!rst_n) scaled_valid |->
+        scaled_sample.i >= -16'sd16384 && scaled_sample.i <= 16'sd16384 &&
+        scaled_sample.q >= -16'sd16384 && scaled_sample.q <= 16'sd16384;
+  endproperty
+  a_scaled_range :
+  assert property (p_scaled_range);
+
+  property p_turn_unclamped;
+    @(posedge clk) disable iff (!rst_n) turn_valid |-> !turn_saturated;
+  endproperty
+  a_turn_unclamped :
+  assert property (p_turn_unclamped);
 
 endmodule

@@ -438,7 +438,15 @@ bind hr_angle hr_angle_chk #(
     .item_ready             (elevation_record_item_ready),
     .item                   (elevation_record_item),
     .divided_valid          (u_record.divided_valid),
-    .record_push_ready      (u_record.push_ready)
+    .record_push_ready      (u_record.push_ready),
+    .exponent_push          (u_gather.block_done_q),
+    .exponent_push_ready    (u_gather.u_exponent_fifo.push_ready),
+    .info_pop_valid         (u_gather.info_pop_valid),
+    .exponent_pop_valid     (u_gather.exponent_pop_valid),
+    .scaled_valid           (u_correct.valid_q[2]),
+    .scaled_sample          (u_correct.sample_s2_q),
+    .turn_valid             (u_correct.valid_q[5]),
+    .turn_saturated         (u_correct.turn_sat_re || u_correct.turn_sat_im)
 );
 
 // Report writer
