@@ -223,9 +223,22 @@ block of every frame and the counters:
    * - ``seq-regs``
      - Skipped and refused frames, the repeat rule, bank locks, ``pslverr``
        cases, interrupt enables and W1C
-   * - ``random``
+   * - ``random``, ``random-1`` to ``random-3``, ``random-31``
      - Five frames with random link faults, backpressure, reordering, errors
-       and descriptor changes on fixed seeds
+       and descriptor changes. ``random`` keeps its three original seeds, and
+       ``random-<seed>`` draws everything from its own seed. ``make random
+       SEEDS=N`` runs seeds 1 to N. Seed 31 fails and is a known issue
+   * - ``chirp-deadline``
+     - Trailers two and one cycles before the chirp deadline, on it and one
+       after, in three chirps, with the missing flags computed from the port
+       stamps by the rule of the interface specification (Chirp deadline)
+   * - ``raw-back-to-back``
+     - Two frames back to back, each capturing its first chirps while the
+       previous frame's raw writes are answered late, every capture complete
+   * - ``saturation-edge``
+     - Saturating chirps as the last of one frame and the first of the next,
+       passing the range FFT back to back, each frame's saturation words
+       equal to the model's
    * - ``reduced``
      - The reduced build refuses every descriptor past its limits and runs a
        frame at its largest N, K, T, A and C
