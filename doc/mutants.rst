@@ -177,12 +177,28 @@ The rows of seeds 2 and 3 that first survived got a test or a proof: M42
 (the memory-port arbiter alone against a round-robin reference in the
 ``mem_port`` test), M56 (two frames of zero rows entering raw capture with
 the memory held, in the ``cube_writer`` test), M40 and M65 (equivalence
-proofs). M36 still survives. Its fault lets the flush channel at the end of
-a frame write zeros into the odd bins of the accumulator after draining them,
-and the first channel of the next frame writes every bin before any is read,
-so the fault looks equivalent in the Doppler engine. This was found by
-reading the RTL, and no proof has been run, because the accumulator alone
-does not show it and a proof needs the feeder's order of channels.
+proofs). M36 still survives. Its fault adds writes to the odd-bin bank of the
+accumulator: a stage-4 item held by a stall writes its sum before the stall
+ends, the last item held in stage 4 writes its sum again while no item
+follows it, and a flush item writes the cell that it has just drained. Read
+from the RTL, each extra write either repeats the item's own write or fills a
+cell that the first channel of the next group or frame writes before any item
+reads it. An abort (``clear``) restarts the feeder at the first channel of
+group 0, which reads no cell.
+
+``dv/mutants/proofs/M36/`` holds a miter of the accumulator alone for this
+row. Its wrapper ``cells.sv`` assumes the feeder's order: an item reads only
+cells that a first-channel item has written since the last abort and since
+the last flush item at that cell, and never a cell whose write is still in
+stages 2 to 4. It also drives each sample part with 0 or 1 and both shifts
+with zero. Without the assumption, ``abc bmc3`` finds a difference at step 12,
+where an item reads a cell that no first channel has written. With the
+assumption, ``abc pdr`` was stopped undecided after 6 minutes at
+``DOPPLER_LEN_MAX`` 2, and so were trial runs of up to 10 minutes with the bin
+pair limited to two values or to one. A bounded run with the assumption
+(``abc bmc3``) found no difference in its first 16 steps, which is too short
+to rule one out. The row therefore has no proof, its status stays
+``survived``, and ``make mutants`` fails on it.
 
 Running the table
 -----------------
