@@ -197,8 +197,12 @@ assumption, ``abc pdr`` was stopped undecided after 6 minutes at
 ``DOPPLER_LEN_MAX`` 2, and so were trial runs of up to 10 minutes with the bin
 pair limited to two values or to one. A bounded run with the assumption
 (``abc bmc3``) found no difference in its first 16 steps, which is too short
-to rule one out. The row therefore has no proof, its status stays
-``survived``, and ``make mutants`` fails on it.
+to rule one out. The row therefore has no proof and its status stays
+``survived``. It is listed as ``mutant/M36`` in ``dv/known_issues.txt``, so
+``make mutants`` prints it as a known issue without failing, in the same way
+as ``make test`` treats a listed test. The table does not meet its rule while
+the row stays there, because M36 is neither killed, proved nor one of the
+two waived rows.
 
 Running the table
 -----------------

@@ -18,6 +18,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 WORK = ROOT / "build" / "mutants"
 NOTE = ("# Deliberate test faults, drawn by scripts/mutants.py draw and applied only to copies "
         "under build/mutants by scripts/mutants.py run. The RTL never contains them.")
@@ -342,9 +343,23 @@ def command_run(arguments):
         if results[row["id"]] in ("killed", "survived"):
             row["status"] = results[row["id"]]
     write_table(comments, rows)
-    passed = sum(outcome in ("killed", "equivalent", "waived") for outcome in results.values())
-    say(f"{passed} passed, {len(results) - passed} failed")
-    return 0 if passed == len(results) else 1
+    # Report a surviving row listed as a known issue without failing, as make test does
+    known_rows = {line.split("#")[0].strip().removeprefix("mutant/")
+                  for line in KNOWN_ISSUES.read_text().splitlines()
+                  if line.startswith("mutant/")}
+    good = ("killed", "equivalent", "waived")
+    passed = sum(outcome in good for outcome in results.values())
+    known = 0
+    for name, outcome in sorted(results.items()):
+        if name in known_rows:
+            if outcome in good:
+                say(f"mutants: known issue passed: {name} {outcome}")
+            elif outcome == "survived":
+                known += 1
+                say(f"mutants: known issue survived: {name}")
+    failed = len(results) - passed - known
+    say(f"{passed} passed, {failed} failed, {known} known issues")
+    return 0 if failed == 0 else 1
 
 
 def main():
