@@ -5,7 +5,8 @@ One instance serves one radar head with four MMICs (16 RX at 25 Msample/s
 each). It checks and aligns the chirp fragments, conditions the samples, runs
 the range FFT and writes a radar cube to DRAM, then runs Doppler FFTs with
 non-coherent integration, 2D CFAR and azimuth-elevation estimation and writes
-a detection list. It runs on one clock at 360 MHz (ASAP7).
+a detection list. It is designed for one clock at 360 MHz on ASAP7, and the
+full build does not yet meet that clock (see Known issues).
 
 ```
  4 x AXI4-Stream -> ingress x4 -> aligner -2 lanes-> conditioner -> range FFT -> cube writer --+
@@ -115,7 +116,7 @@ writer and angle engine that this build contains.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
-| Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,702 cycles, before this build | `make latency` |
+| Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,734 cycles (546,702 before this build) | `make latency` |
 | Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 568,002 cycles with the block-scaled angle engine (567,985 before) | `make latency` (`latency-rows`) |
 | Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 | `make test` (`angle` unit test) |
 | Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.04 % with two-beat rows | `make test` (`mem_port` unit test) |
