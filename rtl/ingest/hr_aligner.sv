@@ -85,6 +85,8 @@ module hr_aligner
   logic          [   NUM_MMIC-1:0][    SlotWidth-1:0]                port_builder_end_slot;
   logic          [   NUM_MMIC-1:0]                                   port_builder_end_good;
   logic          [   NUM_MMIC-1:0][   StampWidth-1:0]                port_builder_end_stamp;
+  logic          [   NUM_MMIC-1:0]                                   port_builder_ending;
+  logic          [   NUM_MMIC-1:0][    SlotWidth-1:0]                port_builder_ending_slot;
   logic          [   NUM_MMIC-1:0][   StampWidth-1:0]                port_builder_oldest;
   logic                                                              builder_close;
   logic          [  SlotWidth-1:0]                                   builder_close_slot;
@@ -134,6 +136,8 @@ module hr_aligner
         .port_builder_end_slot_q  (port_builder_end_slot[mmic]),
         .port_builder_end_good_q  (port_builder_end_good[mmic]),
         .port_builder_end_stamp_q (port_builder_end_stamp[mmic]),
+        .port_builder_ending      (port_builder_ending[mmic]),
+        .port_builder_ending_slot (port_builder_ending_slot[mmic]),
         .port_builder_oldest_q    (port_builder_oldest[mmic]),
         .builder_close            (builder_close),
         .builder_close_slot       (builder_close_slot),
@@ -179,6 +183,8 @@ module hr_aligner
       .port_builder_end_slot    (port_builder_end_slot),
       .port_builder_end_good    (port_builder_end_good),
       .port_builder_end_stamp   (port_builder_end_stamp),
+      .port_builder_ending      (port_builder_ending),
+      .port_builder_ending_slot (port_builder_ending_slot),
       .port_builder_oldest      (port_builder_oldest),
       .builder_close            (builder_close),
       .builder_close_slot       (builder_close_slot),

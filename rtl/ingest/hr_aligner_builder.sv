@@ -31,6 +31,8 @@ module hr_aligner_builder
     input logic [NUM_MMIC-1:0][ SlotWidth-1:0] port_builder_end_slot,
     input logic [NUM_MMIC-1:0]                 port_builder_end_good,
     input logic [NUM_MMIC-1:0][StampWidth-1:0] port_builder_end_stamp,
+    input logic [NUM_MMIC-1:0]                 port_builder_ending,
+    input logic [NUM_MMIC-1:0][ SlotWidth-1:0] port_builder_ending_slot,
 
     // Oldest stamp each port has not yet resolved
     input logic [NUM_MMIC-1:0][StampWidth-1:0] port_builder_oldest,
@@ -136,6 +138,7 @@ module hr_aligner_builder
   logic      [     MaskWidth-1:0]                                          close_good;
   logic      [     MaskWidth-1:0]                                          close_in_time;
   logic                                                                    close_drained;
+  logic                                                                    close_ending;
   logic                                                                    force_close;
   logic      [      ChirpWidth:0]                                          open_index;
   logic                                                                    open_in_next;
@@ -271,6 +274,16 @@ module hr_aligner_builder
     end
   end
 
+  // Hold a cut close while a trailer of the chirp is still on its way
+  always_comb begin
+    close_ending = 1'b0;
+    for (int port = 0; port < NUM_MMIC; port++) begin
+      if (port_builder_ending[port] && port_builder_ending_slot[port] == close_slot_q) begin
+        close_ending = 1'b1;
+      end
+    end
+  end
+
   // Close an untriggered chirp of an older frame without opening it
   // The ingress refuses a header at or above its context's trigger count, and an older context
   // gets no more triggers, so such a chirp can never receive a fragment. Opening it would only
@@ -283,7 +296,7 @@ module hr_aligner_builder
     if (cur_valid_q) begin
       if (close_opened) begin
         close_want = &ended_q[close_slot_q] || (slot_open_q[close_slot_q] && close_drained) ||
-            force_close || frame_expired_q[cur_ctx_q];
+            ((force_close || frame_expired_q[cur_ctx_q]) && !close_ending);
       end else begin
         close_want = force_close || frame_expired_q[cur_ctx_q] || close_untriggered;
       end

@@ -35,6 +35,10 @@ module hr_aligner_port
     output logic                  port_builder_end_good_q,
     output logic [StampWidth-1:0] port_builder_end_stamp_q,
 
+    // Trailer taken whose end report has not yet reached the builder
+    output logic                 port_builder_ending,
+    output logic [SlotWidth-1:0] port_builder_ending_slot,
+
     // Oldest stamp not yet resolved at the builder
     output logic [StampWidth-1:0] port_builder_oldest_q,
 
@@ -426,6 +430,12 @@ module hr_aligner_port
       port_builder_end_stamp_q <= mean_stamp_q;
     end
   end
+
+  // Flag a trailer still on its way to the builder
+  // The builder holds a close that no stamp decides until this clears, so a fragment that ended
+  // before such a close is kept.
+  assign port_builder_ending      = !mean_idle || port_builder_end_q;
+  assign port_builder_ending_slot = mean_slot_q;
 
   // Bound the stamps the builder has not yet seen
   // A trailer counts until its end report has reached the builder, and a header until its

@@ -245,7 +245,8 @@ Result evaluate(const std::vector<Frame> &frames, const std::vector<Fragment> &f
         chirp.opened = true;
         if (exact) {
           outcome = fragment.good && in_time ? Outcome::Good : Outcome::Missing;
-        } else if (fragment.trailer != kNever && fragment.trailer + allowance.end < close_lo[s]) {
+        } else if (fragment.trailer != kNever && fragment.trailer < close_lo[s]) {
+          // The trailer reached the aligner before the earliest cause of the cut, so before the close
           outcome = fragment.good && in_time ? Outcome::Good : Outcome::Missing;
         } else if (fragment.trailer == kNever || fragment.trailer > window_hi) {
           outcome = Outcome::Missing;

@@ -1405,6 +1405,29 @@ std::vector<Case> build_cases() {
     cases.push_back(test);
   }
 
+  // MMIC 2 skips chirps 5 and 6, so its header of chirp 7 follows its trailer of chirp 4 at once and
+  // cuts chirp 4 while MMICs 0 and 3 are still sending it. The fragments of MMICs 1 and 2 had ended
+  // before that header and must be kept.
+  {
+    Case test;
+    test.name = "slot_force_ended";
+    test.lane_ready = 0.8;
+    Desc desc{4, 1, 4, 4000, 8000, 0, 0};
+    test.frames.push_back(regular_frame(desc, 10, 40, 600));
+    add_fragments(test, 0, {{80, 0, 100, 80}});
+    const int64_t trigger = test.frames[0].triggers.at(4);
+    fragment_of(test, 0, 4, 1).beat_cycles = 4;
+    fragment_of(test, 0, 4, 2).beat_cycles = 1;
+    remove_fragment(test, 0, 5, 2);
+    remove_fragment(test, 0, 6, 2);
+    PlanFragment &ahead = fragment_of(test, 0, 7, 2);
+    ahead.start = trigger + 101;
+    ahead.beat_cycles = 1;
+    test.intents = {{0, 4, 1, Outcome::Good}, {0, 4, 2, Outcome::Good}, {0, 4, 0, Outcome::Missing},
+                    {0, 4, 3, Outcome::Missing}, {0, 7, 2, Outcome::Good}};
+    cases.push_back(test);
+  }
+
   for (size_t i = 0; i < cases.size(); i++) seed_fragments(cases[i], i + 1);
   return cases;
 }
