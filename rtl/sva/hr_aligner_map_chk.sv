@@ -4,7 +4,7 @@ module hr_aligner_map_chk
   import hr_pkg::*;
 #(
     parameter  int unsigned NUM_MMIC       = hr_pkg::NumMmic,
-    localparam int unsigned ReceivedMargin = 9
+    localparam int unsigned ReceivedMargin = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -238,7 +238,8 @@ module hr_aligner_map_chk
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    !(map_write_valid) || (received_ok));
 
-  // Mark a fragment that met its deadline and was delivered well before the close as received
+  // Mark a fragment that met its deadline and ended before the close as received
+  // The map write follows the close by a cycle, and a trailer taken in the cycle of the close is cut.
   a_map_missing :
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    !(map_write_valid) || (missing_ok));
