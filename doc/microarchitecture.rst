@@ -329,11 +329,28 @@ The builder keeps one deadline per slot. While a header waits for its
 decision, every open slot at or before its chirp lowers its deadline to the
 header stamp plus that slot's chirp timeout, and a slot that opens takes the
 lowest such value of the waiting headers. The header stamp plus the timeout
-of each context is added when the request arrives, so the per-cycle work is
-a compare and select per port. The oldest open chirp closes on its deadline
+of each context is added when the request arrives. Each cycle the waiting
+deadlines are compared with the slot's deadline and with each other at
+once, and the earliest is selected in one step rather than through a chain
+of compares over the ports. The oldest open chirp closes on its deadline
 once every port's bound has reached it. Each end report carries the trailer
 stamp, and the close keeps a fragment as good only if that stamp is before
 the deadline. A chirp that closes because every fragment has ended is judged
 the same way. The compare uses the low ``DEADLINE_WIDTH`` bits of each stamp,
 all 32 in the shipped build. The formal harness narrows it to 8 bits to keep
 its proofs small.
+
+A close by a later chirp that needs the slot, or by the frame-end timer, is
+not decided by stamps. It waits while a port holds a trailer of the chirp
+whose end report has not yet reached the builder (``port_builder_ending``),
+which takes at most seven cycles. Every fragment whose trailer the aligner
+took before such a close is therefore kept, as for the other closes, when it
+is good and met the deadline.
+
+The ports' ``frag_ready`` does not depend on the close broadcast, so the
+builder's close decision stays off the ingress handshake. A payload beat or
+trailer taken in the cycle that closes its chirp is dropped with the rest of
+the fragment. The builder also compares the oldest chirp with a registered
+copy of each context's trigger count. A count is final from the next frame's
+start, two cycles before that frame is known to the builder, so the copy
+gives the same untriggered closes as the live count.

@@ -88,6 +88,7 @@ module hr_aligner_builder
   logic      [   NumContexts-1:0][       ChirpWidth:0]                     open_chirps;
   logic      [   NumContexts-1:0]                                          open_buffer;
   logic      [   NumContexts-1:0]                                          trigger_restart;
+  logic      [   NumContexts-1:0][       ChirpWidth:0]                     trigger_count_q;
 
   // Frame order
   logic                                                                    cur_valid_q;
@@ -127,6 +128,7 @@ module hr_aligner_builder
   logic      [      NUM_MMIC-1:0]                                          decide_late;
   logic      [      NUM_MMIC-1:0]                                          wants_force;
   logic      [      NUM_MMIC-1:0]                                          wants_open;
+  logic      [   NumContexts-1:0][       NUM_MMIC-1:0][      NUM_MMIC-1:0] pend_first;
 
   // Close and open decisions
   logic                                                                    close_opened;
@@ -199,6 +201,17 @@ module hr_aligner_builder
         builder_readout_params_q[ctx].raw_end      <= (ChirpWidth + 1)'(ctx_info[ctx].desc.raw_first) +
             (ChirpWidth + 1)'(ctx_info[ctx].desc.raw_count);
         builder_readout_params_q[ctx].log2_samples <= ctx_info[ctx].desc.log2_samples;
+      end
+    end
+
+    // Copy the trigger count for the untriggered close
+    // The count of a context is final from the frame start of the next one, at least two cycles
+    // before that frame is known here, so the copy a cycle late gives the same decisions.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trigger_count_q[ctx] <= '0;
+      end else begin
+        trigger_count_q[ctx] <= ctx_info[ctx].trigger_count;
       end
     end
 
@@ -289,7 +302,7 @@ module hr_aligner_builder
   // gets no more triggers, so such a chirp can never receive a fragment. Opening it would only
   // hold the next frame back behind the readout of the slot it maps to.
   assign close_untriggered = next_valid_q &&
-      (ChirpWidth + 1)'(close_chirp_q) >= ctx_info[cur_ctx_q].trigger_count;
+      (ChirpWidth + 1)'(close_chirp_q) >= trigger_count_q[cur_ctx_q];
 
   always_comb begin
     close_want = 1'b0;
@@ -390,6 +403,19 @@ module hr_aligner_builder
     end
   end
 
+  // Order the pending deadlines of each context, later port against earlier port
+  always_comb begin
+    pend_first = '0;
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      for (int port = 1; port < NUM_MMIC; port++) begin
+        for (int other = 0; other < port; other++) begin
+          pend_first[ctx][port][other] =
+              stamp_before(pend_deadline_q[port][ctx], pend_deadline_q[other][ctx]);
+        end
+      end
+    end
+  end
+
   // Track the state of every slot
   for (genvar slot = 0; slot < RingSlots; slot++) begin : g_slot
     logic opening;
@@ -418,26 +444,55 @@ module hr_aligner_builder
       end
     end
 
-    // Lower the deadline for every pending header of this chirp or a later one
+    // Lower the deadline to the earliest one of a pending header of this chirp or a later one
     // The opening header is pending in the same cycle, so a slot never opens without a deadline.
-    logic [SlotWidth-1:0] distance;
+    logic [NUM_MMIC-1:0] eligible_open;
+    logic [NUM_MMIC-1:0] eligible_kept;
+    logic [NUM_MMIC-1:0] eligible;
+    logic [NumContexts-1:0][NUM_MMIC-1:0] below_deadline;
+    logic [NumContexts-1:0][NUM_MMIC-1:0] take;
     logic [ContextWidth-1:0] deadline_ctx;
-    logic deadline_valid;
     logic [DEADLINE_WIDTH-1:0] deadline_next;
 
-    assign distance = opening ? SlotWidth'(open_count_q) : slot_distance(SlotWidth'(slot));
+    always_comb begin
+      for (int port = 0; port < NUM_MMIC; port++) begin
+        eligible_open[port] = pend_q[port] && !dist_negative[port] &&
+            dist_q[port] >= distance_t'(open_count_q);
+        eligible_kept[port] = pend_q[port] && !dist_negative[port] &&
+            dist_q[port] >= distance_t'(slot_distance(SlotWidth'(slot)));
+        for (int ctx = 0; ctx < NumContexts; ctx++) begin
+          below_deadline[ctx][port] = stamp_before(pend_deadline_q[port][ctx], deadline_q[slot]);
+        end
+      end
+    end
+
+    assign eligible = opening ? eligible_open : eligible_kept;
     assign deadline_ctx = opening ? open_ctx : slot_ctx_q[slot];
 
+    // Take the first earliest eligible deadline, if it is below the current one
+    // Stamps in flight lie well within half the stamp range, so the pairwise order is a total
+    // order and this gives the minimum, as a compare chain over the ports would.
     always_comb begin
-      deadline_valid = !opening;
-      deadline_next  = deadline_q[slot];
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        for (int port = 0; port < NUM_MMIC; port++) begin
+          take[ctx][port] = eligible[port] && (opening || below_deadline[ctx][port]);
+          for (int other = 0; other < NUM_MMIC; other++) begin
+            if (other < port && eligible[other] && !pend_first[ctx][port][other]) begin
+              take[ctx][port] = 1'b0;
+            end
+            if (other > port && eligible[other] && pend_first[ctx][other][port]) begin
+              take[ctx][port] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      deadline_next = take[deadline_ctx] == '0 ? deadline_q[slot] : '0;
       for (int port = 0; port < NUM_MMIC; port++) begin
-        if (pend_q[port] && !dist_negative[port] && dist_q[port] >= distance_t'(distance) &&
-            (!deadline_valid || stamp_before(
-                pend_deadline_q[port][deadline_ctx], deadline_next
-            ))) begin
-          deadline_valid = 1'b1;
-          deadline_next  = pend_deadline_q[port][deadline_ctx];
+        if (take[deadline_ctx][port]) begin
+          deadline_next = deadline_next | pend_deadline_q[port][deadline_ctx];
         end
       end
     end

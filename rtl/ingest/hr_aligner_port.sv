@@ -112,12 +112,13 @@ module hr_aligner_port
   logic                                              beat_payload;
   logic                                              beat_trailer;
   logic                                              close_hit;
-  logic                                              writing;
+  logic                                              move_ready;
   logic                                              move_now;
   logic                                              header_ready;
   logic                                              payload_ready;
   logic                                              trailer_ready;
   logic                                              collect_enable;
+  logic                                              trailer_taken;
   logic                                              trailer_end;
   logic                                              trailer_good;
   logic                                              excess_q;
@@ -135,18 +136,20 @@ module hr_aligner_port
   // The slot register still names the previous fragment's chirp until a decision arrives, so a
   // close is matched only in write mode.
   assign close_hit = mode_q == ModeWrite && builder_close && builder_close_slot == frag_slot_q;
-  assign writing = mode_q == ModeWrite && !close_hit;
-  assign move_now = collect_full_q && writing && hold_count_q == '0;
+  assign move_ready = collect_full_q && mode_q == ModeWrite && hold_count_q == '0;
+  assign move_now = move_ready && !close_hit;
 
   // Accept a beat only when its step can complete
+  // Readiness ignores the close broadcast to keep the builder's close decision off the input
+  // handshake. A beat taken in the cycle of a close lands in a word that is never written.
   assign header_ready = mode_q != ModeDeciding && (!collect_full_q || mode_q == ModeDrop);
-  assign payload_ready = (mode_q == ModeIdle || mode_q == ModeDrop) ? 1'b1 : !collect_full_q || move_now;
+  assign payload_ready = (mode_q == ModeIdle || mode_q == ModeDrop) ? 1'b1 : !collect_full_q || move_ready;
   always_comb begin
     trailer_ready = 1'b1;
     if (mode_q == ModeDeciding) begin
       trailer_ready = 1'b0;
     end else if (mode_q == ModeWrite) begin
-      trailer_ready = (!collect_full_q || move_now || close_hit) && mean_idle;
+      trailer_ready = (!collect_full_q || move_ready) && mean_idle;
     end
   end
 
@@ -177,7 +180,8 @@ module hr_aligner_port
   assign beat_fire = frag_valid && frag_ready && !discard;
   assign collect_enable = beat_fire && beat_payload && (mode_q == ModeDeciding || mode_q == ModeWrite) &&
       beat_count_q < CountWidth'(RANGE_LEN_MAX);
-  assign trailer_end = beat_fire && beat_trailer && writing;
+  assign trailer_taken = beat_fire && beat_trailer && mode_q == ModeWrite;
+  assign trailer_end = trailer_taken && !close_hit;
   assign trailer_good = frag_beat.good && beat_count_q == samples && !excess_q;
 
   // Step the fragment mode
@@ -279,8 +283,9 @@ module hr_aligner_port
   end
 
   // Write the four RX words of a group on consecutive cycles
+  // The words load without regard to a close, which only stops the writes.
   always_ff @(posedge clk) begin
-    if (move_now) begin
+    if (move_ready) begin
       hold_q      <= collect_q;
       hold_slot_q <= frag_slot_q;
       hold_word_q <= collect_word_q;
@@ -325,7 +330,7 @@ module hr_aligner_port
   end
 
   always_ff @(posedge clk) begin
-    if (trailer_end) begin
+    if (trailer_taken) begin
       final_i_q    <= sum_i_q;
       final_q_q    <= sum_q_q;
       mean_slot_q  <= frag_slot_q;
