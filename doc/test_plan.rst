@@ -46,7 +46,8 @@ Unit tests
      - Skewed ports, a stalled MMIC past the timeout, trailers accepted one
        cycle before the chirp deadline, at it and one cycle after on each
        MMIC, a gap, late and duplicate fragments, a fragment needing an open
-       slot, back-to-back
+       slot, such a header right behind its own port's trailer of the chirp it
+       cuts, back-to-back
        frames with ``frame_start`` before the last trailer, a header of one
        frame taken in the cycle the next frame opens, triggers that stop
        early, one MMIC dead for a frame with the skids never full, skew
@@ -227,7 +228,9 @@ block of every frame and the counters:
      - Five frames with random link faults, backpressure, reordering, errors
        and descriptor changes. ``random`` keeps its three original seeds, and
        ``random-<seed>`` draws everything from its own seed. ``make random
-       SEEDS=N`` runs seeds 1 to N. Seed 31 fails and is a known issue
+       SEEDS=N`` runs seeds 1 to N. Seed 31 drops two chirps of one MMIC, so
+       that its next header needs the slot of a chirp whose trailers the
+       aligner took a few cycles earlier
    * - ``chirp-deadline``
      - Trailers two and one cycles before the chirp deadline, on it and one
        after, in three chirps, with the missing flags computed from the port

@@ -132,11 +132,11 @@ writer and angle engine that this build contains.
 | False alarms with the detection descriptor, 25 noise-only frames of 8,192 cells (model) | none | 0 per frame, 0 per cell (one-sided 95 % upper bound 1.5e-5 per cell) | `make detection` |
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
-| Random top-level case, seeds 1 to 50 | every seed passes | 49 of 50; seed 31 fails (see known issues) | `make random SEEDS=50` |
+| Random top-level case, seeds 1 to 50 | every seed passes | 49 of 50 before the aligner kept fragments that ended before a slot close (seed 31 failed); since then seeds 1, 2, 3 and 31 pass and the others have not run again | `make random SEEDS=50` |
 | Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches, 8 of 8 cover points, before this build; the 69 top-level cover points of `hr_top_cover` have no complete count | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,732 ps as synthesized, before buffering (total -88,166,704 ps), worst endpoint `u_aligner.g_mmic[3].u_port/collect_full_q`, the 20 worst endpoints all in the aligner ports; the buffered figure was not reached. Synthesized from the RTL before this build | `make synth` |
-| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack: range FFT +336 ps, cube writer +644 ps, Doppler +623 ps, angle engine +843 ps (hierarchical) in this build; aligner +447 ps, ingress +890 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps before it | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
+| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack: range FFT +336 ps, cube writer +644 ps, Doppler +623 ps, angle engine +843 ps and aligner +791 ps (both hierarchical) in this build, the aligner's worst path being a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register; ingress +890 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps before it | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine and the aligner with the default hierarchical settings |
 | Cells and macros, units synthesized alone (flat, area script) | none | range FFT 184,259 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64 (328,818 before); cube writer 56,393, 8 fakeregfile_128x64 and 8 fakeregfile_64x64 (380,257 before); Doppler 240,541 (288,748 before); angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
 | Cells, flops, area and macros, full build | none | 3,342,244 cells, 342,598 flops, 823,565 um^2 and 633 macros, synthesized from the RTL before this build (so before the range FFT and cube writer fell by about 470,000 cells). Per unit: angle engine 1,427,258 cells, cube writer 424,841, Doppler 403,263, range FFT 360,948, CFAR 186,243, aligner 134,090, `hr_frag_map` 93,111, conditioner 89,513, memory port 69,093, ingress (four) 65,147, top-level events 28,948, registers 26,807, report writer 17,181, frame sequencer 14,270, other glue 1,531 | `make synth` |
 | On-chip RAM, full build | budget about 942 KB (`doc/microarchitecture.rst`, Memories) | 1,213 KB of macro capacity and 235,138 bits (28.7 KB) of flop arrays of 4,096 bits or less, 1,242 KB in all, before this build | `make synth` |
@@ -195,18 +195,17 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 
 | Item | Reason |
 | --- | --- |
-| Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy and the area script (Yosys 1 h 48 min, 6.2 GB). As synthesized it misses 2,778 ps by 2,732 ps, with the 20 worst endpoints in the aligner ports. The timing script's `repair_design` on the whole build used 14 GB and made no progress past its first iteration in 20 minutes on the shared machine, so the buffered slack is not known and no timing fix was attempted |
+| Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy and the area script (Yosys 1 h 48 min, 6.2 GB). As synthesized it misses 2,778 ps by 2,732 ps, with the 20 worst endpoints in the aligner ports. The timing script's `repair_design` on the whole build used 14 GB and made no progress past its first iteration in 20 minutes on the shared machine, so the buffered slack is not known. The aligner paths named here have since been shortened (its close decision no longer reaches the port handshake, and the deadline select no longer chains over the ports), but the full build has not been synthesized again |
 | Full-build figures predate this build | The full-build netlist was made from the RTL before the range FFT, cube writer, aligner and angle changes of this build, and before the 16-bit sine table of `hr_twiddle_rom`. It has not been synthesized again |
 | Gate-level runs not completed | `make gate SYN_TOP=hr_range_fft GATE_FROM=hr_top` was stopped while Verilator still read the 360,948-cell netlist after 13 minutes. No gate-level result exists. The `smoke` case on the full netlist was not tried, and the angle engine and cube writer gate-level runs were not started. No netlist has been checked to leave reset with every control output known |
 | `hr_twiddle_rom` warning explained by reading Yosys's output only | Every sine of the octant is below 2^16, so bit 16 of the old sine table was constant. Yosys dropped that ROM lane and merged the output register into the read port, which left the rest of the register reading `table_sine[15:0]` with no driver until it was trimmed. A Yosys run of the ROM alone gave the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. No simulation settled it, and the angle engine's hierarchical run above still had the old table |
 | Multipliers dominate the area | An `hr_cmul3` maps to about 20,000 to 24,000 cells, about 60 % of the range FFT. The angle engine holds 27 of the 43 complex multipliers. The eight azimuth paths run in lockstep and could share their twiddle generation. A three-multiplier complex multiply or Booth recoding was not tried |
 | On-chip RAM above the plan's budget | The full build held 1,242 KB against about 942 KB. The memory-port beat FIFOs add 16 KB, the angle engine uses 57 KB of macros against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. Buffers made of banks of 4,096 bits or less but larger as a whole, such as the Doppler window table (two banks of 256 x 16 bits) and the CFAR bundle FIFOs, are still in flops |
-| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units not changed by this build have not been synthesized again. The aligner's +447 ps predates its stamp deadline, which adds per-slot 32-bit compares over the four ports |
+| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units not changed by this build have not been synthesized again. |
 | No unit routed, so no post-route figures | `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow (setup +508 ps and hold +1.4 ps over both corners with wires from the global routes), but the detailed router left 3,579 violations after its first pass of 48 minutes and was stopped in its second pass on the loaded machine. The violation types were not read |
 | Units not laid out | `hr_frame_seq` (12,223 cells) needs 15 % utilization for its 3,757 pins and went only through floorplan and pin placement. `hr_report` (15,728) and `hr_regs` (22,465) were not run. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not run, because each would take hours and about 18 GB of the machine's 23 GB. `hr_aligner` (105,471) is beyond that memory |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. The clock-tree step added 3,586 hold buffers (8.8 % more cell area). The SDC is kept as it is |
 | Layout flow not run to the end | `scripts/pnr_report.py` ran only on unfinished runs, where it failed on the missing reports as it should. The post-route path, the SPEF read per corner and the router metrics have not run. The synthesis step of `make pnr` gave more cells than the unit synthesis row (ingress 14,446 against 10,386), and OpenROAD warns that some fast-corner arcs are missing from the slow-corner library. Neither was looked into |
-| Random seed 31 loses a chirp | `random-31` (in `make test`, listed in `dv/known_issues.txt`) drops chirps 24 and 25 on MMIC 2 and has a CRC error on chirp 27 of MMIC 0. When MMIC 2's header of chirp 26 needs the slot of chirp 23, the aligner closes chirp 23 as empty, although the MMIC 1 and MMIC 2 fragments had ended before that header. Statistics word 2 reads 1 and header word 7 reads 7 against 3. The testbench does not predict such a close either, so its expected flags for MMIC 0 and 3 are also wrong |
 | Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 17 (one frame of two chirps). IC3 stopped without a result after 200 to 400 s, and no k-induction invariants were written. No sample reaches a lane within the lane bound, so that task is vacuous, and the deadline task reaches no chirp closed by its deadline with a fragment received (the cover reaches it at cycle 17). Formal sizes (N of 2 and 8) are below the specification's minimum of 16 (`doc/test_plan.rst`) |
 | Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
 | Frame of a raw-capture write error not specified | The interface specification names the frame of a write error on a cube, Doppler group or report tag, but not on a raw tag. `hr_top` charges such an error to the frame in post, although each raw tag belongs to the frame of its cube buffer. No test injects an error on a raw write |
