@@ -17,11 +17,9 @@ module hr_aligner_chk
     // Block ports
     input logic       [NumContexts-1:0]                 ctx_open_pulse,
     input logic       [   NUM_MMIC-1:0]                 frag_valid,
-    input logic       [   NUM_MMIC-1:0]                 frag_ready,
     input frag_beat_t [   NUM_MMIC-1:0]                 frag_beat,
     input logic       [   NUM_MMIC-1:0][StampWidth-1:0] frag_oldest_stamp,
     input logic       [   NumLanes-1:0]                 lane_valid,
-    input logic       [   NumLanes-1:0]                 lane_ready,
     input lane_t      [   NumLanes-1:0]                 lane_data,
     input logic                                         map_write_valid,
     input logic                                         chirp_closed,
@@ -68,17 +66,7 @@ module hr_aligner_chk
 
   localparam int unsigned SlotLow = BANK_ADDR_WIDTH - SlotWidth;
 
-  // Hold offered beats until taken
   for (genvar port = 0; port < NUM_MMIC; port++) begin : g_port
-    property p_frag_hold;
-      @(posedge clk) disable iff (!rst_n)
-          frag_valid[port] && !frag_ready[port] |=> frag_valid[port] && $stable(
-          frag_beat[port]
-      );
-    endproperty
-    a_frag_hold :
-    assert property (p_frag_hold);
-
     // Offer no beat stamped before the bound the ingress gives
     logic [StampWidth-1:0] stamp_margin;
     assign stamp_margin = frag_beat[port].stamp - frag_oldest_stamp[port];
@@ -117,16 +105,6 @@ module hr_aligner_chk
   end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    // Hold lane items until taken
-    property p_lane_hold;
-      @(posedge clk) disable iff (!rst_n)
-          lane_valid[lane] && !lane_ready[lane] |=> lane_valid[lane] && $stable(
-          lane_data[lane]
-      );
-    endproperty
-    a_lane_hold :
-    assert property (p_lane_hold);
-
     // Mark channel edges on samples only
     property p_marker_edges;
       @(posedge clk) disable iff (!rst_n)

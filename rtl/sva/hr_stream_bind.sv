@@ -25,6 +25,33 @@ bind hr_ingress hr_stream_chk #(
     .withdraw(1'b0)
 );
 
+// Chirp aligner
+bind hr_aligner hr_stream_chk #(
+    .WIDTH      ($bits(hr_pkg::frag_beat_t)),
+    .STREAMS    (NUM_MMIC),
+    .RESET_READY(1'b1)
+) u_input_stream_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .valid   (frag_valid),
+    .ready   (frag_ready),
+    .data    (frag_beat),
+    .withdraw(1'b0)
+);
+
+bind hr_aligner hr_stream_chk #(
+    .WIDTH      ($bits(hr_pkg::lane_t)),
+    .STREAMS    (hr_pkg::NumLanes),
+    .RESET_VALID(1'b1)
+) u_output_stream_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .valid   (lane_valid),
+    .ready   (lane_ready),
+    .data    (lane_data),
+    .withdraw(1'b0)
+);
+
 // Conditioner
 bind hr_conditioner hr_stream_chk #(
     .WIDTH      ($bits(hr_pkg::lane_t)),

@@ -219,4 +219,4 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. Measured on two cores of this machine it took 69 minutes (4,127 s), with `make test` built from scratch and every mutant row rebuilt from the test's compiler cache. The Verilator builds of the unit tests and the two `hr_top` harnesses take most of it, and `make mutants` about 25 minutes, in which the M25 proof alone took 451 to 909 s depending on load. No test was dropped to shorten it |
 | Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
 | Largest cube not run | The largest cube run end to end is the 25 MB cube of `full-array`; a 32 MB buffer has not run |
-| Handshake assertions repeated in the aligner, angle and FFT checkers | The other units bind the shared stream checker `hr_stream_chk`, but `hr_aligner_chk`, `hr_angle_chk`, `hr_fft_sdf_chk` and `hr_range_fft_chk` still carry their own hold, stability and reset assertions |
+| Handshake assertions repeated in the angle and FFT checkers | The other units bind the shared stream checker `hr_stream_chk`, but `hr_angle_chk`, `hr_fft_sdf_chk` and `hr_range_fft_chk` still carry their own hold, stability and reset assertions |
