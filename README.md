@@ -136,7 +136,7 @@ writer and angle engine that this build contains.
 | Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches, 8 of 8 cover points, before this build; the 69 top-level cover points of `hr_top_cover` have no complete count | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,732 ps as synthesized, before buffering (total -88,166,704 ps), worst endpoint `u_aligner.g_mmic[3].u_port/collect_full_q`, the 20 worst endpoints all in the aligner ports; the buffered figure was not reached. Synthesized from the RTL before this build | `make synth` |
-| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack: range FFT +336 ps, cube writer +644 ps, Doppler +623 ps, angle engine +843 ps and aligner +791 ps (both hierarchical) in this build, the aligner's worst path being a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register; ingress +890 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps before it | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine and the aligner with the default hierarchical settings |
+| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack: range FFT +336 ps, cube writer +644 ps, Doppler +623 ps, angle engine +843 ps and aligner +791 ps (both hierarchical, the aligner the same before buffering) in this build, the aligner's worst path being a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register; ingress +890 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps before it | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine and the aligner with the default hierarchical settings |
 | Cells and macros, units synthesized alone (flat, area script) | none | range FFT 184,259 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64 (328,818 before); cube writer 56,393, 8 fakeregfile_128x64 and 8 fakeregfile_64x64 (380,257 before); Doppler 240,541 (288,748 before); angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
 | Cells, flops, area and macros, full build | none | 3,342,244 cells, 342,598 flops, 823,565 um^2 and 633 macros, synthesized from the RTL before this build (so before the range FFT and cube writer fell by about 470,000 cells). Per unit: angle engine 1,427,258 cells, cube writer 424,841, Doppler 403,263, range FFT 360,948, CFAR 186,243, aligner 134,090, `hr_frag_map` 93,111, conditioner 89,513, memory port 69,093, ingress (four) 65,147, top-level events 28,948, registers 26,807, report writer 17,181, frame sequencer 14,270, other glue 1,531 | `make synth` |
 | On-chip RAM, full build | budget about 942 KB (`doc/microarchitecture.rst`, Memories) | 1,213 KB of macro capacity and 235,138 bits (28.7 KB) of flop arrays of 4,096 bits or less, 1,242 KB in all, before this build | `make synth` |
