@@ -1,14 +1,17 @@
 [tasks]
-order
-received
-ring
-lane
-deadline
+order order_run
+order_cover order_run
+received received_run
+ring ring_run
+lane lane_run
+deadline deadline_run
 cover
 
 [options]
-order: mode bmc
-order: depth 16
+order: mode prove
+order: depth 4
+order_cover: mode cover
+order_cover: depth 16
 received: mode bmc
 received: depth 17
 ring: mode bmc
@@ -24,18 +27,18 @@ cover: depth 18
 smtbmc yices
 
 [script]
-order: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_ORDER -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
-received: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_RECEIVED -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
-ring: read_slang -D HR_FORMAL_RING -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
-lane: read_slang -D HR_FORMAL_LANE hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
-deadline: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_DEADLINE -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
+order_run: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_ORDER -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
+received_run: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_RECEIVED -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
+ring_run: read_slang -D HR_FORMAL_RING -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
+lane_run: read_slang -D HR_FORMAL_LANE hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
+deadline_run: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_DEADLINE -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
 cover: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_DEADLINE hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
 prep -flatten -top hr_aligner_formal
-order: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.port_builder_request w:u_aligner.port_builder_ctx w:u_aligner.port_builder_chirp w:u_aligner.port_builder_end w:u_aligner.port_builder_end_slot w:u_aligner.port_builder_end_good w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
-received: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
-ring: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
-lane: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time
-deadline: cutpoint w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
+order_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.port_builder_request w:u_aligner.port_builder_ctx w:u_aligner.port_builder_chirp w:u_aligner.port_builder_end w:u_aligner.port_builder_end_slot w:u_aligner.port_builder_end_good w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
+received_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
+ring_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
+lane_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time
+deadline_run: cutpoint w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
 opt_clean
 memory_map
 opt -full

@@ -538,6 +538,126 @@ module hr_aligner_formal
   end
 `endif
 
+`ifdef HR_FORMAL_ORDER
+  // Induction invariants of the frame order
+  // They read the builder's close pointer and frame order and the readout's queue, walk and
+  // pending frame end. Every open context is in exactly one phase: the builder's current frame,
+  // its next frame, recorded whole with its frame end still in the readout, or ended.
+  logic          [NumContexts-1:0]               is_current;
+  logic          [NumContexts-1:0]               is_next;
+  logic          [NumContexts-1:0]               write_pending;
+  logic          [NumContexts-1:0][ChirpWidth:0] recorded;
+  logic          [NumContexts-1:0][         2:0] end_count;
+  logic          [NumContexts-1:0][         2:0] item_count;
+  logic          [            2:0]               queue_fill;
+  closed_chirp_t                                 queue_entry;
+  closed_chirp_t                                 walk_entry;
+
+  always_comb begin
+    queue_fill = 3'(u_aligner.u_readout.fill_q);
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      is_current[ctx] = u_aligner.u_builder.cur_valid_q &&
+          u_aligner.u_builder.cur_ctx_q == ContextWidth'(ctx);
+      is_next[ctx] = u_aligner.u_builder.next_valid_q &&
+          u_aligner.u_builder.next_ctx_q == ContextWidth'(ctx);
+      write_pending[ctx] = map_write_valid && chirp_ctx == ContextWidth'(ctx);
+      recorded[ctx] = next_write_q[ctx] + (ChirpWidth + 1)'(write_pending[ctx]);
+      end_count[ctx] = 3'(u_aligner.u_readout.frame_end_q &&
+                          u_aligner.u_readout.end_job_q.ctx == ContextWidth'(ctx)) +
+          3'(ctx_end && ctx_end_ctx == ContextWidth'(ctx));
+      item_count[ctx] = 3'(u_aligner.u_readout.frame_end_q &&
+                           u_aligner.u_readout.end_job_q.ctx == ContextWidth'(ctx)) +
+          3'(u_aligner.u_readout.walk_valid_q && u_aligner.u_readout.walk_ctx_q == ContextWidth'(ctx));
+      for (int index = 0; index < 4; index++) begin
+        queue_entry = u_aligner.u_readout.queue_q[2'(u_aligner.u_readout.read_pointer_q+2'(index))];
+        if (3'(index) < queue_fill && queue_entry.ctx == ContextWidth'(ctx)) begin
+          item_count[ctx] = item_count[ctx] + 1'b1;
+          if (queue_entry.end_of_frame) begin
+            end_count[ctx] = end_count[ctx] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (queue_fill <= 3'd4);
+      assert (2'(u_aligner.u_readout.write_pointer_q - u_aligner.u_readout.read_pointer_q) ==
+              2'(queue_fill));
+      assert (!u_aligner.u_builder.next_valid_q || u_aligner.u_builder.cur_valid_q);
+      assert (!(is_current[0] && is_next[0]) && !(is_current[1] && is_next[1]));
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (!ctx_open_q[ctx] || ctx_open_pulse_q[ctx]) begin
+          assert (!is_current[ctx] && !is_next[ctx]);
+          assert (end_count[ctx] == '0 && item_count[ctx] == '0 && !write_pending[ctx]);
+        end else begin
+          assert (ctx_tx_count_q[ctx] != '0);
+          assert (u_aligner.u_builder.ctx_chirps_q[ctx] == ctx_chirps[ctx]);
+          assert (u_aligner.u_builder.ctx_last_q[ctx] == ChirpWidth'(ctx_chirps[ctx] - 1'b1));
+          assert (u_aligner.u_builder.ctx_buffer_q[ctx] == ctx_buffer_q[ctx]);
+          assert ((&ctx_eof_q[ctx]) == ended_q[ctx] && (|ctx_eof_q[ctx]) == ended_q[ctx]);
+          if (is_current[ctx]) begin
+            assert (recorded[ctx] == (ChirpWidth + 1)'(u_aligner.u_builder.close_chirp_q));
+            assert ((ChirpWidth + 1)'(u_aligner.u_builder.close_chirp_q) < ctx_chirps[ctx]);
+            assert (end_count[ctx] == '0 && !ended_q[ctx]);
+            if (write_pending[ctx]) begin
+              assert ((ChirpWidth + 1)'(map_write_chirp) == next_write_q[ctx]);
+            end
+          end else if (is_next[ctx]) begin
+            assert (recorded[ctx] == '0 && end_count[ctx] == '0 && item_count[ctx] == '0);
+            assert (!ended_q[ctx]);
+          end else begin
+            assert (recorded[ctx] == ctx_chirps[ctx]);
+            assert (end_count[ctx] == (ended_q[ctx] ? 3'd0 : 3'd1));
+            if (ended_q[ctx]) begin
+              assert (item_count[ctx] == '0);
+            end
+            if (write_pending[ctx]) begin
+              assert ((ChirpWidth + 1)'(map_write_chirp) == next_write_q[ctx]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Keep the frames in sequence from the walk through the queue to the builder
+  // A frame's entries are contiguous, and only its end-of-frame entry may be followed by another
+  // frame.
+  logic                    chain_valid;
+  logic                    chain_eof;
+  logic [ContextWidth-1:0] chain_ctx;
+
+  always_comb begin
+    chain_valid = u_aligner.u_readout.walk_valid_q && !u_aligner.u_readout.frame_end_q;
+    chain_eof   = 1'b0;
+    chain_ctx   = u_aligner.u_readout.walk_ctx_q;
+    for (int index = 0; index < 4; index++) begin
+      walk_entry = u_aligner.u_readout.queue_q[2'(u_aligner.u_readout.read_pointer_q+2'(index))];
+      if (3'(index) < queue_fill) begin
+        if (rst_n && chain_valid && !chain_eof) begin
+          assert (walk_entry.ctx == chain_ctx);
+        end
+        chain_valid = 1'b1;
+        chain_eof   = walk_entry.end_of_frame;
+        chain_ctx   = walk_entry.ctx;
+      end
+    end
+    if (rst_n && chain_valid && !chain_eof) begin
+      assert (u_aligner.u_builder.cur_valid_q && u_aligner.u_builder.cur_ctx_q == chain_ctx);
+    end
+  end
+
+  // Reach a record of every chirp of a frame and its end
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (map_write_valid && ChirpWidth'(map_write_chirp) == ChirpWidth'(1));
+      cover (ctx_end);
+    end
+  end
+`endif
+
 `ifdef HR_FORMAL_RECEIVED
   // Record the watched fragment as received only when it was delivered whole and good
   // That each chirp is recorded exactly once is the order task's property.
@@ -551,7 +671,24 @@ module hr_aligner_formal
   end
 `endif
 
+`ifdef HR_FORMAL_RECEIVED
+  // Reach the watched fragment recorded received
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (watch_write && map_write_bits[watch_mmic_q]);
+    end
+  end
+`endif
+
 `ifdef HR_FORMAL_RING
+  // Reach watched ring writes and the watched fragment recorded received
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (u_aligner.port_bank_write[watch_mmic_q] && u_aligner.port_bank_data[watch_mmic_q][0]);
+      cover (watch_write && map_write_bits[watch_mmic_q]);
+    end
+  end
+
   // Write the watched samples only into the watched chirp's slot, before that chirp is recorded
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -569,6 +706,17 @@ module hr_aligner_formal
 `endif
 
 `ifdef HR_FORMAL_LANE
+  // Reach a watched sample on its lane and the lane passing the watched chirp
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        cover (item_fire[lane] && item_watched[lane] && item_bit[lane]);
+        cover (item_fire[lane] && item_past_watch[lane] && watch_received_q &&
+               lane == int'(watch_mmic_q) / MmicPerLane);
+      end
+    end
+  end
+
   // Read the watched samples out exactly where they belong, and only once it was recorded received
   always_ff @(posedge clk) begin
     if (rst_n) begin
