@@ -901,11 +901,17 @@ module hr_aligner_formal
                   u_aligner.g_mmic[mmic].u_port.mean_slot_q);
           assert (u_aligner.g_mmic[mmic].u_port.port_builder_end_good_q == pipe_good_q[mmic]);
         end
+        if (watch_in_frag_q && watch_mmic_q == MmicWidth'(mmic)) begin
+          assert (watch_valid_q && in_frag_q[mmic] && frag_ctx_q[mmic] == watch_ctx_q &&
+                  frag_chirp_q[mmic] == watch_chirp_q);
+          assert (!watch_delivered_q);
+          if (!watch_live_q) begin
+            assert (mode != 2'd2 && !u_aligner.g_mmic[mmic].u_port.port_builder_request_q);
+            assert (!u_aligner.u_builder.pend_q[mmic] || pend_distance < 0);
+          end
+        end
         if (watch_live_q && watch_mmic_q == MmicWidth'(mmic)) begin
-          if (watch_in_frag_q) begin
-            assert (in_frag_q[mmic] && frag_ctx_q[mmic] == watch_ctx_q &&
-                    frag_chirp_q[mmic] == watch_chirp_q);
-          end else if (in_frag_q[mmic] && frag_ctx_q[mmic] == watch_ctx_q) begin
+          if (!watch_in_frag_q && in_frag_q[mmic] && frag_ctx_q[mmic] == watch_ctx_q) begin
             assert (frag_chirp_q[mmic] != watch_chirp_q);
           end
           if (pipe_live && pipe_ctx_q[mmic] == watch_ctx_q && pipe_chirp_q[mmic] == watch_chirp_q) begin
@@ -964,6 +970,91 @@ module hr_aligner_formal
     end
   end
 
+  // Ring slot numbering of the builder against the sequence of the contexts
+  always_ff @(posedge clk) begin
+    if (rst_n && ctx_open_pulse_q == '0) begin
+      if (!u_aligner.u_builder.cur_valid_q) begin
+        assert (next_base_q == close_slot);
+      end else begin
+        assert (close_slot == chirp_slot(
+            ctx_base_q[u_aligner.u_builder.cur_ctx_q], u_aligner.u_builder.close_chirp_q
+        ));
+        if (u_aligner.u_builder.next_valid_q) begin
+          assert (ctx_base_q[u_aligner.u_builder.next_ctx_q] == chirp_slot(
+              ctx_base_q[u_aligner.u_builder.cur_ctx_q],
+              ChirpWidth'(ctx_chirps[u_aligner.u_builder.cur_ctx_q])
+          ));
+          assert (next_base_q == chirp_slot(
+              ctx_base_q[u_aligner.u_builder.next_ctx_q],
+              ChirpWidth'(ctx_chirps[u_aligner.u_builder.next_ctx_q])
+          ));
+        end else begin
+          assert (next_base_q == chirp_slot(
+              ctx_base_q[u_aligner.u_builder.cur_ctx_q],
+              ChirpWidth'(ctx_chirps[u_aligner.u_builder.cur_ctx_q])
+          ));
+        end
+      end
+    end
+  end
+
+  // Watched bits in each port's word buffers
+  logic [NUM_MMIC-1:0]                   hold_watched_q;
+  logic [NUM_MMIC-1:0][ContextWidth-1:0] hold_ctx_q;
+  logic [NUM_MMIC-1:0][  ChirpWidth-1:0] hold_chirp_q;
+
+  for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_ring_check
+    logic      frag_watched;
+    logic      move;
+    distance_t hold_distance;
+
+    assign frag_watched = watch_in_frag_q && watch_mmic_q == MmicWidth'(mmic);
+    assign move = u_aligner.g_mmic[mmic].u_port.move_now;
+    assign hold_distance = chirp_distance(hold_ctx_q[mmic], hold_chirp_q[mmic]);
+
+    always_ff @(posedge clk) begin
+      if (move) begin
+        hold_watched_q[mmic] <= frag_watched;
+        hold_ctx_q[mmic]     <= frag_ctx_q[mmic];
+        hold_chirp_q[mmic]   <= frag_chirp_q[mmic];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        if (u_aligner.g_mmic[mmic].u_port.collect_full_q) begin
+          assert (in_frag_q[mmic] && payload_q[mmic] == CountWidth'(Samples));
+        end
+        if (in_frag_q[mmic] && (g_port_check[mmic].deciding || g_port_check[mmic].mode == 2'd2)) begin
+          for (int rx = 0; rx < RxPerMmic; rx++) begin
+            for (int position = 0; position < WordSamples; position++) begin
+              if (CountWidth'(position) < payload_q[mmic]) begin
+                assert (u_aligner.g_mmic[mmic].u_port.collect_q[rx][position*32] == frag_watched);
+              end
+            end
+          end
+        end
+        if (u_aligner.g_mmic[mmic].u_port.hold_count_q != '0) begin
+          assert (u_aligner.g_mmic[mmic].u_port.hold_count_q <= 3'(RxPerMmic));
+          assert (3'(u_aligner.g_mmic[mmic].u_port.hold_rx_q) +
+                  u_aligner.g_mmic[mmic].u_port.hold_count_q == 3'(RxPerMmic));
+          assert (hold_distance >= 0 && hold_distance < distance_t'(open_count));
+          assert ((ChirpWidth + 1)'(hold_chirp_q[mmic]) < ctx_chirps[hold_ctx_q[mmic]]);
+          assert (u_aligner.g_mmic[mmic].u_port.hold_slot_q == slot_ahead(
+              close_slot, SlotWidth'(hold_distance)
+          ));
+          for (int rx = 0; rx < RxPerMmic; rx++) begin
+            assert (u_aligner.g_mmic[mmic].u_port.hold_q[rx][0] == hold_watched_q[mmic]);
+          end
+          if (hold_watched_q[mmic]) begin
+            assert (watch_live_q && watch_mmic_q == MmicWidth'(mmic) &&
+                    hold_ctx_q[mmic] == watch_ctx_q && hold_chirp_q[mmic] == watch_chirp_q);
+          end
+        end
+      end
+    end
+  end
+
   // Write the watched samples only into the watched chirp's slot, before that chirp is recorded
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -981,11 +1072,14 @@ module hr_aligner_formal
 `endif
 
 `ifdef HR_FORMAL_LANE
-  // Open one frame only
-  // A watched sample needs about 25 cycles to reach its lane, so the bound has no room for a
-  // second frame, and leaving it out saves the solver from the second context.
+  // Open one frame of two chirps and send fragments on MMIC 0 only
+  // A watched sample needs 25 cycles to reach its lane, and the full stimulus took more than
+  // 12 minutes to check 24 cycles. The ports and lanes are copies of each other, so MMIC 1 and
+  // lane 1 are left to the other tasks and to simulation.
   always_comb begin
     assume (!frame_start || !newest_valid_q);
+    assume (open_tx_count == 2'd1);
+    assume (!frag_valid[1]);
   end
 
   // Reach a watched sample on its lane
