@@ -282,7 +282,9 @@ mutants:
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_FILES := $(wildcard dv/formal/*.sby)
-FORMAL_TIMEOUT ?= 600
+# Give every proof three times the run time of the slowest, the deadline bound, on a loaded 8-core
+# machine (see Formal proofs in the test plan).
+FORMAL_TIMEOUT ?= 1200
 SBY ?= sby
 
 .PHONY: formal

@@ -539,13 +539,16 @@ end-of-frame marker has left both lanes. The fragment streams are those the
 ingress checkers deliver: a header, at most ``N`` payload beats and a
 trailer, a good trailer only after exactly ``N`` beats, beats held until
 taken, and a header offered only for an open context, below its trigger count
-and above the last chirp of the same port and context. Skew between the MMICs
-and lane back-pressure are free. One accepted header is picked at will, and
-its payload carries 1 in bit 0 of every sample while every other payload
-carries 0, so the origin of any sample in the ring or on a lane is known
-from one bit. No abort is applied. The deadline compare is narrowed to 8 bits
-(``DEADLINE_WIDTH``), which is exact while stamps differ by less than 128
-cycles, as they do within every bound below.
+and above the last chirp of the same port and context. A header that waits at
+a port keeps to these rules until it is taken, so the harness never closes a
+context under a waiting header (see Known issues in the README). Skew between
+the MMICs and lane back-pressure are free. One accepted header is picked at
+will, and its payload carries 1 in bit 0 of every sample while every other
+payload carries 0, so the origin of any sample in the ring or on a lane is
+known from one bit. No abort is applied. The deadline compare is narrowed to
+8 bits (``DEADLINE_WIDTH``), which is exact while stamps differ by less than
+128 cycles, as they do within the ``deadline`` bound. The other tasks cut the
+compare.
 
 The tasks cut what their properties do not depend on, each cut being a free
 value and therefore covering more behaviour than the block has:
@@ -555,7 +558,10 @@ value and therefore covering more behaviour than the block has:
   deadline is covered, and the lanes' side of the readout and the ring read
   data. A context then closes on the readout's frame end. ``order`` also
   leaves the ports' requests and end reports free.
-* ``lane`` cuts only the deadline compare.
+* ``lane`` cuts only the deadline compare. To reach a watched sample on a
+  lane within its bound, it runs one frame of two chirps and sends fragments
+  on MMIC 0 only, so it checks lane 0. Lane 1 and the port of MMIC 1 are
+  copies of the same modules with another index.
 * ``deadline`` stamps each beat with the harness cycle count at its first
   offer, as the ingress does, and passes the oldest stamp held (the beat on
   offer, or the current cycle). It cuts the lanes' side of the readout. One
@@ -565,6 +571,62 @@ value and therefore covering more behaviour than the block has:
   by a chirp three places later (both outside the rule) can occur. The chirp
   timeout is free from 1 to 15 cycles. Every longer timeout puts the
   deadline past the bound, as 15 does, so 15 stands for them.
+
+The ``order``, ``received`` and ``ring`` tasks are proved by k-induction
+(``mode prove``, ``smtbmc yices``, depth 4). A property of this block holds
+for many cycles in states that can never be reached, so the harness also
+asserts invariants that tie the block's state to its own shadow state and
+make the three properties 4-inductive. They are checked like every other
+assertion, in the base case and the induction step. ``HR_FORMAL_FRAMES``
+keeps every open context in exactly one phase (the builder's current frame,
+its next frame, recorded whole with its end-of-frame marker still in the
+readout, or ended), keeps the frames in order from the readout's walk
+through its queue to the builder, and counts the records of each frame.
+``HR_FORMAL_SLOTS`` keeps the open slots in a window of at most three chirps
+behind the close pointer, places every busy slot in exactly one of the
+window, the readout queue, the lanes or a pending release, follows each
+port's fragment from its header through the decision, the ring writes and
+the chirp means to its end report, and ties the watched fragment to the
+slot bits that record it. The ``ring`` task adds the slot numbering of each
+context and the watched bits in each port's word buffers. The invariants
+read these internal signals, which must be checked again after a change to
+the aligner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Signals
+   * - ``hr_aligner_builder``
+     - ``cur_valid_q``, ``cur_ctx_q``, ``next_valid_q``, ``next_ctx_q``,
+       ``close_chirp_q``, ``close_slot_q``, ``open_count_q``,
+       ``ctx_chirps_q``, ``ctx_last_q``, ``ctx_buffer_q``,
+       ``builder_readout_params_q``, ``slot_open_q``, ``slot_busy_q``,
+       ``slot_ctx_q``, ``seen_q``, ``ended_q``, ``good_q``, ``pend_q``,
+       ``pend_ctx_q``, ``dist_q``, and for the cuts ``close_drained`` and
+       ``close_in_time``
+   * - ``hr_aligner_readout``
+     - ``queue_q``, ``read_pointer_q``, ``write_pointer_q``, ``fill_q``,
+       ``walk_valid_q``, ``walk_ctx_q``, ``frame_end_q``, ``end_job_q``,
+       ``held_q``, ``held_slot_q``, ``busy_q``, ``readout_builder_free_q``,
+       ``readout_builder_free_slot_q``
+   * - ``hr_aligner_port``
+     - ``mode_q``, ``beat_count_q``, ``excess_q``, ``frag_slot_q``,
+       ``frag_log2_samples_q``, ``port_builder_request_q``,
+       ``port_builder_ctx_q``, ``port_builder_chirp_q``, ``trailer_end``,
+       ``mean_busy_q``, ``mean_last_q``, ``mean_slot_q``, ``mean_good_q``,
+       ``port_builder_end_q``, ``port_builder_end_slot_q``,
+       ``port_builder_end_good_q``, and in the ``ring`` task ``move_now``,
+       ``collect_full_q``, ``collect_q``, ``hold_q``, ``hold_count_q``,
+       ``hold_rx_q``, ``hold_slot_q``
+   * - ``hr_aligner``
+     - ``port_bank_write``, ``port_bank_address``, ``port_bank_data``,
+       and for the cuts ``port_builder_*``, ``lane_readout_ready`` and
+       ``bank_lane_data``
+
+The ``deadline`` task also reads ``close_fire``, ``force_close``,
+``frame_expired_q``, ``close_opened``, ``ended_q`` and ``close_slot_q`` of
+the builder to tell the close cause.
 
 The sequencer harness (``dv/formal/hr_frame_seq_formal.sv``) leaves every input
 of ``hr_frame_seq`` free, including the descriptor words, the tag readable
@@ -592,34 +654,34 @@ input of the sequencer free.
        lost record)
      - ``hr_aligner`` (task ``order``)
      - 2 MMICs, N = 2, frames of 2, 4 or 6 chirps
-     - BMC, ``smtbmc yices``
-     - 16 cycles
-     - Pass (17 s)
+     - k-induction, ``smtbmc bitwuzla``
+     - Unbounded (induction depth 4)
+     - Proved by induction (30 s)
    * - The watched fragment is recorded at most once, and as received only
        if it was delivered whole and good
      - ``hr_aligner`` (task ``received``)
      - as above
-     - BMC, ``smtbmc yices``
-     - 17 cycles
-     - Pass (20 s)
+     - k-induction, ``smtbmc bitwuzla``
+     - Unbounded (induction depth 4)
+     - Proved by induction (87 s)
    * - Watched samples are written only into the ring slot of their own
        chirp (sequence number modulo 3), only from their own MMIC and never
        after that chirp is recorded, so a late fragment never reaches a
        later chirp's slot
      - ``hr_aligner`` (task ``ring``)
      - 2 MMICs, N = 8, frames of 2, 4 or 6 chirps
-     - BMC, ``smtbmc yices``
-     - 17 cycles
-     - Pass (34 s)
+     - k-induction, ``smtbmc bitwuzla``
+     - Unbounded (induction depth 4)
+     - Proved by induction (105 s)
    * - A lane sample carries the watched bit exactly when it belongs to the
        watched (frame, chirp, MMIC), appears only after that fragment was
        recorded received, and the lane passes the chirp only after all
        32 watched samples (4 RX of 8) have left it
      - ``hr_aligner`` (task ``lane``)
-     - as ``ring``
+     - 2 MMICs with fragments on MMIC 0 only, N = 8, one frame of 2 chirps
      - BMC, ``smtbmc yices``
-     - 17 cycles
-     - Pass (51 s), vacuous: no sample reaches a lane
+     - 30 cycles
+     - Pass (326 s). The first watched sample leaves lane 0 at cycle 25
    * - When the checked chirp closes because its fragments ended or by its
        deadline, the checked fragment is recorded received exactly when it
        was delivered whole and good and its trailer stamp is before
@@ -629,17 +691,46 @@ input of the sequencer free.
      - 2 MMICs, N = 2, one frame of 2 chirps, chirp timeout 1 to 15,
        stamps from the cycle count
      - BMC, ``smtbmc yices``
-     - 17 cycles
-     - Pass (103 s)
+     - 18 cycles
+     - Pass (219 s)
+   * - Reachability of the record of a second chirp (cycle 7), a frame end
+       (cycle 10) and a watched fragment recorded received (cycle 8), with
+       the ports' requests and end reports free
+     - ``hr_aligner`` (task ``order_cover``)
+     - as ``order``
+     - Cover, ``smtbmc yices``
+     - up to 16 cycles
+     - All reached (29 s)
+   * - Reachability of a frame end (cycle 10) and a watched fragment recorded
+       received (cycle 16)
+     - ``hr_aligner`` (task ``received_cover``)
+     - as ``received``
+     - Cover, ``smtbmc yices``
+     - up to 17 cycles
+     - All reached (26 s)
+   * - Reachability of a frame end (cycle 10), a watched ring write (cycle
+       14) and a watched fragment recorded received (cycle 21)
+     - ``hr_aligner`` (task ``ring_cover``)
+     - as ``ring``
+     - Cover, ``smtbmc yices``
+     - up to 24 cycles
+     - All reached (85 s)
+   * - Reachability of a frame end (cycle 10), a watched fragment recorded
+       received (cycle 21) and a watched sample on lane 0 (cycle 25)
+     - ``hr_aligner`` (task ``lane_cover``)
+     - as ``lane``
+     - Cover, ``smtbmc yices``
+     - up to 28 cycles
+     - All reached (81 s)
    * - Reachability of a frame end (cycle 13), a delivered checked fragment
        recorded missing (cycle 10), a received watched fragment (cycle 16),
        and a chirp closed by its deadline with the checked fragment
        received (cycle 17)
-     - ``hr_aligner`` (task ``cover``)
+     - ``hr_aligner`` (task ``deadline_cover``)
      - as ``deadline``
      - Cover, ``smtbmc yices``
      - up to 18 cycles
-     - All reached (68 s)
+     - All reached (42 s)
    * - Each cube buffer has exactly one owner, the one its events name;
        ingest and post never hold the same buffer; a buffer is taken only at
        an accepted ``frame_start``, passes to post only with its tag closed
@@ -650,53 +741,64 @@ input of the sequencer free.
      - Full build
      - IC3, ``abc pdr``
      - Unbounded
-     - Proved by induction
+     - Proved by induction (39 s)
    * - An abort never runs on for more than 3 consecutive cycles in which
        the memory port and the units are idle (``a_abort_bound``)
      - ``hr_frame_seq`` (task ``prove``)
      - Full build
      - IC3, ``abc pdr``
      - Unbounded
-     - Proved by induction
+     - Proved by induction (same run as above)
    * - The abort bound and the ownership properties of
        ``hr_frame_seq_owner_chk``
      - ``hr_frame_seq`` (``dv/formal/abort_bound.sby``)
      - Full build
      - IC3, ``abc pdr``
      - Unbounded
-     - Proved by induction
+     - Proved by induction (32 s)
    * - Reachability of a frame done, a clean abort with both buffers
        free, and one buffer in post with the other in ingest
      - ``hr_frame_seq`` (task ``cover``)
      - Full build
      - Cover, ``smtbmc boolector``
      - up to 24 cycles
-     - All reached
+     - All reached (66 s)
 
-The aligner proofs are bounded, and the bounds leave much out. The
-requirements ask for unbounded proofs of no loss and no duplication. The run
-times above were measured with ``make formal``'s command for this file while
-the build machine carried other jobs. IC3 (``abc pdr``) was run on the ``order``, ``received``, ``ring`` and ``lane``
-properties, with the same cuts, and stopped without a result after 200 s
-(lane) and 400 s (the other three). K-induction was not tried, because no
-set of strengthening invariants was written. BMC of the whole block slows sharply
-once fragments complete. A ``deadline`` run to 18 cycles took 294 s with
-chirp timeouts up to 31 cycles, and with timeouts up to 15 it took 176 s
-once and did not finish within 600 s on a more heavily loaded machine, so
-the task stops at 17 cycles. With ``N`` = 2 a fragment's trailer is taken at
-cycle 6 at the earliest and its record is written at cycle 16. The
-``received`` bound therefore reaches the records of chirps whose fragments
-all ended. The ``deadline`` bound reaches a good fragment missed by its
-deadline (cycle 10) and a received fragment in a chirp whose fragments all
-ended (cycle 16), but not a received fragment in a chirp closed by its
-deadline, which only the cover reaches (cycle 17). The ``order``
-task leaves the ports' requests and end reports free, so its records need no
-fragment at all. With ``N`` = 8 the ``ring`` bound reaches ring writes but
-no record.
-No sample reaches a lane within the ``lane`` bound, so the lane properties
-hold there only vacuously, and the cover of a watched lane sample is not in
-the cover task. The lane readout is covered in simulation by the unit test
-and by the concurrent assertions of ``rtl/sva/hr_aligner_lane_chk.sv``.
+The run times above were measured with ``make formal`` on the 8-core build
+machine while it carried other jobs (load average 23 to 27 on 8 cores, with
+up to one more proof running beside the one measured), and ``make formal``
+gives every proof 1,200 s (``FORMAL_TIMEOUT``). The
+requirements ask for unbounded proofs of aligner no loss and no duplication.
+The record order, the received rule and the ring slot rule are unbounded,
+while the lane readout and the chirp deadline remain bounded:
+
+* The ``lane`` properties hold to 30 cycles, and the first watched sample
+  leaves lane 0 at cycle 25, so only the first five samples of a received
+  fragment and no whole chirp pass a lane within the bound. With both MMICs
+  sending, BMC took more than 12 minutes to check 24 cycles, so the task
+  sends fragments on MMIC 0 only. No induction invariants were written for
+  the ring contents, the lane jobs and the lane word queues. The lane
+  readout is also covered in simulation by the unit test and by the
+  concurrent assertions of ``rtl/sva/hr_aligner_lane_chk.sv``.
+* The ``deadline`` property holds to 18 cycles. The first chirp closed by
+  its deadline with the checked fragment received is reached at cycle 17,
+  the last cycle of the bound, so the bound holds only the earliest such
+  close. A run to 21 cycles had checked 18 of them after 448 s, with the
+  ``lane`` task running beside it, and was stopped. Its induction would also
+  need invariants for the builder's
+  deadlines and trailer stamps against the harness's first stamps, which
+  were not written, and stamps of the full 32 bits, because the 8-bit
+  compare is exact only while stamps differ by less than 128 cycles, which
+  an unbounded run with stalled lanes does not keep.
+
+With ``N`` = 2 a fragment's trailer is taken at cycle 6 at the earliest and
+its record is written at cycle 16. The induction did not close at depth 3 for
+``ring`` nor at depth 2 for ``received``, and ``smtbmc yices`` took
+about four times as long as ``smtbmc bitwuzla`` on both, while the ``lane``
+BMC ran slower with bitwuzla and its cover slower with boolector. IC3 (``abc pdr``) stopped without a result
+after 200 s to 400 s on the earlier harness without the invariants and was
+not tried again.
+
 Frames of 2, 4 and 6 chirps are shorter than the descriptor allows (``D``
 of at least 16). The event builder uses the chirp count only to find the
 frame's last chirp and the place of the next frame's chirps in the sequence,

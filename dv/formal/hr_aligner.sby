@@ -1,11 +1,14 @@
 [tasks]
-order order_run
+order order_run induction
 order_cover order_run
-received received_run
-ring ring_run
+received received_run induction
+received_cover received_run
+ring ring_run induction
+ring_cover ring_run
 lane lane_run
+lane_cover lane_run
 deadline deadline_run
-cover
+deadline_cover deadline_run
 
 [options]
 order: mode prove
@@ -14,17 +17,24 @@ order_cover: mode cover
 order_cover: depth 16
 received: mode prove
 received: depth 4
+received_cover: mode cover
+received_cover: depth 17
 ring: mode prove
 ring: depth 4
+ring_cover: mode cover
+ring_cover: depth 24
 lane: mode bmc
-lane: depth 17
+lane: depth 30
+lane_cover: mode cover
+lane_cover: depth 28
 deadline: mode bmc
-deadline: depth 17
-cover: mode cover
-cover: depth 18
+deadline: depth 18
+deadline_cover: mode cover
+deadline_cover: depth 18
 
 [engines]
-smtbmc yices
+induction: smtbmc bitwuzla
+~induction: smtbmc yices
 
 [script]
 order_run: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_ORDER -D HR_FORMAL_FRAMES -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
@@ -32,7 +42,6 @@ received_run: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_RECEIVED -D HR_FORMAL_F
 ring_run: read_slang -D HR_FORMAL_RING -D HR_FORMAL_FRAMES -D HR_FORMAL_SLOTS -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
 lane_run: read_slang -D HR_FORMAL_LANE hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
 deadline_run: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_DEADLINE -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
-cover: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_DEADLINE hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
 prep -flatten -top hr_aligner_formal
 order_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.port_builder_request w:u_aligner.port_builder_ctx w:u_aligner.port_builder_chirp w:u_aligner.port_builder_end w:u_aligner.port_builder_end_slot w:u_aligner.port_builder_end_good w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
 received_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data

@@ -660,11 +660,10 @@ module hr_aligner_formal
 `endif
 
 `ifdef HR_FORMAL_ORDER
-  // Reach a record of every chirp of a frame and its end
+  // Reach the record of a second chirp
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (map_write_valid && ChirpWidth'(map_write_chirp) == ChirpWidth'(1));
-      cover (ctx_end);
     end
   end
 `endif
@@ -952,21 +951,11 @@ module hr_aligner_formal
   end
 `endif
 
-`ifdef HR_FORMAL_RECEIVED
-  // Reach the watched fragment recorded received
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      cover (watch_write && map_write_bits[watch_mmic_q]);
-    end
-  end
-`endif
-
 `ifdef HR_FORMAL_RING
-  // Reach watched ring writes and the watched fragment recorded received
+  // Reach a watched ring write
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (u_aligner.port_bank_write[watch_mmic_q] && u_aligner.port_bank_data[watch_mmic_q][0]);
-      cover (watch_write && map_write_bits[watch_mmic_q]);
     end
   end
 
@@ -1082,12 +1071,10 @@ module hr_aligner_formal
     assume (!frag_valid[1]);
   end
 
-  // Reach a watched sample on its lane
+  // Reach a watched sample on lane 0
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        cover (item_fire[lane] && item_watched[lane] && item_bit[lane]);
-      end
+      cover (item_fire[0] && item_watched[0] && item_bit[0]);
     end
   end
 
