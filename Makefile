@@ -282,8 +282,8 @@ mutants:
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_FILES := $(wildcard dv/formal/*.sby)
-# Give every proof three times the run time of the slowest, the deadline bound, on a loaded 8-core
-# machine (see Formal proofs in the test plan).
+# Allow every proof at least three times the run time of the slowest, the aligner's deadline bound,
+# on a loaded 8-core machine (see Formal proofs in the test plan).
 FORMAL_TIMEOUT ?= 1200
 SBY ?= sby
 

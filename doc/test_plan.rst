@@ -539,10 +539,8 @@ end-of-frame marker has left both lanes. The fragment streams are those the
 ingress checkers deliver: a header, at most ``N`` payload beats and a
 trailer, a good trailer only after exactly ``N`` beats, beats held until
 taken, and a header offered only for an open context, below its trigger count
-and above the last chirp of the same port and context. A header that waits at
-a port keeps to these rules until it is taken, so the harness never closes a
-context under a waiting header (see Known issues in the README). Skew between
-the MMICs and lane back-pressure are free. One accepted header is picked at
+and above the last chirp of the same port and context. Skew between the
+MMICs and lane back-pressure are free. One accepted header is picked at
 will, and its payload carries 1 in bit 0 of every sample while every other
 payload carries 0, so the origin of any sample in the ring or on a lane is
 known from one bit. No abort is applied. The deadline compare is narrowed to
@@ -587,7 +585,10 @@ behind the close pointer, places every busy slot in exactly one of the
 window, the readout queue, the lanes or a pending release, follows each
 port's fragment from its header through the decision, the ring writes and
 the chirp means to its end report, and ties the watched fragment to the
-slot bits that record it. The ``ring`` task adds the slot numbering of each
+slot bits that record it. One of these invariants shows that a header never
+waits at a port, because the trailer before it waits for the decision on its
+own header, so a context can never close and reopen under a waiting
+header. The ``ring`` task adds the slot numbering of each
 context and the watched bits in each port's word buffers. The invariants
 read these internal signals, which must be checked again after a change to
 the aligner:
@@ -616,8 +617,8 @@ the aligner:
        ``port_builder_ctx_q``, ``port_builder_chirp_q``, ``trailer_end``,
        ``mean_busy_q``, ``mean_last_q``, ``mean_slot_q``, ``mean_good_q``,
        ``port_builder_end_q``, ``port_builder_end_slot_q``,
-       ``port_builder_end_good_q``, and in the ``ring`` task ``move_now``,
-       ``collect_full_q``, ``collect_q``, ``hold_q``, ``hold_count_q``,
+       ``port_builder_end_good_q``, ``collect_full_q``, and in the ``ring``
+       task ``move_now``, ``collect_q``, ``hold_q``, ``hold_count_q``,
        ``hold_rx_q``, ``hold_slot_q``
    * - ``hr_aligner``
      - ``port_bank_write``, ``port_bank_address``, ``port_bank_data``,
@@ -656,14 +657,14 @@ input of the sequencer free.
      - 2 MMICs, N = 2, frames of 2, 4 or 6 chirps
      - k-induction, ``smtbmc bitwuzla``
      - Unbounded (induction depth 4)
-     - Proved by induction (30 s)
+     - Proved by induction (21 s)
    * - The watched fragment is recorded at most once, and as received only
        if it was delivered whole and good
      - ``hr_aligner`` (task ``received``)
      - as above
      - k-induction, ``smtbmc bitwuzla``
      - Unbounded (induction depth 4)
-     - Proved by induction (87 s)
+     - Proved by induction (42 s)
    * - Watched samples are written only into the ring slot of their own
        chirp (sequence number modulo 3), only from their own MMIC and never
        after that chirp is recorded, so a late fragment never reaches a
@@ -672,7 +673,7 @@ input of the sequencer free.
      - 2 MMICs, N = 8, frames of 2, 4 or 6 chirps
      - k-induction, ``smtbmc bitwuzla``
      - Unbounded (induction depth 4)
-     - Proved by induction (105 s)
+     - Proved by induction (67 s)
    * - A lane sample carries the watched bit exactly when it belongs to the
        watched (frame, chirp, MMIC), appears only after that fragment was
        recorded received, and the lane passes the chirp only after all
@@ -681,7 +682,7 @@ input of the sequencer free.
      - 2 MMICs with fragments on MMIC 0 only, N = 8, one frame of 2 chirps
      - BMC, ``smtbmc yices``
      - 30 cycles
-     - Pass (326 s). The first watched sample leaves lane 0 at cycle 25
+     - Pass (158 s). The first watched sample leaves lane 0 at cycle 25
    * - When the checked chirp closes because its fragments ended or by its
        deadline, the checked fragment is recorded received exactly when it
        was delivered whole and good and its trailer stamp is before
@@ -692,7 +693,7 @@ input of the sequencer free.
        stamps from the cycle count
      - BMC, ``smtbmc yices``
      - 18 cycles
-     - Pass (219 s)
+     - Pass (243 s)
    * - Reachability of the record of a second chirp (cycle 7), a frame end
        (cycle 10) and a watched fragment recorded received (cycle 8), with
        the ports' requests and end reports free
@@ -700,28 +701,28 @@ input of the sequencer free.
      - as ``order``
      - Cover, ``smtbmc yices``
      - up to 16 cycles
-     - All reached (29 s)
+     - All reached (22 s)
    * - Reachability of a frame end (cycle 10) and a watched fragment recorded
        received (cycle 16)
      - ``hr_aligner`` (task ``received_cover``)
      - as ``received``
      - Cover, ``smtbmc yices``
      - up to 17 cycles
-     - All reached (26 s)
+     - All reached (27 s)
    * - Reachability of a frame end (cycle 10), a watched ring write (cycle
        14) and a watched fragment recorded received (cycle 21)
      - ``hr_aligner`` (task ``ring_cover``)
      - as ``ring``
      - Cover, ``smtbmc yices``
      - up to 24 cycles
-     - All reached (85 s)
+     - All reached (43 s)
    * - Reachability of a frame end (cycle 10), a watched fragment recorded
        received (cycle 21) and a watched sample on lane 0 (cycle 25)
      - ``hr_aligner`` (task ``lane_cover``)
      - as ``lane``
      - Cover, ``smtbmc yices``
      - up to 28 cycles
-     - All reached (81 s)
+     - All reached (100 s)
    * - Reachability of a frame end (cycle 13), a delivered checked fragment
        recorded missing (cycle 10), a received watched fragment (cycle 16),
        and a chirp closed by its deadline with the checked fragment
@@ -730,7 +731,7 @@ input of the sequencer free.
      - as ``deadline``
      - Cover, ``smtbmc yices``
      - up to 18 cycles
-     - All reached (42 s)
+     - All reached (50 s)
    * - Each cube buffer has exactly one owner, the one its events name;
        ingest and post never hold the same buffer; a buffer is taken only at
        an accepted ``frame_start``, passes to post only with its tag closed
@@ -765,9 +766,10 @@ input of the sequencer free.
      - All reached (66 s)
 
 The run times above were measured with ``make formal`` on the 8-core build
-machine while it carried other jobs (load average 23 to 27 on 8 cores, with
-up to one more proof running beside the one measured), and ``make formal``
-gives every proof 1,200 s (``FORMAL_TIMEOUT``). The
+machine while it carried other jobs, at a load average of 18 to 22 for the
+aligner tasks and about 25 for the sequencer tasks, which ran beside the
+first aligner tasks of an earlier run. ``make formal`` gives every proof
+1,200 s (``FORMAL_TIMEOUT``). The
 requirements ask for unbounded proofs of aligner no loss and no duplication.
 The record order, the received rule and the ring slot rule are unbounded,
 while the lane readout and the chirp deadline remain bounded:
@@ -793,11 +795,12 @@ while the lane readout and the chirp deadline remain bounded:
 
 With ``N`` = 2 a fragment's trailer is taken at cycle 6 at the earliest and
 its record is written at cycle 16. The induction did not close at depth 3 for
-``ring`` nor at depth 2 for ``received``, and ``smtbmc yices`` took
-about four times as long as ``smtbmc bitwuzla`` on both, while the ``lane``
-BMC ran slower with bitwuzla and its cover slower with boolector. IC3 (``abc pdr``) stopped without a result
-after 200 s to 400 s on the earlier harness without the invariants and was
-not tried again.
+``ring`` nor at depth 2 for ``received``. On an earlier version of the
+invariants, ``smtbmc yices`` took 296 s (``received``) and 409 s (``ring``)
+against 75 s and 112 s for ``smtbmc bitwuzla``, while the ``lane`` BMC ran
+slower with bitwuzla and its cover slower with boolector. IC3 (``abc pdr``)
+stopped without a result after 200 s to 400 s on the earlier harness without
+the invariants and was not tried again.
 
 Frames of 2, 4 and 6 chirps are shorter than the descriptor allows (``D``
 of at least 16). The event builder uses the chirp count only to find the

@@ -317,13 +317,6 @@ module hr_aligner_formal
         end
         if (frag_beat[mmic].kind == BeatHeader && !held_q[mmic]) begin
           assume (ctx_open_q[frag_beat[mmic].ctx] && !ctx_open_pulse_q[frag_beat[mmic].ctx]);
-        end
-
-        // Keep the context open and the chirp rules while a header waits
-        // A header that waited while its context closed and reopened would be taken into the new
-        // frame, so such runs are left out.
-        if (frag_beat[mmic].kind == BeatHeader) begin
-          assume (ctx_open_q[frag_beat[mmic].ctx]);
           assume ((ChirpWidth + 1)'(frag_beat[mmic].chirp) < ctx_trigger_q[frag_beat[mmic].ctx]);
           assume (!has_last_q[mmic][frag_beat[mmic].ctx] ||
                   frag_beat[mmic].chirp > last_chirp_q[mmic][frag_beat[mmic].ctx]);
@@ -840,6 +833,9 @@ module hr_aligner_formal
     always_ff @(posedge clk) begin
       if (rst_n) begin
         assert ((mode == 2'd0) == !in_frag_q[mmic]);
+        assert (!(held_q[mmic] && frag_beat[mmic].kind == BeatHeader));
+        assert (!u_aligner.g_mmic[mmic].u_port.collect_full_q ||
+                (in_frag_q[mmic] && int'(payload_q[mmic]) == WordSamples));
         assert (deciding == (u_aligner.g_mmic[mmic].u_port.port_builder_request_q ||
                              u_aligner.u_builder.pend_q[mmic]));
         assert (!(u_aligner.g_mmic[mmic].u_port.port_builder_request_q &&
