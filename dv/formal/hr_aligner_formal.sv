@@ -538,6 +538,129 @@ module hr_aligner_formal
   end
 `endif
 
+`ifdef HR_FORMAL_FRAMES
+  // Induction invariants of the frame order
+  // They read the builder's close pointer and frame order and the readout's queue, walk and
+  // pending frame end. Every open context is in exactly one phase: the builder's current frame,
+  // its next frame, recorded whole with its frame end still in the readout, or ended.
+  logic          [NumContexts-1:0]               is_current;
+  logic          [NumContexts-1:0]               is_next;
+  logic          [NumContexts-1:0]               write_pending;
+  logic          [NumContexts-1:0][ChirpWidth:0] recorded;
+  logic          [NumContexts-1:0][         2:0] end_count;
+  logic          [NumContexts-1:0][         2:0] item_count;
+  logic          [            2:0]               queue_fill;
+  closed_chirp_t                                 queue_entry;
+  closed_chirp_t                                 walk_entry;
+
+  always_comb begin
+    queue_fill = 3'(u_aligner.u_readout.fill_q);
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      is_current[ctx] = u_aligner.u_builder.cur_valid_q &&
+          u_aligner.u_builder.cur_ctx_q == ContextWidth'(ctx);
+      is_next[ctx] = u_aligner.u_builder.next_valid_q &&
+          u_aligner.u_builder.next_ctx_q == ContextWidth'(ctx);
+      write_pending[ctx] = map_write_valid && chirp_ctx == ContextWidth'(ctx);
+      recorded[ctx] = next_write_q[ctx] + (ChirpWidth + 1)'(write_pending[ctx]);
+      end_count[ctx] = 3'(u_aligner.u_readout.frame_end_q &&
+                          u_aligner.u_readout.end_job_q.ctx == ContextWidth'(ctx)) +
+          3'(ctx_end && ctx_end_ctx == ContextWidth'(ctx));
+      item_count[ctx] = 3'(u_aligner.u_readout.frame_end_q &&
+                           u_aligner.u_readout.end_job_q.ctx == ContextWidth'(ctx)) +
+          3'(u_aligner.u_readout.walk_valid_q && u_aligner.u_readout.walk_ctx_q == ContextWidth'(ctx));
+      for (int index = 0; index < 4; index++) begin
+        queue_entry = u_aligner.u_readout.queue_q[2'(u_aligner.u_readout.read_pointer_q+2'(index))];
+        if (3'(index) < queue_fill && queue_entry.ctx == ContextWidth'(ctx)) begin
+          item_count[ctx] = item_count[ctx] + 1'b1;
+          if (queue_entry.end_of_frame) begin
+            end_count[ctx] = end_count[ctx] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (queue_fill <= 3'd4);
+      assert (2'(u_aligner.u_readout.write_pointer_q - u_aligner.u_readout.read_pointer_q) ==
+              2'(queue_fill));
+      assert (!u_aligner.u_builder.next_valid_q || u_aligner.u_builder.cur_valid_q);
+      assert (!(is_current[0] && is_next[0]) && !(is_current[1] && is_next[1]));
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (!ctx_open_q[ctx] || ctx_open_pulse_q[ctx]) begin
+          assert (!is_current[ctx] && !is_next[ctx]);
+          assert (end_count[ctx] == '0 && item_count[ctx] == '0 && !write_pending[ctx]);
+        end else begin
+          assert (ctx_tx_count_q[ctx] != '0);
+          assert (ctx_trigger_q[ctx] <= ctx_chirps[ctx]);
+          assert (u_aligner.u_builder.ctx_chirps_q[ctx] == ctx_chirps[ctx]);
+          assert (u_aligner.u_builder.ctx_last_q[ctx] == ChirpWidth'(ctx_chirps[ctx] - 1'b1));
+          assert (u_aligner.u_builder.ctx_buffer_q[ctx] == ctx_buffer_q[ctx]);
+          assert ((&ctx_eof_q[ctx]) == ended_q[ctx] && (|ctx_eof_q[ctx]) == ended_q[ctx]);
+          if (is_current[ctx]) begin
+            assert (recorded[ctx] == (ChirpWidth + 1)'(u_aligner.u_builder.close_chirp_q));
+            assert ((ChirpWidth + 1)'(u_aligner.u_builder.close_chirp_q) < ctx_chirps[ctx]);
+            assert (end_count[ctx] == '0 && !ended_q[ctx]);
+            if (write_pending[ctx]) begin
+              assert ((ChirpWidth + 1)'(map_write_chirp) == next_write_q[ctx]);
+            end
+          end else if (is_next[ctx]) begin
+            assert (recorded[ctx] == '0 && end_count[ctx] == '0 && item_count[ctx] == '0);
+            assert (!ended_q[ctx]);
+          end else begin
+            assert (recorded[ctx] == ctx_chirps[ctx]);
+            assert (end_count[ctx] == (ended_q[ctx] ? 3'd0 : 3'd1));
+            if (ended_q[ctx]) begin
+              assert (item_count[ctx] == '0);
+            end
+            if (write_pending[ctx]) begin
+              assert ((ChirpWidth + 1)'(map_write_chirp) == next_write_q[ctx]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Keep the frames in sequence from the walk through the queue to the builder
+  // A frame's entries are contiguous, and only its end-of-frame entry may be followed by another
+  // frame.
+  logic                    chain_valid;
+  logic                    chain_eof;
+  logic [ContextWidth-1:0] chain_ctx;
+
+  always_comb begin
+    chain_valid = u_aligner.u_readout.walk_valid_q && !u_aligner.u_readout.frame_end_q;
+    chain_eof   = 1'b0;
+    chain_ctx   = u_aligner.u_readout.walk_ctx_q;
+    for (int index = 0; index < 4; index++) begin
+      walk_entry = u_aligner.u_readout.queue_q[2'(u_aligner.u_readout.read_pointer_q+2'(index))];
+      if (3'(index) < queue_fill) begin
+        if (rst_n && chain_valid && !chain_eof) begin
+          assert (walk_entry.ctx == chain_ctx);
+        end
+        chain_valid = 1'b1;
+        chain_eof   = walk_entry.end_of_frame;
+        chain_ctx   = walk_entry.ctx;
+      end
+    end
+    if (rst_n && chain_valid && !chain_eof) begin
+      assert (u_aligner.u_builder.cur_valid_q && u_aligner.u_builder.cur_ctx_q == chain_ctx);
+    end
+  end
+
+`endif
+
+`ifdef HR_FORMAL_ORDER
+  // Reach the record of a second chirp
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (map_write_valid && ChirpWidth'(map_write_chirp) == ChirpWidth'(1));
+    end
+  end
+`endif
+
 `ifdef HR_FORMAL_RECEIVED
   // Record the watched fragment as received only when it was delivered whole and good
   // That each chirp is recorded exactly once is the order task's property.
@@ -551,7 +674,372 @@ module hr_aligner_formal
   end
 `endif
 
+`ifdef HR_FORMAL_SLOTS
+  // Fragment of each port, and the last one whose trailer was written
+  logic [NUM_MMIC-1:0][ContextWidth-1:0] frag_ctx_q;
+  logic [NUM_MMIC-1:0][  ChirpWidth-1:0] frag_chirp_q;
+  logic [NUM_MMIC-1:0][ContextWidth-1:0] pipe_ctx_q;
+  logic [NUM_MMIC-1:0][  ChirpWidth-1:0] pipe_chirp_q;
+  logic [NUM_MMIC-1:0]                   pipe_good_q;
+  logic [NUM_MMIC-1:0]                   trailer_end;
+
+  always_ff @(posedge clk) begin
+    for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+      if (beat_fire[mmic] && frag_beat[mmic].kind == BeatHeader) begin
+        frag_ctx_q[mmic]   <= frag_beat[mmic].ctx;
+        frag_chirp_q[mmic] <= frag_beat[mmic].chirp;
+      end
+      if (trailer_end[mmic]) begin
+        pipe_ctx_q[mmic]   <= frag_ctx_q[mmic];
+        pipe_chirp_q[mmic] <= frag_chirp_q[mmic];
+        pipe_good_q[mmic]  <= frag_beat[mmic].good && payload_q[mmic] == CountWidth'(Samples);
+      end
+    end
+  end
+
+  // Distance of a chirp from the builder's oldest unclosed one, negative once closed
+  function automatic distance_t chirp_distance(input logic [ContextWidth-1:0] ctx,
+                                               input logic [ChirpWidth-1:0] chirp);
+    if (is_current[ctx]) begin
+      return distance_t'(chirp) - distance_t'(u_aligner.u_builder.close_chirp_q);
+    end else if (is_next[ctx]) begin
+      return distance_t'(ctx_chirps[u_aligner.u_builder.cur_ctx_q]) -
+          distance_t'(u_aligner.u_builder.close_chirp_q) + distance_t'(chirp);
+    end
+    return '1;
+  endfunction
+
+  // Slot state of the builder against the chirps it holds
+  localparam int unsigned OpenCountWidth = 2;
+
+  logic [   SlotWidth-1:0] close_slot;
+  logic [OpenCountWidth:0] open_count;
+  logic [RingSlots-1:0][SlotWidth-1:0] slot_distance;
+
+  assign close_slot = u_aligner.u_builder.close_slot_q;
+  assign open_count = (OpenCountWidth + 1)'(u_aligner.u_builder.open_count_q);
+
+  logic [RingSlots-1:0][ContextWidth-1:0] slot_ctx;
+  logic [RingSlots-1:0][  ChirpWidth-1:0] slot_chirp;
+
+  always_comb begin
+    for (int slot = 0; slot < RingSlots; slot++) begin
+      slot_chirp[slot] = u_aligner.u_builder.close_chirp_q + ChirpWidth'(slot_distance[slot]);
+      slot_ctx[slot]   = u_aligner.u_builder.cur_ctx_q;
+      if ((ChirpWidth + 1)'(slot_chirp[slot]) >= ctx_chirps[u_aligner.u_builder.cur_ctx_q]) begin
+        slot_chirp[slot] = slot_chirp[slot] - ChirpWidth'(ctx_chirps[u_aligner.u_builder.cur_ctx_q]);
+        slot_ctx[slot] = u_aligner.u_builder.next_ctx_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < RingSlots; slot++) begin
+      slot_distance[slot] = SlotWidth'(slot) >= close_slot ? SlotWidth'(slot) - close_slot :
+          SlotWidth'(slot) + SlotWidth'(RingSlots) - close_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (close_slot < SlotWidth'(RingSlots));
+      assert (open_count <= 3'(RingSlots));
+      assert (open_count == '0 || u_aligner.u_builder.cur_valid_q);
+      assert (!u_aligner.u_builder.cur_valid_q ||
+              ((ChirpWidth + 2)'(u_aligner.u_builder.close_chirp_q) + (ChirpWidth + 2)'(open_count) <=
+              (ChirpWidth + 2)'(ctx_chirps[u_aligner.u_builder.cur_ctx_q]) +
+              (u_aligner.u_builder.next_valid_q ?
+               (ChirpWidth + 2)'(ctx_chirps[u_aligner.u_builder.next_ctx_q]) : '0)));
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        assert (u_aligner.u_builder.slot_open_q[slot] == (3'(slot_distance[slot]) < open_count));
+        if (u_aligner.u_builder.slot_open_q[slot]) begin
+          assert (u_aligner.u_builder.slot_busy_q[slot]);
+          assert (u_aligner.u_builder.slot_ctx_q[slot] ==
+                  ((ChirpWidth + 2)'(u_aligner.u_builder.close_chirp_q) +
+                   (ChirpWidth + 2)'(slot_distance[slot]) <
+                   (ChirpWidth + 2)'(ctx_chirps[u_aligner.u_builder.cur_ctx_q]) ?
+                   u_aligner.u_builder.cur_ctx_q : u_aligner.u_builder.next_ctx_q));
+          for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+            assert (!u_aligner.u_builder.ended_q[slot][mmic] ||
+                    u_aligner.u_builder.seen_q[slot][mmic]);
+            if (u_aligner.u_builder.seen_q[slot][mmic]) begin
+              assert (has_last_q[mmic][slot_ctx[slot]] &&
+                      last_chirp_q[mmic][slot_ctx[slot]] >= slot_chirp[slot]);
+            end
+          end
+        end
+      end
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (ctx_open_q[ctx] && !ctx_open_pulse_q[ctx]) begin
+          assert (u_aligner.u_builder.builder_readout_params_q[ctx].log2_samples ==
+                  Log2LenWidth'(Log2Samples));
+        end
+      end
+    end
+  end
+
+  // Hold every busy slot in exactly one place: open, queued, in the lanes or being released
+  logic          [RingSlots-1:0][2:0] slot_users;
+  closed_chirp_t                      slot_entry;
+
+  always_comb begin
+    for (int slot = 0; slot < RingSlots; slot++) begin
+      slot_users[slot] = 3'(u_aligner.u_builder.slot_open_q[slot]) +
+          3'(u_aligner.u_readout.held_q && u_aligner.u_readout.held_slot_q == SlotWidth'(slot)) +
+          3'(u_aligner.u_readout.readout_builder_free_q &&
+             u_aligner.u_readout.readout_builder_free_slot_q == SlotWidth'(slot));
+      for (int index = 0; index < 4; index++) begin
+        slot_entry = u_aligner.u_readout.queue_q[2'(u_aligner.u_readout.read_pointer_q+2'(index))];
+        if (rst_n && slot == 0 && 3'(index) < queue_fill && slot_entry.opened) begin
+          assert (slot_entry.slot < SlotWidth'(RingSlots));
+        end
+        if (3'(index) < queue_fill && slot_entry.opened && slot_entry.slot == SlotWidth'(slot)) begin
+          slot_users[slot] = slot_users[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        assert (slot_users[slot] <= 3'd1);
+        assert (u_aligner.u_builder.slot_busy_q[slot] == (slot_users[slot] == 3'd1));
+      end
+      assert (!u_aligner.u_readout.held_q || u_aligner.u_readout.held_slot_q < SlotWidth'(RingSlots));
+      assert (!u_aligner.u_readout.held_q || u_aligner.u_readout.busy_q);
+    end
+  end
+
+  // Port state against its stream and the builder
+  for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_port_check
+    logic      [1:0] mode;
+    logic            deciding;
+    distance_t       frag_distance;
+    distance_t       pipe_distance;
+    distance_t       pend_distance;
+    logic            frag_live;
+    logic            pipe_live;
+
+    assign trailer_end[mmic] = u_aligner.g_mmic[mmic].u_port.trailer_end;
+    assign mode = u_aligner.g_mmic[mmic].u_port.mode_q;
+    assign deciding = mode == 2'd1;
+    assign frag_distance = chirp_distance(frag_ctx_q[mmic], frag_chirp_q[mmic]);
+    assign pipe_distance = chirp_distance(pipe_ctx_q[mmic], pipe_chirp_q[mmic]);
+    assign pend_distance = u_aligner.u_builder.dist_q[mmic];
+    assign pipe_live = u_aligner.g_mmic[mmic].u_port.mean_busy_q ||
+        u_aligner.g_mmic[mmic].u_port.mean_last_q || u_aligner.g_mmic[mmic].u_port.port_builder_end_q;
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        assert ((mode == 2'd0) == !in_frag_q[mmic]);
+        assert (!(held_q[mmic] && frag_beat[mmic].kind == BeatHeader));
+        assert (!u_aligner.g_mmic[mmic].u_port.collect_full_q ||
+                (in_frag_q[mmic] && int'(payload_q[mmic]) == WordSamples));
+        assert (deciding == (u_aligner.g_mmic[mmic].u_port.port_builder_request_q ||
+                             u_aligner.u_builder.pend_q[mmic]));
+        assert (!(u_aligner.g_mmic[mmic].u_port.port_builder_request_q &&
+                  u_aligner.u_builder.pend_q[mmic]));
+        if (deciding || mode == 2'd2) begin
+          assert (u_aligner.g_mmic[mmic].u_port.beat_count_q == 5'(payload_q[mmic]));
+          assert (!u_aligner.g_mmic[mmic].u_port.excess_q);
+        end
+        if (u_aligner.g_mmic[mmic].u_port.port_builder_request_q) begin
+          assert (u_aligner.g_mmic[mmic].u_port.port_builder_ctx_q == frag_ctx_q[mmic]);
+          assert (u_aligner.g_mmic[mmic].u_port.port_builder_chirp_q == frag_chirp_q[mmic]);
+        end
+        if (u_aligner.u_builder.pend_q[mmic]) begin
+          assert (u_aligner.u_builder.pend_ctx_q[mmic] == frag_ctx_q[mmic]);
+          assert (pend_distance == frag_distance || (pend_distance < 0 && frag_distance < 0));
+        end
+        if (mode == 2'd2) begin
+          assert (u_aligner.g_mmic[mmic].u_port.frag_log2_samples_q == Log2LenWidth'(Log2Samples));
+          assert (frag_distance >= 0 && frag_distance < distance_t'(open_count));
+          assert (u_aligner.g_mmic[mmic].u_port.frag_slot_q == slot_ahead(
+              close_slot, SlotWidth'(frag_distance)
+          ));
+          assert (u_aligner.u_builder.seen_q[u_aligner.g_mmic[mmic].u_port.frag_slot_q][mmic]);
+          assert (!u_aligner.u_builder.ended_q[u_aligner.g_mmic[mmic].u_port.frag_slot_q][mmic]);
+        end
+        if (pipe_live) begin
+          assert (pipe_distance >= 0 && pipe_distance < distance_t'(open_count));
+          assert (u_aligner.g_mmic[mmic].u_port.mean_slot_q == slot_ahead(
+              close_slot, SlotWidth'(pipe_distance)
+          ));
+          assert (u_aligner.g_mmic[mmic].u_port.mean_good_q == pipe_good_q[mmic]);
+          assert (u_aligner.u_builder.seen_q[u_aligner.g_mmic[mmic].u_port.mean_slot_q][mmic]);
+          assert (!u_aligner.u_builder.ended_q[u_aligner.g_mmic[mmic].u_port.mean_slot_q][mmic]);
+          assert (u_aligner.g_mmic[mmic].u_port.mean_busy_q +
+                  u_aligner.g_mmic[mmic].u_port.mean_last_q +
+                  u_aligner.g_mmic[mmic].u_port.port_builder_end_q == 2'd1);
+        end
+        if (in_frag_q[mmic] && has_last_q[mmic][frag_ctx_q[mmic]]) begin
+          assert (last_chirp_q[mmic][frag_ctx_q[mmic]] == frag_chirp_q[mmic]);
+        end
+        if (deciding || mode == 2'd2) begin
+          assert (has_last_q[mmic][frag_ctx_q[mmic]]);
+        end
+        if ((deciding || mode == 2'd2) &&
+            (is_current[frag_ctx_q[mmic]] || is_next[frag_ctx_q[mmic]])) begin
+          assert ((ChirpWidth + 1)'(frag_chirp_q[mmic]) < ctx_chirps[frag_ctx_q[mmic]]);
+        end
+        if (pipe_live) begin
+          assert ((ChirpWidth + 1)'(pipe_chirp_q[mmic]) < ctx_chirps[pipe_ctx_q[mmic]]);
+          assert (has_last_q[mmic][pipe_ctx_q[mmic]] &&
+                  last_chirp_q[mmic][pipe_ctx_q[mmic]] >= pipe_chirp_q[mmic]);
+          if (in_frag_q[mmic] && frag_ctx_q[mmic] == pipe_ctx_q[mmic]) begin
+            assert (frag_chirp_q[mmic] > pipe_chirp_q[mmic]);
+          end
+        end
+        if (u_aligner.g_mmic[mmic].u_port.port_builder_end_q) begin
+          assert (u_aligner.g_mmic[mmic].u_port.port_builder_end_slot_q ==
+                  u_aligner.g_mmic[mmic].u_port.mean_slot_q);
+          assert (u_aligner.g_mmic[mmic].u_port.port_builder_end_good_q == pipe_good_q[mmic]);
+        end
+        if (watch_in_frag_q && watch_mmic_q == MmicWidth'(mmic)) begin
+          assert (watch_valid_q && in_frag_q[mmic] && frag_ctx_q[mmic] == watch_ctx_q &&
+                  frag_chirp_q[mmic] == watch_chirp_q);
+          assert (!watch_delivered_q);
+          if (!watch_live_q) begin
+            assert (mode != 2'd2 && !u_aligner.g_mmic[mmic].u_port.port_builder_request_q);
+            assert (!u_aligner.u_builder.pend_q[mmic] || pend_distance < 0);
+          end
+        end
+        if (watch_live_q && watch_mmic_q == MmicWidth'(mmic)) begin
+          if (!watch_in_frag_q && in_frag_q[mmic] && frag_ctx_q[mmic] == watch_ctx_q) begin
+            assert (frag_chirp_q[mmic] != watch_chirp_q);
+          end
+          if (pipe_live && pipe_ctx_q[mmic] == watch_ctx_q && pipe_chirp_q[mmic] == watch_chirp_q) begin
+            assert (!watch_in_frag_q && watch_delivered_q == pipe_good_q[mmic]);
+          end
+        end
+      end
+    end
+  end
+
+  // Keep the watched fragment's slot bits and map writes in step with its delivery
+  distance_t                 watch_distance;
+  logic      [SlotWidth-1:0] watch_slot;
+
+  assign watch_distance = chirp_distance(watch_ctx_q, watch_chirp_q);
+  assign watch_slot = slot_ahead(close_slot, SlotWidth'(watch_distance));
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !watch_valid_q) begin
+      assert (!watch_live_q && !watch_in_frag_q && !watch_delivered_q && watch_writes_q == '0);
+    end
+    if (rst_n && watch_live_q) begin
+      assert (!(watch_in_frag_q && watch_delivered_q));
+      assert (has_last_q[watch_mmic_q][watch_ctx_q] &&
+              last_chirp_q[watch_mmic_q][watch_ctx_q] >= watch_chirp_q);
+      if (is_current[watch_ctx_q] || is_next[watch_ctx_q]) begin
+        assert ((ChirpWidth + 1)'(watch_chirp_q) < ctx_chirps[watch_ctx_q]);
+      end
+      if (watch_writes_q != '0) begin
+        assert (watch_writes_q == 2'd1 && next_write_q[watch_ctx_q] > (ChirpWidth + 1)'(watch_chirp_q));
+      end
+      if (watch_distance >= 0 && watch_distance < distance_t'(open_count) &&
+          u_aligner.u_builder.ended_q[watch_slot][watch_mmic_q]) begin
+        assert (!watch_in_frag_q);
+        assert (!u_aligner.u_builder.good_q[watch_slot][watch_mmic_q] || watch_delivered_q);
+      end
+    end
+  end
+`endif
+
 `ifdef HR_FORMAL_RING
+  // Reach a watched ring write
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (u_aligner.port_bank_write[watch_mmic_q] && u_aligner.port_bank_data[watch_mmic_q][0]);
+    end
+  end
+
+  // Ring slot numbering of the builder against the sequence of the contexts
+  always_ff @(posedge clk) begin
+    if (rst_n && ctx_open_pulse_q == '0) begin
+      if (!u_aligner.u_builder.cur_valid_q) begin
+        assert (next_base_q == close_slot);
+      end else begin
+        assert (close_slot == chirp_slot(
+            ctx_base_q[u_aligner.u_builder.cur_ctx_q], u_aligner.u_builder.close_chirp_q
+        ));
+        if (u_aligner.u_builder.next_valid_q) begin
+          assert (ctx_base_q[u_aligner.u_builder.next_ctx_q] == chirp_slot(
+              ctx_base_q[u_aligner.u_builder.cur_ctx_q],
+              ChirpWidth'(ctx_chirps[u_aligner.u_builder.cur_ctx_q])
+          ));
+          assert (next_base_q == chirp_slot(
+              ctx_base_q[u_aligner.u_builder.next_ctx_q],
+              ChirpWidth'(ctx_chirps[u_aligner.u_builder.next_ctx_q])
+          ));
+        end else begin
+          assert (next_base_q == chirp_slot(
+              ctx_base_q[u_aligner.u_builder.cur_ctx_q],
+              ChirpWidth'(ctx_chirps[u_aligner.u_builder.cur_ctx_q])
+          ));
+        end
+      end
+    end
+  end
+
+  // Watched bits in each port's word buffers
+  logic [NUM_MMIC-1:0]                   hold_watched_q;
+  logic [NUM_MMIC-1:0][ContextWidth-1:0] hold_ctx_q;
+  logic [NUM_MMIC-1:0][  ChirpWidth-1:0] hold_chirp_q;
+
+  for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_ring_check
+    logic      frag_watched;
+    logic      move;
+    distance_t hold_distance;
+
+    assign frag_watched = watch_in_frag_q && watch_mmic_q == MmicWidth'(mmic);
+    assign move = u_aligner.g_mmic[mmic].u_port.move_now;
+    assign hold_distance = chirp_distance(hold_ctx_q[mmic], hold_chirp_q[mmic]);
+
+    always_ff @(posedge clk) begin
+      if (move) begin
+        hold_watched_q[mmic] <= frag_watched;
+        hold_ctx_q[mmic]     <= frag_ctx_q[mmic];
+        hold_chirp_q[mmic]   <= frag_chirp_q[mmic];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        if (u_aligner.g_mmic[mmic].u_port.collect_full_q) begin
+          assert (in_frag_q[mmic] && payload_q[mmic] == CountWidth'(Samples));
+        end
+        if (in_frag_q[mmic] && (g_port_check[mmic].deciding || g_port_check[mmic].mode == 2'd2)) begin
+          for (int rx = 0; rx < RxPerMmic; rx++) begin
+            for (int position = 0; position < WordSamples; position++) begin
+              if (CountWidth'(position) < payload_q[mmic]) begin
+                assert (u_aligner.g_mmic[mmic].u_port.collect_q[rx][position*32] == frag_watched);
+              end
+            end
+          end
+        end
+        if (u_aligner.g_mmic[mmic].u_port.hold_count_q != '0) begin
+          assert (u_aligner.g_mmic[mmic].u_port.hold_count_q <= 3'(RxPerMmic));
+          assert (3'(u_aligner.g_mmic[mmic].u_port.hold_rx_q) +
+                  u_aligner.g_mmic[mmic].u_port.hold_count_q == 3'(RxPerMmic));
+          assert (hold_distance >= 0 && hold_distance < distance_t'(open_count));
+          assert ((ChirpWidth + 1)'(hold_chirp_q[mmic]) < ctx_chirps[hold_ctx_q[mmic]]);
+          assert (u_aligner.g_mmic[mmic].u_port.hold_slot_q == slot_ahead(
+              close_slot, SlotWidth'(hold_distance)
+          ));
+          for (int rx = 0; rx < RxPerMmic; rx++) begin
+            assert (u_aligner.g_mmic[mmic].u_port.hold_q[rx][0] == hold_watched_q[mmic]);
+          end
+          if (hold_watched_q[mmic]) begin
+            assert (watch_live_q && watch_mmic_q == MmicWidth'(mmic) &&
+                    hold_ctx_q[mmic] == watch_ctx_q && hold_chirp_q[mmic] == watch_chirp_q);
+          end
+        end
+      end
+    end
+  end
+
   // Write the watched samples only into the watched chirp's slot, before that chirp is recorded
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -569,6 +1057,23 @@ module hr_aligner_formal
 `endif
 
 `ifdef HR_FORMAL_LANE
+  // Open one frame of two chirps and send fragments on MMIC 0 only
+  // A watched sample needs 25 cycles to reach its lane, and the full stimulus took more than
+  // 12 minutes to check 24 cycles. The ports and lanes are copies of each other, so MMIC 1 and
+  // lane 1 are left to the other tasks and to simulation.
+  always_comb begin
+    assume (!frame_start || !newest_valid_q);
+    assume (open_tx_count == 2'd1);
+    assume (!frag_valid[1]);
+  end
+
+  // Reach a watched sample on lane 0
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (item_fire[0] && item_watched[0] && item_bit[0]);
+    end
+  end
+
   // Read the watched samples out exactly where they belong, and only once it was recorded received
   always_ff @(posedge clk) begin
     if (rst_n) begin

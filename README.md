@@ -206,7 +206,7 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Units not laid out | `hr_frame_seq` (12,223 cells) needs 15 % utilization for its 3,757 pins and went only through floorplan and pin placement. `hr_report` (15,728) and `hr_regs` (22,465) were not run. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not run, because each would take hours and about 18 GB of the machine's 23 GB. `hr_aligner` (105,471) is beyond that memory |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. The clock-tree step added 3,586 hold buffers (8.8 % more cell area). The SDC is kept as it is |
 | Layout flow not run to the end | `scripts/pnr_report.py` ran only on unfinished runs, where it failed on the missing reports as it should. The post-route path, the SPEF read per corner and the router metrics have not run. The synthesis step of `make pnr` gave more cells than the unit synthesis row (ingress 14,446 against 10,386), and OpenROAD warns that some fast-corner arcs are missing from the slow-corner library. Neither was looked into |
-| Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 17 (one frame of two chirps). IC3 stopped without a result after 200 to 400 s, and no k-induction invariants were written. No sample reaches a lane within the lane bound, so that task is vacuous, and the deadline task reaches no chirp closed by its deadline with a fragment received (the cover reaches it at cycle 17). Formal sizes (N of 2 and 8) are below the specification's minimum of 16 (`doc/test_plan.rst`) |
+| Aligner lane and deadline proofs bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule and the ring slot rule by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The lane readout holds only to 30 cycles, with one frame of two chirps and fragments on MMIC 0 only, and the first watched sample leaves lane 0 at cycle 25, so no whole chirp passes a lane within the bound. The chirp deadline holds to 18 cycles, and its first chirp closed by the deadline with a fragment received comes at cycle 17, the last of the bound. No induction invariants were written for either. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
 | Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
 | Frame of a raw-capture write error not specified | The interface specification names the frame of a write error on a cube, Doppler group or report tag, but not on a raw tag. `hr_top` charges such an error to the frame in post, although each raw tag belongs to the frame of its cube buffer. No test injects an error on a raw write |
 | SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
