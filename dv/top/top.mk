@@ -98,9 +98,10 @@ $(TOP_BUILD_DIR)/$(1)/status: $(or $(TOP_BIN_$(1)),$(TOP_BIN)) $(TOP_SCENES)/$(1
 		$(abspath $(or $(TOP_BIN_$(1)),$(TOP_BIN))) $(RUN_FLAGS) +case=$(1) +scenes=$(abspath $(TOP_SCENES))
 endef
 
-# Seeds of `make random`, each run as the case random-<seed>
+# Seeds of `make random`, FIRST_SEED to SEEDS, each run as the case random-<seed>
+FIRST_SEED ?= 1
 SEEDS ?= 10
-TOP_RANDOM_CASES := $(addprefix random-,$(shell seq 1 $(SEEDS)))
+TOP_RANDOM_CASES := $(addprefix random-,$(shell seq $(FIRST_SEED) $(SEEDS)))
 
 $(foreach case,$(sort $(TOP_CASES) $(TOP_SLOW_CASES) $(TOP_RANDOM_CASES)),$(eval $(call top_case_rule,$(case))))
 
@@ -119,7 +120,7 @@ test-top:
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Random case on seeds 1 to SEEDS, listing every failing seed
+# Random case on seeds FIRST_SEED to SEEDS, listing every failing seed
 TOP_RANDOM_STATUS := $(foreach case,$(TOP_RANDOM_CASES),$(TOP_BUILD_DIR)/$(case)/status)
 
 random:

@@ -67,7 +67,7 @@ their 28 tops in parallel. On a clean clone with an empty home folder, limited t
 
 | Target | Runs |
 | --- | --- |
-| `make random SEEDS=N` | The random top-level case on seeds 1 to N (`make test` runs seeds 1, 2, 3 and 31 beside the original `random`) |
+| `make random SEEDS=N` | The random top-level case on seeds 1 to N, or from `FIRST_SEED` on if given (`make test` runs seeds 1, 2, 3 and 31 beside the original `random`) |
 | `make latency` | The frame-latency cases of the top-level testbench (about four minutes each on a busy machine) |
 | `make full` | The full-size runs: 12 TX at N = K = 512, and four frames of 1,024 chirps at D = 256 back to back |
 | `make sustained` | The sustained-ingest target (about five minutes) |
