@@ -126,6 +126,32 @@ std::array<uint32_t, 16> skew_histogram(const std::vector<uint64_t> &offsets, ui
   return result;
 }
 
+std::vector<SlotRace> slot_races(const std::vector<PortFragment> &fragments, uint32_t skid_depth) {
+  std::vector<SlotRace> races;
+  for (const PortFragment &fragment : fragments) {
+    if (!fragment.recordable) continue;
+
+    // Earliest good header of a chirp three or more places later, on another port, inside the skid window
+    const PortFragment *closer = nullptr;
+    for (const PortFragment &other : fragments) {
+      if (!other.header_good || other.mmic == fragment.mmic || other.sequence < fragment.sequence + 3) continue;
+      if (other.header_stamp > fragment.trailer_stamp + skid_depth) continue;
+      if (closer == nullptr || other.header_stamp < closer->header_stamp) closer = &other;
+    }
+    if (closer == nullptr) continue;
+    SlotRace race;
+    race.sequence = fragment.sequence;
+    race.mmic = fragment.mmic;
+    race.trailer_stamp = fragment.trailer_stamp;
+    race.closer_sequence = closer->sequence;
+    race.closer_mmic = closer->mmic;
+    race.closer_stamp = closer->header_stamp;
+    race.late_possible = closer->header_stamp < fragment.trailer_stamp;
+    races.push_back(race);
+  }
+  return races;
+}
+
 std::vector<Cplx> raw_capture(const RawFrame &raw, const Descriptor &desc) {
   const uint32_t samples = desc.samples();
   std::vector<Cplx> image(size_t{desc.raw_count} * 16 * samples);

@@ -75,6 +75,37 @@ ArrivalLog arrival_log(const std::vector<ArrivalEvent> &events);
 // Skew histogram of one MMIC from its header offsets
 std::array<uint32_t, 16> skew_histogram(const std::vector<uint64_t> &offsets, uint32_t shift);
 
+// Fragment as its port accepted it, with the cycle stamps of its header and trailer beats. The sequence number runs
+// across frames as the aligner's chirp sequence does.
+struct PortFragment {
+  uint64_t sequence = 0;
+  uint32_t mmic = 0;
+  uint64_t header_stamp = 0;
+  uint64_t trailer_stamp = 0;
+  // Header passed every ingress check, so it reaches the aligner
+  bool header_good = false;
+  // Fragment sets its map bit at a close by its fragments or its deadline
+  bool recordable = false;
+};
+
+// Recordable fragment that a header of a chirp three or more places later, on another port, may close before its
+// end reaches the aligner. The stamps do not decide the order, so the map bit may be set or clear, and when the
+// closing header came first the fragment may also be late at the aligner.
+struct SlotRace {
+  uint64_t sequence = 0;
+  uint32_t mmic = 0;
+  uint64_t trailer_stamp = 0;
+  uint64_t closer_sequence = 0;
+  uint32_t closer_mmic = 0;
+  uint64_t closer_stamp = 0;
+  bool late_possible = false;
+};
+
+// Races of every recordable fragment, where a trailer leaves a skid FIFO of skid_depth beats at most skid_depth
+// cycles after its stamp once its chirp is open. Only a fragment longer than the skid is bounded this way, because
+// a shorter one can sit whole behind a head that waits for a ring slot.
+std::vector<SlotRace> slot_races(const std::vector<PortFragment> &fragments, uint32_t skid_depth);
+
 // Raw capture image, value of capture i at [(i * 16 + rx) * N + n], zero for missing fragments
 std::vector<Cplx> raw_capture(const RawFrame &raw, const Descriptor &desc);
 

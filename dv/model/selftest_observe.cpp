@@ -119,12 +119,58 @@ void test_capture() {
   check_equal(image[(16 + 12) * 16 + 3].re, 3000 + 12 * 20 + 3, "capture 1, RX 12, sample 3");
 }
 
+void test_slot_races() {
+  std::printf("slot races\n");
+
+  // Chirp 23 of MMICs 0 and 3 ends near the header of chirp 26 on MMIC 2, which skipped chirps 24 and 25
+  std::vector<hr::PortFragment> fragments;
+  auto add = [&](uint64_t sequence, uint32_t mmic, uint64_t header, uint64_t trailer, bool good, bool recordable) {
+    hr::PortFragment fragment;
+    fragment.sequence = sequence;
+    fragment.mmic = mmic;
+    fragment.header_stamp = header;
+    fragment.trailer_stamp = trailer;
+    fragment.header_good = good;
+    fragment.recordable = recordable;
+    fragments.push_back(fragment);
+  };
+  add(23, 0, 1000, 1100, true, true);
+  add(23, 1, 900, 966, true, true);
+  add(23, 2, 800, 866, true, true);
+  add(23, 3, 1040, 1120, true, true);
+  add(26, 2, 1090, 1156, true, true);
+  add(26, 1, 1200, 1266, false, false);
+  add(27, 3, 1185, 1250, true, true);
+  const std::vector<hr::SlotRace> races = hr::slot_races(fragments, 64);
+  check_equal(static_cast<int64_t>(races.size()), 2, "races");
+  if (races.size() == 2) {
+    check_equal(static_cast<int64_t>(races[0].mmic), 0, "first race MMIC");
+    check_equal(static_cast<int64_t>(races[0].closer_sequence), 26, "closing chirp");
+    check_equal(races[0].late_possible, 1, "header of chirp 26 before the trailer, so late is possible");
+    check_equal(static_cast<int64_t>(races[1].mmic), 3, "second race MMIC");
+    check_equal(races[1].late_possible, 1, "MMIC 3 trailer after the header");
+  }
+
+  // Past the skid window, and on the closing header's own port, the order is decided
+  fragments.clear();
+  add(5, 0, 100, 166, true, true);
+  add(8, 1, 231, 297, true, true);
+  add(8, 0, 180, 246, true, true);
+  add(6, 1, 120, 186, true, true);
+  check_equal(static_cast<int64_t>(hr::slot_races(fragments, 64).size()), 0, "no race past the window");
+  fragments[1].header_stamp = 230;
+  const std::vector<hr::SlotRace> edge = hr::slot_races(fragments, 64);
+  check_equal(static_cast<int64_t>(edge.size()), 1, "race at the window edge");
+  if (!edge.empty()) check_equal(edge[0].late_possible, 0, "header after the trailer, so not late");
+}
+
 }  // namespace
 
 int main() {
   test_statistics();
   test_logs();
   test_capture();
+  test_slot_races();
   if (failures) {
     std::printf("FAIL model_observe: %d of %d checks\n", failures, checks);
     return 1;

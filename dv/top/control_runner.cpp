@@ -236,6 +236,9 @@ void ControlRunner::note_irq(uint32_t status) {
     const bool error = bench_.tracker().memory_error(flight.index) || bench_.memory().error_responses() > 0;
     allowed |= plans_[flight.index]->expected_irq(error);
   }
+
+  // A fragment that a later chirp may have closed out can be late at the aligner
+  if ((status & ~allowed & kIrqIngressError) && bench_.tracker().late_race_open()) allowed |= kIrqIngressError;
   checker_.check((status & ~allowed) == 0, "cycle %llu: IRQ_STATUS 0x%03x has bits 0x%03x that nothing explains",
                  static_cast<ull>(cycle()), status, status & ~allowed);
 }
@@ -258,6 +261,7 @@ void ControlRunner::handle_frame_done() {
   }
 
   // Frames finish in the order they started, skipping the dropped ones
+  const bool single = done == frames_done_ + 1;
   while (frames_done_ < done) {
     Flight *next = nullptr;
     for (Flight &flight : flights_) {
@@ -276,6 +280,12 @@ void ControlRunner::handle_frame_done() {
     const uint32_t expected = plans_[k]->expected_irq(bench_.tracker().memory_error(k));
     checker_.check((next->seen & expected) == expected, "frame %u: interrupt bits 0x%03x never seen (saw 0x%03x)", k,
                    expected & ~next->seen, next->seen);
+
+    if (exact_memory_error_ && single) {
+      const bool bad = bench_.tracker().memory_error(k);
+      checker_.check(((status & kIrqMemError) != 0) == bad, "frame %u done with IRQ_STATUS 0x%03x, MEM_ERROR %s", k,
+                     status, bad ? "expected" : "not expected");
+    }
 
     // MEM_ERROR is set in the cycle of FRAME_DONE, so both registered lines rise together
     if (bench_.tracker().memory_error(k) && (irq_enable_ & kIrqMemError)) {
@@ -538,7 +548,10 @@ std::array<uint32_t, 64> ControlRunner::expected_stats(uint32_t index,
   }
 
   // A header joins its chirp unless a port check or the aligner dropped the fragment
-  for (uint32_t m = 0; m < 4; ++m) words[55 + m] = words[34 + m] + words[7 + m] + words[11 + m];
+  for (uint32_t m = 0; m < 4; ++m) {
+    words[38 + m] += plan.late_taken[m];
+    words[55 + m] = words[34 + m] + words[7 + m] + words[11 + m] + plan.slot_cut[m] - plan.late_taken[m];
+  }
   words[23] = words[38] + words[39] + words[40] + words[41];
 
   // Chain counts of the model, where the block splits some by step or lane and the model gives the sums
@@ -557,12 +570,32 @@ std::array<uint32_t, 64> ControlRunner::expected_stats(uint32_t index,
 }
 
 void ControlRunner::check_stats(uint32_t index, const std::array<uint32_t, 4> &memory_errors) {
-  const FramePlan &plan = *plans_[index];
-  const std::array<uint32_t, 64> want = expected_stats(index, memory_errors);
+  FramePlan &plan = *plans_[index];
   std::vector<uint8_t> bytes(256);
   bench_.memory().read(plan.desc.list_address + plan.stats_offset(), bytes.data(), bytes.size());
   std::array<uint32_t, 64> got_words{};
   for (uint32_t word = 0; word < 64; ++word) got_words[word] = word_at(&bytes[4 * word]);
+
+  // A fragment cut by a close of a later chirp may also be late at the aligner, which the block reports
+  plan.late_taken = {};
+  const std::array<uint32_t, 64> base = expected_stats(index, memory_errors);
+  for (uint32_t m = 0; m < 4; ++m) {
+    if (plan.late_choices[m] == 0) continue;
+    const uint32_t got = got_words[38 + m];
+    if (got >= base[38 + m] && got - base[38 + m] <= plan.late_choices[m]) plan.late_taken[m] = got - base[38 + m];
+    checker_.progress("frame %u: MMIC %u: %u of the %u fragments cut by a later chirp that may be late at the aligner "
+                      "are reported late, and any number of them is allowed",
+                      index, m, plan.late_taken[m], plan.late_choices[m]);
+  }
+  const uint32_t taken = plan.late_taken[0] + plan.late_taken[1] + plan.late_taken[2] + plan.late_taken[3];
+  if (taken > 0 && !plan.ingress_error) {
+    for (const Flight &flight : flights_) {
+      if (flight.index != index) continue;
+      checker_.check((flight.seen & kIrqIngressError) != 0,
+                     "frame %u: %u fragments late at the aligner without INGRESS_ERROR", index, taken);
+    }
+  }
+  const std::array<uint32_t, 64> want = expected_stats(index, memory_errors);
 
   // Words split by step or lane are checked as sums, and the arrival offsets not at all
   const uint32_t sums[3][3] = {{47, 48, 24}, {49, 50, 26}, {51, 52, 27}};

@@ -104,6 +104,9 @@ class ControlRunner : public MemoryObserver {
   // Interrupt bits a case may raise besides those of its frames
   void allow_irq(uint32_t bits) { allowed_irq_ |= bits; }
   void set_auto_irq(bool on) { auto_irq_ = on; }
+
+  // Require MEM_ERROR with FRAME_DONE exactly for the frames that own an error response
+  void set_exact_memory_error(bool on) { exact_memory_error_ = on; }
   uint32_t read_irq();
 
   // Abort, returning the cycle of ABORT_DONE, with the counters read first unless a snapshot was taken
@@ -164,6 +167,7 @@ class ControlRunner : public MemoryObserver {
   uint32_t frames_done_ = 0;
   uint32_t allowed_irq_ = 0;
   bool auto_irq_ = true;
+  bool exact_memory_error_ = false;
   bool error_pin_ = false;
 
   // Abort window

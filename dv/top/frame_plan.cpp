@@ -16,11 +16,9 @@ Fault FramePlan::fault_of(uint32_t chirp, uint32_t mmic) const {
 
 void FramePlan::predict(const hr::Tables &tables) {
   const uint32_t chirps = desc.chirps();
-  const uint32_t samples = desc.samples();
 
   // Mark the fragments that the faults keep out of the map, where a duplicate keeps its first copy
   good.assign(size_t{chirps} * 4, 1);
-  missing = 0;
   ingress_error = false;
   for (const FaultSpec &spec : faults) {
     if (spec.fault == Fault::kNone) continue;
@@ -28,6 +26,19 @@ void FramePlan::predict(const hr::Tables &tables) {
     if (spec.fault == Fault::kDuplicate) continue;
     good[size_t{spec.chirp} * 4 + spec.mmic] = 0;
   }
+  open_outcome.assign(good.size(), 0);
+  slot_cut = {};
+  late_choices = {};
+  late_taken = {};
+  tables_ = &tables;
+  predict_chain();
+}
+
+void FramePlan::predict_chain() {
+  const hr::Tables &tables = *tables_;
+  const uint32_t chirps = desc.chirps();
+  const uint32_t samples = desc.samples();
+  missing = 0;
   for (uint8_t bit : good) missing += bit ? 0 : 1;
 
   // Run the chain of the model over the frame as sent

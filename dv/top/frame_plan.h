@@ -41,6 +41,15 @@ struct FramePlan {
   // Fragment map as the frame should record it, [4 c + m]
   std::vector<uint8_t> good;
 
+  // Fragments that a close by a later chirp may cut, [4 c + m]: 0 decided, 1 good or cut, 2 good, cut or late
+  std::vector<uint8_t> open_outcome;
+  // Per MMIC, fragments that the block took as cut by such a close, and those of them that may also have been
+  // late at the aligner
+  std::array<uint32_t, 4> slot_cut{};
+  std::array<uint32_t, 4> late_choices{};
+  // Per MMIC, the late fragments among them that the block reported
+  std::array<uint32_t, 4> late_taken{};
+
   // Model results
   hr::Cube cube;
   hr::ChainCounts ingest_counts;
@@ -57,6 +66,9 @@ struct FramePlan {
 
   Fault fault_of(uint32_t chirp, uint32_t mmic) const;
   void predict(const hr::Tables &tables);
+
+  // Run the model over the frame again with the fragment map as it stands
+  void predict_chain();
 
   uint32_t expected_irq(bool memory_error) const;
   std::array<uint32_t, 16> expected_header(bool memory_error) const;
@@ -75,6 +87,9 @@ struct FramePlan {
   // Raw capture layout
   uint64_t raw_chirp_bytes() const { return uint64_t{16} * desc.samples() * 4; }
   uint64_t raw_bytes() const { return raw_chirp_bytes() * desc.raw_count; }
+
+ private:
+  const hr::Tables *tables_ = nullptr;
 };
 
 }  // namespace top_tb

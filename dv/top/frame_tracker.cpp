@@ -17,6 +17,9 @@ uint32_t word_at(const uint8_t *bytes) {
 
 bool same(const hr::Cplx &a, const hr::Cplx &b) { return a.re == b.re && a.im == b.im; }
 
+// Depth of the skid FIFO of every ingress port
+constexpr uint32_t kSkidBeats = 64;
+
 }  // namespace
 
 void FrameTracker::set_regions(uint64_t cube_a, uint64_t cube_b, uint64_t spare) {
@@ -54,6 +57,8 @@ void FrameTracker::frame_started(uint32_t index, uint64_t cycle) {
   run.base = cube_base_[run.buffer];
   run.stage = Stage::kIngest;
   run.start_cycle = cycle;
+  run.sequence_base = next_sequence_;
+  next_sequence_ += plan.desc.chirps();
 
   // Size the bookkeeping of the frame
   const uint32_t groups = plan.desc.groups();
@@ -158,12 +163,130 @@ void FrameTracker::enter_post(uint32_t index, uint64_t cycle) {
                    index, i);
   }
 
-  // The buffer passes to post only once every row write has its response
+  // Settle the fragments that a close by a later chirp may have cut, then the buffer passes to post only once
+  // every row write has its response
+  settle_races(index);
   checker_.check(run.rows_answered == run.rows_expected,
                  "frame %u: post stage began at cycle %llu with %u of %u row writes answered", index,
                  static_cast<ull>(cycle), run.rows_answered, run.rows_expected);
   run.stage = Stage::kPost;
   checker_.progress("frame %u: post stage began at cycle %llu", index, static_cast<ull>(cycle));
+}
+
+std::vector<hr::PortFragment> FrameTracker::port_fragments() const {
+  std::vector<hr::PortFragment> fragments;
+  for (uint32_t port = 0; port < 4; ++port) {
+    if (ports_[port] == nullptr) continue;
+    for (const FragmentRecord &record : ports_[port]->records()) {
+      if (!record.header_seen) continue;
+
+      // The latest frame started before the header that carries its number
+      int index = -1;
+      for (size_t i = 0; i < runs_.size(); ++i) {
+        const Run &run = runs_[i];
+        if (run.stage == Stage::kWaiting || run.stage == Stage::kDropped) continue;
+        if (run.plan->number != record.frame_number || run.start_cycle > record.header_cycle) continue;
+        index = static_cast<int>(i);
+      }
+      if (index < 0) continue;
+      const Run &run = runs_[index];
+      if (record.chirp >= run.plan->desc.chirps()) continue;
+
+      const bool bad_header = record.fault == Fault::kBadSync || record.fault == Fault::kBadMmic ||
+                              record.fault == Fault::kBadStatus;
+      hr::PortFragment fragment;
+      fragment.sequence = run.sequence_base + record.chirp;
+      fragment.mmic = port;
+      fragment.header_stamp = record.header_cycle;
+      fragment.trailer_stamp = record.trailer_seen ? record.trailer_cycle : ~uint64_t{0} >> 1;
+      fragment.header_good = record.copy == 0 && !bad_header;
+      fragment.recordable = record.copy == 0 && record.trailer_seen && run.plan->good[size_t{record.chirp} * 4 + port];
+      fragments.push_back(fragment);
+    }
+  }
+  return fragments;
+}
+
+uint32_t FrameTracker::rows_written(const Run &run, uint32_t chirp, uint32_t mmic) const {
+  const hr::Descriptor &desc = run.plan->desc;
+  const uint32_t doppler = chirp / desc.tx_count;
+  uint32_t written = 0;
+  for (uint32_t group = 0; group < desc.groups(); ++group) {
+    for (uint32_t rx = 4 * mmic; rx < 4 * mmic + 4; ++rx) {
+      const uint32_t channel = 16 * (chirp % desc.tx_count) + rx;
+      const uint32_t row = (group * desc.channels() + channel) * desc.doppler() + doppler;
+      written += run.row_state[row] != 0 ? 1 : 0;
+    }
+  }
+  return written;
+}
+
+bool FrameTracker::late_race_open() const {
+  for (const hr::SlotRace &race : hr::slot_races(port_fragments(), kSkidBeats)) {
+    if (!race.late_possible) continue;
+    for (const Run &run : runs_) {
+      const bool open = run.stage == Stage::kIngest || run.stage == Stage::kPost;
+      if (open && race.sequence >= run.sequence_base && race.sequence < run.sequence_base + run.plan->desc.chirps()) {
+        return true;
+      }
+    }
+  }
+  return false;
+}
+
+void FrameTracker::settle_races(uint32_t index) {
+  Run &run = runs_[index];
+  FramePlan &plan = *run.plan;
+  const uint32_t chirps = plan.desc.chirps();
+  const uint32_t rows_per_fragment = 4 * plan.desc.groups();
+
+  // Take each race as the block decided it, from the rows that it wrote
+  bool changed = false;
+  for (const hr::SlotRace &race : hr::slot_races(port_fragments(), kSkidBeats)) {
+    if (race.sequence < run.sequence_base || race.sequence >= run.sequence_base + chirps) continue;
+    const uint32_t chirp = static_cast<uint32_t>(race.sequence - run.sequence_base);
+    const size_t bit = size_t{chirp} * 4 + race.mmic;
+    if (plan.open_outcome[bit] != 0) continue;
+    const uint32_t written = rows_written(run, chirp, race.mmic);
+    const bool kept = written == rows_per_fragment;
+    checker_.check(written == 0 || kept, "frame %u: chirp %u MMIC %u has %u of its %u rows written", index, chirp,
+                   race.mmic, written, rows_per_fragment);
+    plan.open_outcome[bit] = race.late_possible ? 2 : 1;
+    const int64_t closer_chirp = static_cast<int64_t>(race.closer_sequence) - static_cast<int64_t>(run.sequence_base);
+    checker_.progress("frame %u: chirp %u MMIC %u (trailer at cycle %llu) may be closed by the header of chirp %lld "
+                      "on MMIC %u (cycle %llu), within the %u-beat skid. The stamps do not decide a close by a later "
+                      "chirp, so the fragment may be good or cut%s. The block kept it %s",
+                      index, chirp, race.mmic, static_cast<ull>(race.trailer_stamp),
+                      static_cast<long long>(closer_chirp), race.closer_mmic, static_cast<ull>(race.closer_stamp),
+                      kSkidBeats,
+                      race.late_possible ? ", or late at the aligner" : "", kept ? "good" : "missing");
+    if (kept) continue;
+    plan.good[bit] = 0;
+    ++plan.slot_cut[race.mmic];
+    if (race.late_possible) ++plan.late_choices[race.mmic];
+    changed = true;
+  }
+  if (plan.desc.samples() + 2 <= kSkidBeats && changed) {
+    checker_.progress("frame %u: N = %u, so a fragment fits whole in the skid, and the skid window does not bound "
+                      "a close by a later chirp", index, plan.desc.samples());
+  }
+
+  // Name every fragment that the stamps decide good but that has no row written
+  for (uint32_t chirp = 0; chirp < chirps; ++chirp) {
+    for (uint32_t mmic = 0; mmic < 4; ++mmic) {
+      const size_t bit = size_t{chirp} * 4 + mmic;
+      if (!plan.good[bit] || rows_written(run, chirp, mmic) != 0) continue;
+      checker_.progress("frame %u: chirp %u MMIC %u has no row written, but no later chirp can have closed it before "
+                        "its end", index, chirp, mmic);
+    }
+  }
+  if (!changed) return;
+
+  // Predict the frame again with the map that the block chose
+  plan.predict_chain();
+  run.rows_expected = 0;
+  for (uint32_t row = 0; row < plan.rows(); ++row) run.rows_expected += row_expected(run, row) ? 1 : 0;
+  checker_.progress("frame %u: model run again with %u missing fragments", index, plan.missing);
 }
 
 bool FrameTracker::is_header(const Run &run, const Burst &burst) const {

@@ -9,7 +9,9 @@
 
 #include "axi_memory.h"
 #include "frame_plan.h"
+#include "hr_model_observe.h"
 #include "hr_unit.h"
+#include "mmic_driver.h"
 
 namespace top_tb {
 
@@ -26,6 +28,7 @@ class FrameTracker : public MemoryObserver {
   FrameTracker(hr_unit::Checker &checker, const AxiMemory &memory) : checker_(checker), memory_(memory) {}
 
   void set_regions(uint64_t cube_a, uint64_t cube_b, uint64_t spare);
+  void set_ports(const std::array<const MmicDriver *, 4> &ports) { ports_ = ports; }
   void add_frame(FramePlan *plan);
   void frame_started(uint32_t index, uint64_t cycle);
 
@@ -47,6 +50,9 @@ class FrameTracker : public MemoryObserver {
   uint64_t last_record_cycle(uint32_t index) const { return runs_[index].last_record_cycle; }
   uint64_t raw_beats_during_post(uint32_t index) const { return runs_[index].raw_beats_during_post; }
 
+  // Whether a frame not yet done has a fragment that a close by a later chirp may have made late at the aligner
+  bool late_race_open() const;
+
  private:
   enum class Stage { kWaiting, kIngest, kPost, kDone, kDropped };
 
@@ -54,6 +60,7 @@ class FrameTracker : public MemoryObserver {
     FramePlan *plan = nullptr;
     Stage stage = Stage::kWaiting;
     uint64_t start_cycle = 0;
+    uint64_t sequence_base = 0;
     int buffer = -1;
     uint64_t base = 0;
     std::vector<uint8_t> row_state;
@@ -91,6 +98,9 @@ class FrameTracker : public MemoryObserver {
   int post_frame() const;
   int ingest_frame_at(uint64_t address, uint64_t end) const;
   void enter_post(uint32_t index, uint64_t cycle);
+  std::vector<hr::PortFragment> port_fragments() const;
+  uint32_t rows_written(const Run &run, uint32_t chirp, uint32_t mmic) const;
+  void settle_races(uint32_t index);
   bool is_header(const Run &run, const Burst &burst) const;
   void compare(uint32_t index, uint64_t cycle);
   void compare_cube(uint32_t index);
@@ -106,6 +116,8 @@ class FrameTracker : public MemoryObserver {
   uint64_t spare_base_ = 0;
   std::vector<Run> runs_;
   std::unordered_map<uint64_t, int> burst_frame_;
+  std::array<const MmicDriver *, 4> ports_{};
+  uint64_t next_sequence_ = 0;
 };
 
 }  // namespace top_tb

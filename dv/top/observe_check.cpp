@@ -141,6 +141,15 @@ void check_observe(Bench &bench, const std::vector<std::unique_ptr<FramePlan>> &
       }
     }
 
+    // A fragment cut by a later chirp counts as joined, as the block reports it when its header came first. The
+    // logs cannot tell the other outcome, late at the aligner, so it fails the check.
+    for (uint32_t m = 0; m < 4; ++m) {
+      checker.check(plan.late_choices[m] == 0,
+                    "frame %zu: MMIC %u has %u fragments cut by a later chirp that may be late at the aligner, which "
+                    "the log and histogram check cannot decide",
+                    k, m, plan.late_choices[m]);
+    }
+
     // Chirp outcomes, chain counts and the frame
     hr::count_chirps(plan.good, plan.desc.chirps(), &counts[k]);
     hr::add_chain_counts(plan.ingest_counts, plan.post_counts, plan.report, &counts[k]);

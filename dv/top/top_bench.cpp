@@ -12,6 +12,7 @@ Bench::Bench(hr_unit::Checker &checker, hr_unit::Random &random, VerilatedContex
       memory_(checker, random),
       tracker_(checker, memory_) {
   for (uint32_t port = 0; port < 4; ++port) mmics_[port].reset(new MmicDriver(port, random));
+  tracker_.set_ports({mmics_[0].get(), mmics_[1].get(), mmics_[2].get(), mmics_[3].get()});
   pins_[0] = {&top_->s0_axis_tdata, &top_->s0_axis_tvalid, &top_->s0_axis_tready, &top_->s0_axis_tlast};
   pins_[1] = {&top_->s1_axis_tdata, &top_->s1_axis_tvalid, &top_->s1_axis_tready, &top_->s1_axis_tlast};
   pins_[2] = {&top_->s2_axis_tdata, &top_->s2_axis_tvalid, &top_->s2_axis_tready, &top_->s2_axis_tlast};
