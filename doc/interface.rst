@@ -1252,8 +1252,12 @@ Errors
 
 A write response or read beat with SLVERR or DECERR marks the frame that owns
 the transaction bad. A write on the tag of cube buffer A or B belongs to the
-frame of that buffer. Every read, and every write on a Doppler group tag or
-the report tag, belongs to the frame in post. The frame runs to completion with its data as returned,
+frame of that buffer. A write on raw capture tag A or B belongs to the frame
+whose ingest context took cube buffer A or B, which is the frame whose chirps
+were captured, in the same way as a write on that frame's cube buffer tag. This
+holds even when another frame is in post while the write is answered. Every
+read, and every write on a Doppler group tag or the report tag, belongs to the
+frame in post. The frame runs to completion with its data as returned,
 its header status bit 0 is set, and ``IRQ_STATUS.MEM_ERROR`` is set. The next
 frame starts clean. Responses are never retried. A response whose ID has nothing outstanding is
 dropped.

@@ -217,9 +217,10 @@ block of every frame and the counters:
        cycle after reset: the reset values, the release timing of
        ``tready`` and ``pready``, and the next frame bit-exact
    * - ``chirp-gap``, ``stalled-mmic``, ``desc-change``, ``list-overflow``,
-       ``write-error``
+       ``write-error``, ``write-error-decerr``, ``raw-error``
      - The corner cases of the requirements except the ADC saturation and
-       interference burst, against the model
+       interference burst, against the model (see Review findings and
+       corner cases)
    * - ``seq-regs``
      - Skipped and refused frames, the repeat rule, bank locks, ``pslverr``
        cases, interrupt enables and W1C
@@ -227,7 +228,10 @@ block of every frame and the counters:
      - Five frames with random link faults, backpressure, reordering, errors
        and descriptor changes. ``random`` keeps its three original seeds, and
        ``random-<seed>`` draws everything from its own seed. ``make random
-       SEEDS=N`` runs seeds 1 to N. Seed 31 fails and is a known issue
+       SEEDS=N`` runs seeds 1 to N, and ``FIRST_SEED=M`` starts at seed M.
+       A chirp that a later chirp may close before its fragments end is
+       accepted with each fragment good or cut, as the tracker prints. Seed
+       31 fails and is a known issue
    * - ``chirp-deadline``
      - Trailers two and one cycles before the chirp deadline, on it and one
        after, in three chirps, with the missing flags computed from the port
@@ -242,6 +246,172 @@ block of every frame and the counters:
    * - ``reduced``
      - The reduced build refuses every descriptor past its limits and runs a
        frame at its largest N, K, T, A and C
+
+Review findings and corner cases
+--------------------------------
+
+Every finding of the design review and every corner case of the
+requirements has the tests and runs below. Each entry was checked by reading
+the test's code, for its stimulus and for the check that compares the
+outcome with the model or with the interface specification. The unit tests
+were read only for the stimulus and check named here, and the SystemVerilog
+assertions that some findings also name were not read, because they sit in
+the RTL tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 74
+
+   * - #
+     - Tests and runs
+     - Stimulus and check
+   * - 1
+     - ``ingest_chain``, ``mem_port``, ``review-1``
+     - ``ingest_chain`` counts the row commands of each frame and fails a
+       tag close before the last of them or a second close. ``mem_port``
+       compares every tag's readable bit in every cycle with a tag model
+       that is readable only with the tag closed and its count at zero.
+       ``review-1`` (T = 1, D = 64) triggers the last chirp 5,000 cycles
+       late and answers its rows 3,000 cycles late at a 20 % ready. The
+       tracker fails a Doppler read of any row whose write has no response,
+       and the Doppler output is compared with the model
+   * - 2
+     - ``aligner`` (``back_to_back``), ``review-2``
+     - The unit case runs three frames of different N and T, the second
+       starting 300 cycles after the first frame's last trigger, against its
+       event-building reference. ``review-2`` starts a frame of N = 128,
+       K = 48, T = 3 30 cycles after the last trigger of a frame of N = 64,
+       K = 32, T = 2, with skews up to 270 cycles. Both frames must be
+       bit-exact with no fragment-map bit clear
+   * - 3
+     - ``report`` (``capacity-two-peaks``), ``cfar``, ``review-3``,
+       ``list-overflow``
+     - ``review-3`` refuses a scene without dropped records or second peaks
+       and runs it with C = 7. The tracker fails any list write past the
+       records written, and header words 3 to 5 and 10 are compared with the
+       model
+   * - 4
+     - ``doppler``, ``review-4``
+     - ``review-4`` places buffer B right after buffer A and the spare
+       region elsewhere, and starts frame 1 200 cycles after frame 0's last
+       trigger. The tracker fails a Doppler write outside slot ``g - 1`` and
+       the spare region, and a cube write outside the buffer of a frame in
+       ingest. It runs at N = 64 and K = 32, not at the largest cube
+   * - 5
+     - ``doppler`` (cycles per group), ``full-steady-short``,
+       ``full-steady`` (``make full``)
+     - ``full-steady-short`` runs three frames at D = 256 back to back at
+       full duty and a 50 % grant. The case fails on a skipped frame (the
+       frames-skipped counter must read 0) and compares every frame with the
+       model. The probe prints the Doppler cycles per group against the
+       compute rate and does not check them
+   * - 6
+     - ``report``, ``mem_port``, ``mem-error``, ``write-error``,
+       ``write-error-decerr``
+     - ``mem-error`` answers the last Doppler output beat of frame 0 with
+       SLVERR. The tracker fails a header issued before every other write of
+       the frame has its response, and header status bit 0 must be set for
+       frame 0 and clear for frame 1. The interrupt of frame 1 is not
+       checked there, because ``case_runner.cpp`` allows ``MEM_ERROR`` for
+       every frame once any error was answered. The control cases check it
+       per frame
+   * - 7
+     - ``ingress``, ``mem_port``, ``reset-traffic``
+     - ``reset-traffic`` resets for four cycles with reads outstanding, a W
+       burst half sent and a fragment in flight, resets the memory and link
+       models alongside, offers a fragment, an APB read, a ``frame_start``
+       and every memory ready in the first cycle after reset, and checks the
+       reset values and the next frame against the model
+   * - 8
+     - ``aligner`` (``dead_mmic``, ``cut_short``), ``doppler``, ``review-8``
+     - ``review-8`` silences MMIC 2 for a whole frame at full duty and cuts
+       the next frame after chirp 23. ``tready`` must never be low, no row
+       may be written for a missing fragment, and the fragment map, header
+       word 7, statistics block and missing-fragment counter must count
+       each missing fragment once
+   * - 9
+     - ``mem_port`` (``share_*`` phases), ``sustained-short``,
+       ``sustained`` (``make sustained``)
+     - The sustained probe fails on any cycle with ``tready`` low and on a
+       previous post stage that ends before the measured frame has arrived,
+       and prints the W-beat share of each requester. The ``mem_port`` phase
+       ``share_full_long_ingest`` reports its share without failing (see the
+       README's known issues)
+   * - 10
+     - ``angle`` (cycles per detection with a 16-row table), ``latency``,
+       ``latency-rows`` (``make latency``)
+     - ``latency-rows`` refuses a scene with fewer than 512 detections or any
+       detection below range group 13, and fails above 750,000 cycles from
+       the last trailer to the header's write response
+   * - 11
+     - ``ingress`` (chirp index at the trigger count)
+     - The unit case offers a header whose chirp index equals the trigger
+       count of its context and checks that it is refused as a bad header
+   * - 12
+     - ``raw-full``, ``raw-stress``
+     - Both capture at a 25 % grant while the previous frame is in post, and
+       fail unless a capture ends early, a raw beat is written during that
+       post stage and ``tready`` stays high. Each cut capture must be a
+       correct prefix and flagged in ``RAW_STATUS``, ``IRQ_STATUS`` and the
+       header
+   * - 13
+     - ``aligner`` (``frame_end``)
+     - The unit case stops the triggers after chirp 20 of 32 and checks the
+       outcome of every fragment against its reference
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Corner case
+     - Tests
+     - Stimulus and check
+   * - A gap in one MMIC's chirp index
+     - ``chirp-gap``, ``aligner`` (``stall_gap``), ``ingress``
+     - ``chirp-gap`` drops chirps 5 to 7 of MMIC 2 and chirp 12 of MMIC 0.
+       One sequence gap per port must be counted in the statistics block and
+       the counters, and the four fragments must be missing in the map,
+       header word 7 and the missing-fragment counter, with the frame
+       bit-exact
+   * - A stalled MMIC whose chirp arrives after the timeout
+     - ``stalled-mmic``, ``aligner`` (``stall_gap``)
+     - With a chirp timeout of 400 cycles, the fragments of chirp 7 (MMIC 1)
+       and chirps 20 and 21 (MMIC 3) leave 900 cycles late. Each must be
+       counted late at the aligner and missing once, no row of it may be
+       written, and the frame must be bit-exact
+   * - A descriptor change while the previous frame's Doppler pass runs
+     - ``desc-change``
+     - Once frame 0 has issued its first post transaction, a write to
+       bank 0 must be refused, and bank 1 tables and a descriptor of N = 128,
+       K = 48, T = 3 are written. Frame 1 starts 20 cycles later, and the case
+       fails unless frame 0 is still in post then. Both frames must be
+       bit-exact
+   * - An ADC saturation and interference burst
+     - ``adc-interference``, ``conditioner``
+     - Bursts of up to 50,000 on several RX, at sample 0 and the last
+       sample, with the detector on and ``ADC_LEVEL`` 30,000 and 32,768. The
+       case refuses scenes in which the model flags no sample at
+       ``ADC_LEVEL`` or none by the detector alone. Statistics words 26 and
+       27, the cube and the Doppler output are compared with the model, and
+       the captured chirps must reach the raw region as sent
+   * - Detection-list overflow
+     - ``list-overflow``, ``review-3``, ``full-list``
+     - ``list-overflow`` fails unless the model both drops records and leaves
+       detections unforwarded at C = 5, then runs C = 1. Records, header
+       words 3 to 6 and 10, ``LIST_OVERFLOW`` and the list-overflow counter
+       are compared with the model, and no list write may pass the records
+       written
+   * - A write error mid-frame followed by a clean frame
+     - ``write-error``, ``write-error-decerr``, ``raw-error``, ``mem-error``
+     - ``write-error`` answers one row write in the middle of frame 1's
+       buffer with SLVERR and fails unless frame 0 is in post when the
+       response returns. Tile and gather read errors follow in frames 2
+       and 3, and frame 4 is clean. Only the owning frame may carry header
+       status bit 0 and ``MEM_ERROR`` beside its ``FRAME_DONE``, statistics
+       words 30 to 33 and the memory-error counter must match, and every
+       frame must be bit-exact. ``write-error-decerr`` does the same with
+       DECERR on B and R. ``raw-error`` answers frame 1's first raw write
+       with SLVERR while frame 0 is in post
 
 Targets
 -------
@@ -452,11 +622,6 @@ fails it too, so that the list stays current.
 
    * - Cover point
      - Reason
-   * - ``c_error_read_decerr``
-     - No top-level case answers with DECERR. The memory model of the
-       ``mem_port`` unit test does, but ``hr_top_cover`` is not bound there
-   * - ``c_error_write_decerr``
-     - As ``c_error_read_decerr``, for write responses
    * - ``c_stall_axi_b``
      - The block holds ``bready`` high from the end of reset, so B never
        waits on it

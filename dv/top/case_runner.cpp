@@ -115,6 +115,8 @@ std::unique_ptr<FramePlan> load_frame_plan(const CaseSpec &spec, size_t k, const
 
 bool CaseRunner::plan() {
   std::map<uint32_t, const hr::Descriptor *> bank_owner;
+  uint64_t flagged = 0;
+  uint64_t adc_flagged = 0;
   for (size_t k = 0; k < spec_.frames.size(); ++k) {
     auto plan = load_frame_plan(spec_, k, scenes_, limits_, tables_, bank_owner, checker_);
     if (!plan) return false;
@@ -145,9 +147,17 @@ bool CaseRunner::plan() {
       checker_.check(plan->ingest_counts.range_fft_saturation > 0 && plan->ingest_counts.cube_saturation > 0,
                      "frame %zu: scene saturates neither the range FFT nor the cube conversion", k);
     }
+    flagged += plan->ingest_counts.intf_flagged;
+    adc_flagged += plan->ingest_counts.adc_saturated;
 
     bench_.tracker().add_frame(plan.get());
     plans_.push_back(std::move(plan));
+  }
+  if (spec_.need_adc_and_burst) {
+    checker_.progress("model flags %llu samples, %llu of them at ADC_LEVEL", static_cast<ull>(flagged),
+                      static_cast<ull>(adc_flagged));
+    checker_.check(adc_flagged > 0 && flagged > adc_flagged,
+                   "the scenes need samples flagged at ADC_LEVEL and samples flagged by the detector alone");
   }
   seen_irq_.assign(plans_.size(), 0);
   irq_checked_.assign(plans_.size(), 0);

@@ -19,6 +19,9 @@ constexpr uint64_t kAbortBound = 2048;
 constexpr uint32_t kIrqEverything = kIrqAll;
 constexpr uint64_t kFrameLimit = 400'000;
 
+constexpr uint32_t kRespSlverr = 2;
+constexpr uint32_t kRespDecerr = 3;
+
 hr::Limits reduced_limits() {
   hr::Limits limits;
   limits.range_len_max = 256;
@@ -188,47 +191,109 @@ CaseSpec list_overflow() {
   return spec;
 }
 
-// Row write error in ingest during the previous frame's post, then tile and gather read errors, then a clean frame
-CaseSpec write_error() {
-  CaseSpec spec = control_case("write-error", 205, 800'000, [](ControlRunner &runner) {
-    configure(runner, 0x0200);
+// Row write error in ingest during the previous frame's post, then tile and gather read errors, then a clean
+// frame, all answered with one response code
+template <uint32_t kResponse>
+void write_error_flow(ControlRunner &runner) {
+  configure(runner, 0x0200);
+  runner.set_exact_memory_error(true);
+  const FramePlan &plan = runner.plan(1);
+  runner.checker().progress("errors answered with %s", kResponse == kRespDecerr ? "DECERR" : "SLVERR");
+
+  // One row in the middle of frame 1's buffer, B because frame 0 holds A
+  ErrorRule row_error;
+  row_error.write = true;
+  row_error.id = kIdCubeWriter;
+  row_error.low = 0x1'0400'0000 + plan.buffer_bytes() / 2;
+  row_error.high = row_error.low + 64;
+  row_error.response = kResponse;
+  runner.bench().memory().add_error(row_error);
+
+  const uint64_t last = runner.send(0, runner.cycle() + 50, 0x0200);
+  runner.send(1, last + 200, 0x0201);
+  runner.run_until([&runner] { return runner.bench().memory().error_responses() > 0; }, kFrameLimit,
+                   "row write error");
+  runner.checker().progress("row write error answered at cycle %llu, frame 0 %s", static_cast<ull>(runner.cycle()),
+                            runner.bench().tracker().in_post(0) ? "in post" : "not in post");
+  runner.checker().check(runner.bench().tracker().in_post(0), "the row write error came outside frame 0's post stage");
+  runner.wait_done(0, kFrameLimit);
+  runner.wait_done(1, kFrameLimit);
+  runner.checker().check(runner.bench().tracker().memory_error(1) && !runner.bench().tracker().memory_error(0),
+                         "the row write error did not land on frame 1 alone");
+
+  // Tile read error, then gather read error, then a clean frame
+  const int ids[2] = {static_cast<int>(kIdDoppler), static_cast<int>(kIdAngle)};
+  for (uint32_t k = 2; k < 5; ++k) {
+    if (k < 4) {
+      ErrorRule read_error;
+      read_error.write = false;
+      read_error.id = ids[k - 2];
+      read_error.low = 0;
+      read_error.high = ~0ull;
+      read_error.response = kResponse;
+      runner.bench().memory().add_error(read_error);
+    }
+    if (k == 4) runner.push(runner.plan(4).desc);
+    runner.send(k, runner.cycle() + 50, 0x0200 + k);
+    runner.wait_done(k, kFrameLimit);
+    runner.checker().check(runner.bench().tracker().memory_error(k) == (k < 4), "frame %u: memory error %d", k,
+                           runner.bench().tracker().memory_error(k));
+  }
+  finish_frames(runner, {{0, 0, 0, 0}, {1, 0, 0, 0}, {0, 1, 0, 0}, {0, 0, 1, 0}, {0, 0, 0, 0}}, true);
+}
+
+CaseSpec write_error(const char *name, uint64_t seed, Flow flow) {
+  CaseSpec spec = control_case(name, seed, 800'000, flow);
+  spec.frames = {small_frame(0), small_frame(1), small_frame(2), small_frame(3), small_frame(4)};
+  spec.memory.read_latency = 60;
+  spec.memory.write_latency = 60;
+  spec.memory.reorder = true;
+  return spec;
+}
+
+// Error on a raw write of frame 1 while frame 0 is in post, then a clean frame. The error belongs to frame 1,
+// whose chirps were captured, and never to the frame in post.
+CaseSpec raw_error() {
+  CaseSpec spec = control_case("raw-error", 213, 600'000, [](ControlRunner &runner) {
+    configure(runner, 0x0300);
+    runner.set_exact_memory_error(true);
     const FramePlan &plan = runner.plan(1);
 
-    // One row in the middle of frame 1's buffer, B because frame 0 holds A
-    ErrorRule row_error;
-    row_error.write = true;
-    row_error.id = kIdCubeWriter;
-    row_error.low = 0x1'0400'0000 + plan.buffer_bytes() / 2;
-    row_error.high = row_error.low + 64;
-    runner.bench().memory().add_error(row_error);
+    // Answer the first raw write of frame 1 with SLVERR
+    ErrorRule rule;
+    rule.write = true;
+    rule.id = kIdRaw;
+    rule.low = plan.desc.raw_address;
+    rule.high = plan.desc.raw_address + plan.raw_bytes();
+    runner.bench().memory().add_error(rule);
 
-    const uint64_t last = runner.send(0, runner.cycle() + 50, 0x0200);
-    runner.send(1, last + 200, 0x0201);
+    const uint64_t last = runner.send(0, runner.cycle() + 50, 0x0300);
+    runner.send(1, last + 200, 0x0301);
+    runner.run_until([&runner] { return runner.bench().memory().error_responses() > 0; }, kFrameLimit,
+                     "raw write error");
+    Bench &bench = runner.bench();
+    runner.checker().progress("raw write error answered at cycle %llu, frame 0 %s, frame 1 %s",
+                              static_cast<ull>(runner.cycle()), bench.tracker().in_post(0) ? "in post" : "not in post",
+                              bench.tracker().started(1) ? "in ingest" : "not started");
+    runner.checker().check(bench.tracker().in_post(0) && bench.tracker().started(1) && !bench.tracker().in_post(1),
+                           "the raw write error was not answered while frame 0 was in post and frame 1 in ingest");
+
     runner.wait_done(0, kFrameLimit);
     runner.wait_done(1, kFrameLimit);
-    runner.checker().check(runner.bench().tracker().memory_error(1) && !runner.bench().tracker().memory_error(0),
-                           "the row write error did not land on frame 1 alone");
-
-    // Tile read error, then gather read error, then a clean frame
-    const int ids[2] = {static_cast<int>(kIdDoppler), static_cast<int>(kIdAngle)};
-    for (uint32_t k = 2; k < 5; ++k) {
-      if (k < 4) {
-        ErrorRule read_error;
-        read_error.write = false;
-        read_error.id = ids[k - 2];
-        read_error.low = 0;
-        read_error.high = ~0ull;
-        runner.bench().memory().add_error(read_error);
-      }
-      if (k == 4) runner.push(runner.plan(4).desc);
-      runner.send(k, runner.cycle() + 50, 0x0200 + k);
-      runner.wait_done(k, kFrameLimit);
-      runner.checker().check(runner.bench().tracker().memory_error(k) == (k < 4), "frame %u: memory error %d", k,
-                             runner.bench().tracker().memory_error(k));
-    }
-    finish_frames(runner, {{0, 0, 0, 0}, {1, 0, 0, 0}, {0, 1, 0, 0}, {0, 0, 1, 0}, {0, 0, 0, 0}}, true);
+    runner.checker().check(bench.tracker().memory_error(1) && !bench.tracker().memory_error(0),
+                           "the raw write error did not land on frame 1 alone");
+    runner.send(2, runner.cycle() + 50, 0x0302);
+    runner.wait_done(2, kFrameLimit);
+    runner.checker().check(!bench.tracker().memory_error(2), "frame 2 marked bad");
+    finish_frames(runner, {}, true);
   });
-  spec.frames = {small_frame(0), small_frame(1), small_frame(2), small_frame(3), small_frame(4)};
+
+  // Frame 1 captures chirps 2 to 5 into a region of its own
+  FrameSpec captured = small_frame(1);
+  captured.desc.raw_address = 0x1'0C00'0000;
+  captured.desc.raw_first = 2;
+  captured.desc.raw_count = 4;
+  spec.frames = {small_frame(0), captured, small_frame(2)};
   spec.memory.read_latency = 60;
   spec.memory.write_latency = 60;
   spec.memory.reorder = true;
@@ -770,7 +835,7 @@ CaseSpec abort_case(const char *name, uint64_t seed, Flow flow, uint32_t frames)
 std::vector<std::string> control_case_names() {
   return {"abort-ingest", "abort-post",    "abort-overlap", "reset-traffic", "chirp-gap", "stalled-mmic",
           "desc-change",  "list-overflow", "write-error",   "seq-regs",      "random",    "reduced",
-          "random-<seed>"};
+          "random-<seed>", "write-error-decerr", "raw-error"};
 }
 
 bool find_control_case(const std::string &name, CaseSpec *spec) {
@@ -792,7 +857,11 @@ bool find_control_case(const std::string &name, CaseSpec *spec) {
   } else if (name == "list-overflow") {
     *spec = list_overflow();
   } else if (name == "write-error") {
-    *spec = write_error();
+    *spec = write_error("write-error", 205, write_error_flow<kRespSlverr>);
+  } else if (name == "write-error-decerr") {
+    *spec = write_error("write-error-decerr", 214, write_error_flow<kRespDecerr>);
+  } else if (name == "raw-error") {
+    *spec = raw_error();
   } else if (name == "seq-regs") {
     *spec = seq_regs();
   } else if (name == "random") {

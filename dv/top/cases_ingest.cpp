@@ -66,6 +66,7 @@ CaseSpec adc_interference() {
   second.desc.raw_count = 4;
   spec.frames = {first, second};
   spec.need_raw_complete = true;
+  spec.need_adc_and_burst = true;
   spec.skew = {0, 20, 40, 60};
   spec.memory.reorder = true;
   spec.check_observe = true;

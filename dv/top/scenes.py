@@ -193,6 +193,8 @@ CASES.update({
                                            Target(40.7, -3.2, 0.27, -0.09, 1200.0)], seed=314)],
     "list-overflow": [Frame(**SMALL, targets=PAIRS, seed=315), Frame(**SMALL, targets=PAIRS, seed=316)],
     "write-error": [small(317 + k, 2) for k in range(5)],
+    "write-error-decerr": [small(317 + k, 2) for k in range(5)],
+    "raw-error": [small(334, 2), small(335, 2), small(336, 2)],
     "seq-regs": [small(322 + k) for k in range(5)],
     "random": [small(327, 2), Frame(**WIDE, targets=[Target(21.6, 4.2, 0.2, -0.1, 1600.0)], seed=328),
                small(329, 3), Frame(**WIDE, targets=[Target(35.1, -6.3, -0.1, 0.05, 1800.0),

@@ -103,6 +103,8 @@ struct CaseSpec {
   bool need_raw_during_post = false;
   bool tready_always_high = false;
   bool need_range_saturation = false;
+  // Samples flagged at ADC_LEVEL and samples flagged by the interference detector alone
+  bool need_adc_and_burst = false;
   bool need_tready_low = false;
   uint64_t latency_target = 0;
 
