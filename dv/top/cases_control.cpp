@@ -211,8 +211,7 @@ void write_error_flow(ControlRunner &runner) {
 
   const uint64_t last = runner.send(0, runner.cycle() + 50, 0x0200);
   runner.send(1, last + 200, 0x0201);
-  runner.run_until([&runner] { return runner.bench().memory().error_responses() > 0; }, kFrameLimit,
-                   "row write error");
+  runner.run_until([&runner] { return runner.bench().tracker().memory_error(1); }, kFrameLimit, "row write error");
   runner.checker().progress("row write error answered at cycle %llu, frame 0 %s", static_cast<ull>(runner.cycle()),
                             runner.bench().tracker().in_post(0) ? "in post" : "not in post");
   runner.checker().check(runner.bench().tracker().in_post(0), "the row write error came outside frame 0's post stage");
@@ -269,8 +268,7 @@ CaseSpec raw_error() {
 
     const uint64_t last = runner.send(0, runner.cycle() + 50, 0x0300);
     runner.send(1, last + 200, 0x0301);
-    runner.run_until([&runner] { return runner.bench().memory().error_responses() > 0; }, kFrameLimit,
-                     "raw write error");
+    runner.run_until([&runner] { return runner.bench().tracker().memory_error(1); }, kFrameLimit, "raw write error");
     Bench &bench = runner.bench();
     runner.checker().progress("raw write error answered at cycle %llu, frame 0 %s, frame 1 %s",
                               static_cast<ull>(runner.cycle()), bench.tracker().in_post(0) ? "in post" : "not in post",

@@ -206,16 +206,16 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Units not laid out | `hr_frame_seq` (12,223 cells) needs 15 % utilization for its 3,757 pins and went only through floorplan and pin placement. `hr_report` (15,728) and `hr_regs` (22,465) were not run. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not run, because each would take hours and about 18 GB of the machine's 23 GB. `hr_aligner` (105,471) is beyond that memory |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. The clock-tree step added 3,586 hold buffers (8.8 % more cell area). The SDC is kept as it is |
 | Layout flow not run to the end | `scripts/pnr_report.py` ran only on unfinished runs, where it failed on the missing reports as it should. The post-route path, the SPEF read per corner and the router metrics have not run. The synthesis step of `make pnr` gave more cells than the unit synthesis row (ingress 14,446 against 10,386), and OpenROAD warns that some fast-corner arcs are missing from the slow-corner library. Neither was looked into |
-| Random seed 31 loses a chirp | `random-31` (in `make test`, listed in `dv/known_issues.txt`) drops chirps 24 and 25 on MMIC 2 and has a CRC error on chirp 27 of MMIC 0. When MMIC 2's header of chirp 26 needs the slot of chirp 23, the aligner closes chirp 23 as empty, although the MMIC 1 and MMIC 2 fragments had ended before that header. Statistics word 2 reads 1 and header word 7 reads 7 against 3. The testbench does not predict such a close either, so its expected flags for MMIC 0 and 3 are also wrong |
+| Random seed 31 loses a chirp | `random-31` (in `make test`, listed in `dv/known_issues.txt`) drops chirps 24 and 25 on MMIC 2 and has a CRC error on chirp 27 of MMIC 0. When MMIC 2's header of chirp 26 needs the slot of chirp 23, the aligner closes chirp 23 as empty. The testbench now predicts that close: the trailers of MMIC 0, 1 and 3 came within 64 cycles of that header, so each may be good or cut, but MMIC 2's fragment ended on the same port before its own header of chirp 26 and must be good. The case fails on the 8 rows of that fragment, which were never written, and on the cube, Doppler output, fragment map and header that follow from them |
 | Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 17 (one frame of two chirps). IC3 stopped without a result after 200 to 400 s, and no k-induction invariants were written. No sample reaches a lane within the lane bound, so that task is vacuous, and the deadline task reaches no chirp closed by its deadline with a fragment received (the cover reaches it at cycle 17). Formal sizes (N of 2 and 8) are below the specification's minimum of 16 (`doc/test_plan.rst`) |
 | Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
-| Frame of a raw-capture write error not specified | The interface specification names the frame of a write error on a cube, Doppler group or report tag, but not on a raw tag. `hr_top` charges such an error to the frame in post, although each raw tag belongs to the frame of its cube buffer. No test injects an error on a raw write |
+| Raw-capture write error charged to the frame in post | The interface specification (Memory port and ordering, Errors) charges a write error on a raw tag to the frame whose chirps were captured. `hr_top` charges it to the frame in post. `raw-error` (in `make test`, listed in `dv/known_issues.txt`) answers frame 1's first raw write with SLVERR while frame 0 is in post, and frame 0's header word 6 reads 1 and frame 1's reads 0, with `MEM_ERROR` beside frame 0's `FRAME_DONE` instead of frame 1's |
 | SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
 | Map accumulator saturated by strong targets at 64 LSB of input noise | With `ACC_PRESHIFT` 0, which the map needs at 4 LSB, targets above about 49 dB saturate their cell's accumulator at 64 LSB, and CFAR forwards extra detections on the saturated neighbours (6 to 14 detections for 6 targets). No preshift serves both ends of the 24 dB span, and the accumulator saturation is not counted |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
-| Coverage not measured for this build | `make coverage` was not run to the end on this build, so the line and branch figures above come from the build before it, and the 69 top-level cover points of `hr_top_cover` have no complete count. They are `cover property` points without crosses. `c_stall_axi_b` cannot be reached because `bready` is held high, and no top-level case answers with DECERR (`doc/test_plan.rst`). `make coverage` is not run by `.ci/run` |
+| Coverage not measured for this build | `make coverage` was not run to the end on this build, so the line and branch figures above come from the build before it, and the 69 top-level cover points of `hr_top_cover` have no complete count. They are `cover property` points without crosses. `c_stall_axi_b` cannot be reached because `bready` is held high (`doc/test_plan.rst`). `write-error-decerr` now answers with DECERR on B and R, so `c_error_read_decerr` and `c_error_write_decerr` left the list of points not reached, but no coverage run has counted them yet. `make coverage` is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. Measured on two cores of this machine it took 69 minutes (4,127 s), with `make test` built from scratch and every mutant row rebuilt from the test's compiler cache. The Verilator builds of the unit tests and the two `hr_top` harnesses take most of it, and `make mutants` about 25 minutes, in which the M25 proof alone took 451 to 909 s depending on load. No test was dropped to shorten it |
 | Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
