@@ -310,11 +310,8 @@ the RTL tree.
        ``write-error-decerr``
      - ``mem-error`` answers the last Doppler output beat of frame 0 with
        SLVERR. The tracker fails a header issued before every other write of
-       the frame has its response, and header status bit 0 must be set for
-       frame 0 and clear for frame 1. The interrupt of frame 1 is not
-       checked there, because ``case_runner.cpp`` allows ``MEM_ERROR`` for
-       every frame once any error was answered. The control cases check it
-       per frame
+       the frame has its response. Header status bit 0 and ``MEM_ERROR``
+       beside ``FRAME_DONE`` must be set for frame 0 and clear for frame 1
    * - 7
      - ``ingress``, ``mem_port``, ``reset-traffic``
      - ``reset-traffic`` resets for four cycles with reads outstanding, a W

@@ -340,10 +340,16 @@ void CaseRunner::handle_frame_done() {
                  "%u frames counted done at cycle %llu, but only %u headers have their responses", done,
                  static_cast<ull>(bench_.cycle()), bench_.tracker().completed());
 
-  // Each frame done must have raised its own bits
+  // Each frame done must have raised its own bits, and MEM_ERROR only for a frame that owns an error
+  const bool single = done == frames_handled_ + 1;
   while (frames_handled_ < std::min<uint32_t>(done, plans_.size())) {
     const uint32_t k = frames_handled_;
     checker_.check(bench_.tracker().done(k), "frame %u counted done before its header had a response", k);
+    if (single) {
+      const bool bad = bench_.tracker().memory_error(k);
+      checker_.check(((status & kIrqMemError) != 0) == bad, "frame %u done with IRQ_STATUS 0x%03x, MEM_ERROR %s", k,
+                     status, bad ? "expected" : "not expected");
+    }
     const uint32_t expected = plans_[k]->expected_irq(bench_.tracker().memory_error(k));
     checker_.check((seen_irq_[k] & expected) == expected, "frame %u: interrupt bits 0x%03x never seen (saw 0x%03x)",
                    k, expected & ~seen_irq_[k], seen_irq_[k]);

@@ -132,7 +132,8 @@ writer and angle engine that this build contains.
 | False alarms with the detection descriptor, 25 noise-only frames of 8,192 cells (model) | none | 0 per frame, 0 per cell (one-sided 95 % upper bound 1.5e-5 per cell) | `make detection` |
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
-| Random top-level case, seeds 1 to 50 | every seed passes | 49 of 50; seed 31 fails (see known issues) | `make random SEEDS=50` |
+| Random top-level case, seeds 1 to 50 | every seed passes | 49 of 50; seed 31 fails (see known issues), measured before the testbench predicted closes by a later chirp | `make random SEEDS=50` |
+| Random top-level case, seeds 51 to 100 | every seed passes | 49 of 50; seed 99 fails (see known issues), measured before the testbench predicted closes by a later chirp | `make random FIRST_SEED=51 SEEDS=100` |
 | Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches, 8 of 8 cover points, before this build; the 69 top-level cover points of `hr_top_cover` have no complete count | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,732 ps as synthesized, before buffering (total -88,166,704 ps), worst endpoint `u_aligner.g_mmic[3].u_port/collect_full_q`, the 20 worst endpoints all in the aligner ports; the buffered figure was not reached. Synthesized from the RTL before this build | `make synth` |
@@ -206,7 +207,7 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Units not laid out | `hr_frame_seq` (12,223 cells) needs 15 % utilization for its 3,757 pins and went only through floorplan and pin placement. `hr_report` (15,728) and `hr_regs` (22,465) were not run. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not run, because each would take hours and about 18 GB of the machine's 23 GB. `hr_aligner` (105,471) is beyond that memory |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. The clock-tree step added 3,586 hold buffers (8.8 % more cell area). The SDC is kept as it is |
 | Layout flow not run to the end | `scripts/pnr_report.py` ran only on unfinished runs, where it failed on the missing reports as it should. The post-route path, the SPEF read per corner and the router metrics have not run. The synthesis step of `make pnr` gave more cells than the unit synthesis row (ingress 14,446 against 10,386), and OpenROAD warns that some fast-corner arcs are missing from the slow-corner library. Neither was looked into |
-| Random seed 31 loses a chirp | `random-31` (in `make test`, listed in `dv/known_issues.txt`) drops chirps 24 and 25 on MMIC 2 and has a CRC error on chirp 27 of MMIC 0. When MMIC 2's header of chirp 26 needs the slot of chirp 23, the aligner closes chirp 23 as empty. The testbench now predicts that close: the trailers of MMIC 0, 1 and 3 came within 64 cycles of that header, so each may be good or cut, but MMIC 2's fragment ended on the same port before its own header of chirp 26 and must be good. The case fails on the 8 rows of that fragment, which were never written, and on the cube, Doppler output, fragment map and header that follow from them |
+| Random seeds 31 and 99 lose a chirp | `random-31` (in `make test`, listed in `dv/known_issues.txt`) drops chirps 24 and 25 on MMIC 2 and has a CRC error on chirp 27 of MMIC 0. When MMIC 2's header of chirp 26 needs the slot of chirp 23, the aligner closes chirp 23 as empty. The testbench predicts that close: the trailers of MMIC 0, 1 and 3 came within 64 cycles of that header, so each may be good or cut, but MMIC 2's fragment ended on the same port before its own header of chirp 26 and must be good. The case fails on the 8 rows of that fragment, which were never written, and on the cube, Doppler output, fragment map and header that follow from them. `random-99` (run by `make random`, listed in `dv/known_issues.txt`, 127 s, so not in `make test`) fails the same way in frame 4, where MMIC 1 drops chirps 26 and 27 and its header of chirp 28 closes chirp 25 as empty. MMIC 1's fragment of chirp 25 ended on the same port before that header, and its 8 rows are not written. Both cases pass with the aligner change `Keep fragments that ended before a slot or frame-end close of their chirp`, which has not reached this branch |
 | Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 17 (one frame of two chirps). IC3 stopped without a result after 200 to 400 s, and no k-induction invariants were written. No sample reaches a lane within the lane bound, so that task is vacuous, and the deadline task reaches no chirp closed by its deadline with a fragment received (the cover reaches it at cycle 17). Formal sizes (N of 2 and 8) are below the specification's minimum of 16 (`doc/test_plan.rst`) |
 | Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
 | Raw-capture write error charged to the frame in post | The interface specification (Memory port and ordering, Errors) charges a write error on a raw tag to the frame whose chirps were captured. `hr_top` charges it to the frame in post. `raw-error` (in `make test`, listed in `dv/known_issues.txt`) answers frame 1's first raw write with SLVERR while frame 0 is in post, and frame 0's header word 6 reads 1 and frame 1's reads 0, with `MEM_ERROR` beside frame 0's `FRAME_DONE` instead of frame 1's |
