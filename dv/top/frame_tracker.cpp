@@ -200,7 +200,8 @@ std::vector<hr::PortFragment> FrameTracker::port_fragments() const {
       fragment.header_stamp = record.header_cycle;
       fragment.trailer_stamp = record.trailer_seen ? record.trailer_cycle : ~uint64_t{0} >> 1;
       fragment.header_good = record.copy == 0 && !bad_header;
-      fragment.recordable = record.copy == 0 && record.trailer_seen && run.plan->good[size_t{record.chirp} * 4 + port];
+      const bool good = run.plan->good[size_t{record.chirp} * 4 + port] != 0;
+      fragment.recordable = record.copy == 0 && record.trailer_seen && good;
       fragments.push_back(fragment);
     }
   }
@@ -241,12 +242,14 @@ void FrameTracker::settle_races(uint32_t index) {
   const uint32_t rows_per_fragment = 4 * plan.desc.groups();
 
   // Take each race as the block decided it, from the rows that it wrote
+  bool raced = false;
   bool changed = false;
   for (const hr::SlotRace &race : hr::slot_races(port_fragments(), kSkidBeats)) {
     if (race.sequence < run.sequence_base || race.sequence >= run.sequence_base + chirps) continue;
     const uint32_t chirp = static_cast<uint32_t>(race.sequence - run.sequence_base);
     const size_t bit = size_t{chirp} * 4 + race.mmic;
     if (plan.open_outcome[bit] != 0) continue;
+    raced = true;
     const uint32_t written = rows_written(run, chirp, race.mmic);
     const bool kept = written == rows_per_fragment;
     checker_.check(written == 0 || kept, "frame %u: chirp %u MMIC %u has %u of its %u rows written", index, chirp,
@@ -255,18 +258,17 @@ void FrameTracker::settle_races(uint32_t index) {
     const int64_t closer_chirp = static_cast<int64_t>(race.closer_sequence) - static_cast<int64_t>(run.sequence_base);
     checker_.progress("frame %u: chirp %u MMIC %u (trailer at cycle %llu) may be closed by the header of chirp %lld "
                       "on MMIC %u (cycle %llu), within the %u-beat skid. The stamps do not decide a close by a later "
-                      "chirp, so the fragment may be good or cut%s. The block kept it %s",
+                      "chirp, so the fragment may be good or cut%s. The block's rows show it %s",
                       index, chirp, race.mmic, static_cast<ull>(race.trailer_stamp),
                       static_cast<long long>(closer_chirp), race.closer_mmic, static_cast<ull>(race.closer_stamp),
-                      kSkidBeats,
-                      race.late_possible ? ", or late at the aligner" : "", kept ? "good" : "missing");
+                      kSkidBeats, race.late_possible ? ", or late at the aligner" : "", kept ? "good" : "missing");
     if (kept) continue;
     plan.good[bit] = 0;
     ++plan.slot_cut[race.mmic];
     if (race.late_possible) ++plan.late_choices[race.mmic];
     changed = true;
   }
-  if (plan.desc.samples() + 2 <= kSkidBeats && changed) {
+  if (plan.desc.samples() + 2 <= kSkidBeats && raced) {
     checker_.progress("frame %u: N = %u, so a fragment fits whole in the skid, and the skid window does not bound "
                       "a close by a later chirp", index, plan.desc.samples());
   }

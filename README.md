@@ -210,6 +210,7 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Random seeds 31 and 99 lose a chirp | `random-31` (in `make test`, listed in `dv/known_issues.txt`) drops chirps 24 and 25 on MMIC 2 and has a CRC error on chirp 27 of MMIC 0. When MMIC 2's header of chirp 26 needs the slot of chirp 23, the aligner closes chirp 23 as empty. The testbench predicts that close: the trailers of MMIC 0, 1 and 3 came within 64 cycles of that header, so each may be good or cut, but MMIC 2's fragment ended on the same port before its own header of chirp 26 and must be good. The case fails on the 8 rows of that fragment, which were never written, and on the cube, Doppler output, fragment map and header that follow from them. `random-99` (run by `make random`, listed in `dv/known_issues.txt`, 127 s, so not in `make test`) fails the same way in frame 4, where MMIC 1 drops chirps 26 and 27 and its header of chirp 28 closes chirp 25 as empty. MMIC 1's fragment of chirp 25 ended on the same port before that header, and its 8 rows are not written. Both cases pass with the aligner change `Keep fragments that ended before a slot or frame-end close of their chirp`, which has not reached this branch |
 | Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 17 (one frame of two chirps). IC3 stopped without a result after 200 to 400 s, and no k-induction invariants were written. No sample reaches a lane within the lane bound, so that task is vacuous, and the deadline task reaches no chirp closed by its deadline with a fragment received (the cover reaches it at cycle 17). Formal sizes (N of 2 and 8) are below the specification's minimum of 16 (`doc/test_plan.rst`) |
 | Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
+| Closes by a later chirp bounded by a reading | The specification leaves the fragments cut by a close by a later chirp to internal timing. The top-level tracker accepts either outcome only for a fragment whose trailer was accepted after, or at most 64 cycles before, a header on another port of a chirp three or more places later, and expects every other fragment decided. The bound assumes the same ingress pipeline delay on every port and holds only for fragments longer than the 64-beat skid (N of 64 and more), so at N of 16 and 32 it may expect a fragment good that the block may cut. The cases that check logs and histograms fail on a cut fragment that may also have been late at the aligner, because the logs cannot tell the two apart (`dv/top/README.rst`, Readings and limits) |
 | Raw-capture write error charged to the frame in post | The interface specification (Memory port and ordering, Errors) charges a write error on a raw tag to the frame whose chirps were captured. `hr_top` charges it to the frame in post. `raw-error` (in `make test`, listed in `dv/known_issues.txt`) answers frame 1's first raw write with SLVERR while frame 0 is in post, and frame 0's header word 6 reads 1 and frame 1's reads 0, with `MEM_ERROR` beside frame 0's `FRAME_DONE` instead of frame 1's |
 | SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
