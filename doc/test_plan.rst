@@ -230,8 +230,8 @@ block of every frame and the counters:
        ``random-<seed>`` draws everything from its own seed. ``make random
        SEEDS=N`` runs seeds 1 to N, and ``FIRST_SEED=M`` starts at seed M.
        A chirp that a later chirp may close before its fragments end is
-       accepted with each fragment good or cut, as the tracker prints. Seed
-       31 fails and is a known issue
+       accepted with each fragment good or cut, as the tracker prints. Seeds
+       31 and 99 fail and are known issues
    * - ``chirp-deadline``
      - Trailers two and one cycles before the chirp deadline, on it and one
        after, in three chirps, with the missing flags computed from the port
