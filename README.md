@@ -133,7 +133,7 @@ writer and angle engine that this build contains.
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
 | Random top-level case, seeds 1 to 50 | every seed passes | 49 of 50; seed 31 fails (see known issues), measured before the testbench predicted closes by a later chirp | `make random SEEDS=50` |
-| Random top-level case, seeds 51 to 100 | every seed passes | 49 of 50; seed 99 fails (see known issues), measured before the testbench predicted closes by a later chirp | `make random FIRST_SEED=51 SEEDS=100` |
+| Random top-level case, seeds 51 to 100 | every seed passes | 49 of 50; seed 99 fails (see known issues). The same with the testbench before and after it predicted closes by a later chirp, and only seed 99 has such a race | `make random FIRST_SEED=51 SEEDS=100` |
 | Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches, 8 of 8 cover points, before this build; the 69 top-level cover points of `hr_top_cover` have no complete count | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,732 ps as synthesized, before buffering (total -88,166,704 ps), worst endpoint `u_aligner.g_mmic[3].u_port/collect_full_q`, the 20 worst endpoints all in the aligner ports; the buffered figure was not reached. Synthesized from the RTL before this build | `make synth` |
