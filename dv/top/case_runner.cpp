@@ -115,6 +115,8 @@ std::unique_ptr<FramePlan> load_frame_plan(const CaseSpec &spec, size_t k, const
 
 bool CaseRunner::plan() {
   std::map<uint32_t, const hr::Descriptor *> bank_owner;
+  uint64_t flagged = 0;
+  uint64_t adc_flagged = 0;
   for (size_t k = 0; k < spec_.frames.size(); ++k) {
     auto plan = load_frame_plan(spec_, k, scenes_, limits_, tables_, bank_owner, checker_);
     if (!plan) return false;
@@ -145,9 +147,17 @@ bool CaseRunner::plan() {
       checker_.check(plan->ingest_counts.range_fft_saturation > 0 && plan->ingest_counts.cube_saturation > 0,
                      "frame %zu: scene saturates neither the range FFT nor the cube conversion", k);
     }
+    flagged += plan->ingest_counts.intf_flagged;
+    adc_flagged += plan->ingest_counts.adc_saturated;
 
     bench_.tracker().add_frame(plan.get());
     plans_.push_back(std::move(plan));
+  }
+  if (spec_.need_adc_and_burst) {
+    checker_.progress("model flags %llu samples, %llu of them at ADC_LEVEL", static_cast<ull>(flagged),
+                      static_cast<ull>(adc_flagged));
+    checker_.check(adc_flagged > 0 && flagged > adc_flagged,
+                   "the scenes need samples flagged at ADC_LEVEL and samples flagged by the detector alone");
   }
   seen_irq_.assign(plans_.size(), 0);
   irq_checked_.assign(plans_.size(), 0);
@@ -330,10 +340,16 @@ void CaseRunner::handle_frame_done() {
                  "%u frames counted done at cycle %llu, but only %u headers have their responses", done,
                  static_cast<ull>(bench_.cycle()), bench_.tracker().completed());
 
-  // Each frame done must have raised its own bits
+  // Each frame done must have raised its own bits, and MEM_ERROR only for a frame that owns an error
+  const bool single = done == frames_handled_ + 1;
   while (frames_handled_ < std::min<uint32_t>(done, plans_.size())) {
     const uint32_t k = frames_handled_;
     checker_.check(bench_.tracker().done(k), "frame %u counted done before its header had a response", k);
+    if (single) {
+      const bool bad = bench_.tracker().memory_error(k);
+      checker_.check(((status & kIrqMemError) != 0) == bad, "frame %u done with IRQ_STATUS 0x%03x, MEM_ERROR %s", k,
+                     status, bad ? "expected" : "not expected");
+    }
     const uint32_t expected = plans_[k]->expected_irq(bench_.tracker().memory_error(k));
     checker_.check((seen_irq_[k] & expected) == expected, "frame %u: interrupt bits 0x%03x never seen (saw 0x%03x)",
                    k, expected & ~seen_irq_[k], seen_irq_[k]);

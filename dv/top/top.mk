@@ -16,6 +16,7 @@ TOP_CASES += abort-ingest abort-post abort-overlap reset-traffic chirp-gap stall
 TOP_CASES += full-array-short full-range full-doppler full-list full-steady-short sustained-short
 TOP_CASES += review-8
 TOP_CASES += random-1 random-2 random-3 saturation-edge chirp-deadline raw-back-to-back random-31
+TOP_CASES += write-error-decerr raw-error
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
@@ -98,9 +99,10 @@ $(TOP_BUILD_DIR)/$(1)/status: $(or $(TOP_BIN_$(1)),$(TOP_BIN)) $(TOP_SCENES)/$(1
 		$(abspath $(or $(TOP_BIN_$(1)),$(TOP_BIN))) $(RUN_FLAGS) +case=$(1) +scenes=$(abspath $(TOP_SCENES))
 endef
 
-# Seeds of `make random`, each run as the case random-<seed>
+# Seeds of `make random`, FIRST_SEED to SEEDS, each run as the case random-<seed>
+FIRST_SEED ?= 1
 SEEDS ?= 10
-TOP_RANDOM_CASES := $(addprefix random-,$(shell seq 1 $(SEEDS)))
+TOP_RANDOM_CASES := $(addprefix random-,$(shell seq $(FIRST_SEED) $(SEEDS)))
 
 $(foreach case,$(sort $(TOP_CASES) $(TOP_SLOW_CASES) $(TOP_RANDOM_CASES)),$(eval $(call top_case_rule,$(case))))
 
@@ -119,7 +121,7 @@ test-top:
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Random case on seeds 1 to SEEDS, listing every failing seed
+# Random case on seeds FIRST_SEED to SEEDS, listing every failing seed
 TOP_RANDOM_STATUS := $(foreach case,$(TOP_RANDOM_CASES),$(TOP_BUILD_DIR)/$(case)/status)
 
 random:

@@ -67,7 +67,7 @@ their 28 tops in parallel. On a clean clone with an empty home folder, limited t
 
 | Target | Runs |
 | --- | --- |
-| `make random SEEDS=N` | The random top-level case on seeds 1 to N (`make test` runs seeds 1, 2, 3 and 31 beside the original `random`) |
+| `make random SEEDS=N` | The random top-level case on seeds 1 to N, or from `FIRST_SEED` on if given (`make test` runs seeds 1, 2, 3 and 31 beside the original `random`) |
 | `make latency` | The frame-latency cases of the top-level testbench (about four minutes each on a busy machine) |
 | `make full` | The full-size runs: 12 TX at N = K = 512, and four frames of 1,024 chirps at D = 256 back to back |
 | `make sustained` | The sustained-ingest target (about five minutes) |
@@ -133,6 +133,7 @@ writer and angle engine that this build contains.
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
 | Random top-level case, seeds 1 to 50 | every seed passes | 49 of 50 before the aligner kept fragments that ended before a slot close (seed 31 failed); since then seeds 1, 2, 3 and 31 pass and the others have not run again | `make random SEEDS=50` |
+| Random top-level case, seeds 51 to 100 | every seed passes | 49 of 50 before the aligner kept fragments that ended before a slot close (seed 99 failed); since then seed 99 passes and the others have not run again | `make random FIRST_SEED=51 SEEDS=100` |
 | Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches, 8 of 8 cover points, before this build; the 69 top-level cover points of `hr_top_cover` have no complete count | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,732 ps as synthesized, before buffering (total -88,166,704 ps), worst endpoint `u_aligner.g_mmic[3].u_port/collect_full_q`, the 20 worst endpoints all in the aligner ports; the buffered figure was not reached. Synthesized from the RTL before this build | `make synth` |
@@ -208,13 +209,14 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Layout flow not run to the end | `scripts/pnr_report.py` ran only on unfinished runs, where it failed on the missing reports as it should. The post-route path, the SPEF read per corner and the router metrics have not run. The synthesis step of `make pnr` gave more cells than the unit synthesis row (ingress 14,446 against 10,386), and OpenROAD warns that some fast-corner arcs are missing from the slow-corner library. Neither was looked into |
 | Aligner lane and deadline proofs bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule and the ring slot rule by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The lane readout holds only to 30 cycles, with one frame of two chirps and fragments on MMIC 0 only, and the first watched sample leaves lane 0 at cycle 25, so no whole chirp passes a lane within the bound. The chirp deadline holds to 18 cycles, and its first chirp closed by the deadline with a fragment received comes at cycle 17, the last of the bound. No induction invariants were written for either. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
 | Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
-| Frame of a raw-capture write error not specified | The interface specification names the frame of a write error on a cube, Doppler group or report tag, but not on a raw tag. `hr_top` charges such an error to the frame in post, although each raw tag belongs to the frame of its cube buffer. No test injects an error on a raw write |
+| Closes by a later chirp bounded by a reading | The specification leaves the fragments cut by a close by a later chirp to internal timing. The top-level tracker accepts either outcome only for a fragment whose trailer was accepted after, or at most 64 cycles before, a header on another port of a chirp three or more places later, and expects every other fragment decided. The bound assumes the same ingress pipeline delay on every port and holds only for fragments longer than the 64-beat skid (N of 64 and more), so at N of 16 and 32 it may expect a fragment good that the block may cut. The cases that check logs and histograms fail on a cut fragment that may also have been late at the aligner, because the logs cannot tell the two apart (`dv/top/README.rst`, Readings and limits) |
+| Raw-capture write error charged to the frame in post | The interface specification (Memory port and ordering, Errors) charges a write error on a raw tag to the frame whose chirps were captured. `hr_top` charges it to the frame in post. `raw-error` (in `make test`, listed in `dv/known_issues.txt`) answers frame 1's first raw write with SLVERR while frame 0 is in post, and frame 0's header word 6 reads 1 and frame 1's reads 0, with `MEM_ERROR` beside frame 0's `FRAME_DONE` instead of frame 1's |
 | SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
 | Map accumulator saturated by strong targets at 64 LSB of input noise | With `ACC_PRESHIFT` 0, which the map needs at 4 LSB, targets above about 49 dB saturate their cell's accumulator at 64 LSB, and CFAR forwards extra detections on the saturated neighbours (6 to 14 detections for 6 targets). No preshift serves both ends of the 24 dB span, and the accumulator saturation is not counted |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
-| Coverage not measured for this build | `make coverage` was not run to the end on this build, so the line and branch figures above come from the build before it, and the 69 top-level cover points of `hr_top_cover` have no complete count. They are `cover property` points without crosses. `c_stall_axi_b` cannot be reached because `bready` is held high, and no top-level case answers with DECERR (`doc/test_plan.rst`). `make coverage` is not run by `.ci/run` |
+| Coverage not measured for this build | `make coverage` was not run to the end on this build, so the line and branch figures above come from the build before it, and the 69 top-level cover points of `hr_top_cover` have no complete count. They are `cover property` points without crosses. `c_stall_axi_b` cannot be reached because `bready` is held high (`doc/test_plan.rst`). `write-error-decerr` now answers with DECERR on B and R, so `c_error_read_decerr` and `c_error_write_decerr` left the list of points not reached, but no coverage run has counted them yet. `make coverage` is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. Measured on two cores of this machine it took 69 minutes (4,127 s), with `make test` built from scratch and every mutant row rebuilt from the test's compiler cache. The Verilator builds of the unit tests and the two `hr_top` harnesses take most of it, and `make mutants` about 25 minutes, in which the M25 proof alone took 451 to 909 s depending on load. No test was dropped to shorten it |
 | Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
