@@ -15,6 +15,7 @@ UNIT_TOPS := \
 	hr_ram_sp \
 	hr_ram_1r1w \
 	hr_ram_1r1w_mask \
+	hr_ram_1r1w_packed \
 	hr_fifo \
 	hr_fifo_flops \
 	hr_fifo_ram \

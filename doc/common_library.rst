@@ -45,6 +45,9 @@ output registers. Latencies below count rising edges with ``enable`` high.
    * - ``hr_ram_1r1w``
      - ``WIDTH``, ``DEPTH``, ``FLOP_BITS_MAX``
      - One read and one write per cycle, read data in the next cycle
+   * - ``hr_ram_1r1w_packed``
+     - ``WIDTH``, ``DEPTH``, ``PACK`` (power of two), ``HIGH_POSITION``
+     - One read and one write per cycle, read data in the next cycle
    * - ``hr_reset_sync``
      - none
      - Release 2 edges after ``rst_n_async`` rises
@@ -178,6 +181,16 @@ is undefined before the first read.
 set and leaves the others of the word as they were. Use it where the parts of
 a word arrive at different times, so that a word can be read whole without
 being assembled in flops first.
+
+``hr_ram_1r1w_packed`` has the ports of ``hr_ram_1r1w`` and keeps ``PACK``
+entries in each word of an ``hr_ram_1r1w_mask``, so that narrow entries fill
+the 64-bit register files. A write changes one entry under the mask, and the
+position of the last read is registered to pick the entry from the word. The
+low address bits give the position by default. With ``HIGH_POSITION`` set,
+the top bits give it, so entries that share a word lie ``DEPTH / PACK`` apart.
+Its user must keep a read and a write of the same word out of one cycle, in
+the same way as for one address below. Its bound checker
+(``hr_ram_packed_chk``) asserts this in every simulation.
 
 Note that a read of the word that is written in the same cycle returns
 undefined data in the macro build. The behavioural model returns the old word

@@ -3,6 +3,7 @@ rtl/common/hr_reset_sync.sv
 rtl/common/hr_ram_sp.sv
 rtl/common/hr_ram_1r1w.sv
 rtl/common/hr_ram_1r1w_mask.sv
+rtl/common/hr_ram_1r1w_packed.sv
 rtl/common/hr_fifo_flops.sv
 rtl/common/hr_fifo_ram.sv
 rtl/common/hr_fifo.sv

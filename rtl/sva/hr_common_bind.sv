@@ -50,3 +50,13 @@ bind hr_skid hr_stream_chk #(
     .data    (out_data),
     .withdraw(1'b0)
 );
+
+bind hr_ram_1r1w_packed hr_ram_packed_chk #(
+    .WORD_ADDRESS_WIDTH(WordAddressWidth)
+) u_packed_chk (
+    .clk         (clk),
+    .write_enable(write_enable),
+    .write_word  (write_word),
+    .read_enable (read_enable),
+    .read_word   (read_word)
+);

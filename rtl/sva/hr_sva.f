@@ -6,6 +6,7 @@ rtl/sva/hr_fft_bind.sv
 rtl/sva/hr_fifo_chk.sv
 rtl/sva/hr_fifo_ram_chk.sv
 rtl/sva/hr_skid_chk.sv
+rtl/sva/hr_ram_packed_chk.sv
 rtl/sva/hr_common_bind.sv
 rtl/sva/hr_ingress_chk.sv
 rtl/sva/hr_aligner_chk.sv
