@@ -23,16 +23,18 @@ module hr_doppler_window
 
   localparam int unsigned Entries = DopplerLenMax;
   localparam int unsigned Banks = 2;
+  localparam int unsigned AddressWidth = $clog2(Banks * Entries);
 
   logic                    table_read;
   logic                    table_write;
   logic                    table_read_grant;
   logic                    awake_q;
-  logic                    table_bank_q;
   logic                    rsp_pending_q;
   logic                    rsp_valid_q;
   logic [ApbDataWidth-1:0] rsp_data_q;
-  logic [ SampleWidth-1:0] bank_read_data   [Banks];
+  logic                    read_enable;
+  logic [AddressWidth-1:0] read_address;
+  logic [ SampleWidth-1:0] read_data;
 
   // Give table reads the read port between feeder reads
   // The feeder stops issuing while a read waits, and the grant also waits while a feeder read
@@ -43,31 +45,27 @@ module hr_doppler_window
   assign table_req_ready = awake_q && (table_req.write || !feeder_read_hold);
   assign window_feeder_blocked = table_read;
 
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic                    write_enable;
-    logic                    read_enable;
-    logic [DopplerWidth-1:0] read_index;
+  // Keep both banks in one RAM, four samples to a register file word
+  // The bank is the top address bit, and the feeder never reads the bank being written.
+  assign read_enable = table_read_grant || feeder_read_enable;
+  assign read_address = table_read_grant ? {table_req.bank, DopplerWidth'(table_req.index)} :
+      {cfg_bank, feeder_read_index};
 
-    assign write_enable = table_write && table_req.bank == 1'(bank);
-    assign read_enable = (table_read_grant && table_req.bank == 1'(bank)) ||
-        (feeder_read_enable && cfg_bank == 1'(bank));
-    assign read_index = table_read_grant ? DopplerWidth'(table_req.index) : feeder_read_index;
+  hr_ram_1r1w_packed #(
+      .WIDTH(SampleWidth),
+      .DEPTH(Banks * Entries),
+      .PACK (4)
+  ) u_ram (
+      .clk          (clk),
+      .write_enable (table_write),
+      .write_address({table_req.bank, DopplerWidth'(table_req.index)}),
+      .write_data   (table_req.data[SampleWidth-1:0]),
+      .read_enable  (read_enable),
+      .read_address (read_address),
+      .read_data    (read_data)
+  );
 
-    hr_ram_1r1w #(
-        .WIDTH(SampleWidth),
-        .DEPTH(Entries)
-    ) u_ram (
-        .clk          (clk),
-        .write_enable (write_enable),
-        .write_address(DopplerWidth'(table_req.index)),
-        .write_data   (table_req.data[SampleWidth-1:0]),
-        .read_enable  (read_enable),
-        .read_address (read_index),
-        .read_data    (bank_read_data[bank])
-    );
-  end
-
-  assign window_feeder_value = bank_read_data[cfg_bank];
+  assign window_feeder_value = read_data;
 
   // Return table reads two cycles after the grant
   always_ff @(posedge clk or negedge rst_n) begin
@@ -83,11 +81,8 @@ module hr_doppler_window
   end
 
   always_ff @(posedge clk) begin
-    if (table_read_grant) begin
-      table_bank_q <= table_req.bank;
-    end
     if (rsp_pending_q) begin
-      rsp_data_q <= ApbDataWidth'(bank_read_data[table_bank_q]);
+      rsp_data_q <= ApbDataWidth'(read_data);
     end
   end
 
