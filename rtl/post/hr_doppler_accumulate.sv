@@ -236,10 +236,15 @@ module hr_doppler_accumulate
   assign write_enable[0] = valid_s4_q && enable && !flags_s4_q.flush && !flags_s4_q.last_channel;
   assign write_enable[1] = valid_s4_q && enable && !flags_s4_q.flush;
 
+  // Two cells share a register file word, pair p with pair p + 4 of the same bin
+  // Cells of one path arrive pair by pair, so the cell read at stage 1 and the cell written at
+  // stage 4 never share a word.
   for (genvar path = 0; path < PathCount; path++) begin : g_bank
-    hr_ram_1r1w #(
-        .WIDTH(PowerWidth),
-        .DEPTH(AccDepth)
+    hr_ram_1r1w_packed #(
+        .WIDTH        (PowerWidth),
+        .DEPTH        (AccDepth),
+        .PACK         (2),
+        .HIGH_POSITION(1'b1)
     ) u_ram (
         .clk          (clk),
         .write_enable (write_enable[path]),
