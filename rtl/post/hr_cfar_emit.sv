@@ -213,10 +213,13 @@ module hr_cfar_emit
   end
 
   // Hold the verdicts of three groups, so that the engine runs on while one is read out
+  // Two verdicts share a register file word. The engine never writes the slot being read, so a
+  // read and a write never meet in one word.
   for (genvar bank = 0; bank < PairCells; bank++) begin : g_bank
-    hr_ram_1r1w #(
+    hr_ram_1r1w_packed #(
         .WIDTH(SnrWidth + 1),
-        .DEPTH(BankDepth)
+        .DEPTH(BankDepth),
+        .PACK (2)
     ) u_results (
         .clk          (clk),
         .write_enable (bank_write[bank]),
