@@ -27,6 +27,7 @@ module hr_angle_tables
   localparam int unsigned Entries = 16 * TX_MAX;
   localparam int unsigned Banks = 2;
   localparam int unsigned AntennaWidth = 1 + AzimuthWidth + ElevationWidth;
+  localparam int unsigned TableDepth = Banks * 2 ** ChannelWidth;
 
   logic                          awake_q;
   logic                          access_pending_q;
@@ -38,14 +39,18 @@ module hr_angle_tables
   logic                          access_write;
   logic                          read_done_q;
   logic                          read_va_cal_q;
-  logic                          read_bank_q;
   logic                          read_in_range_q;
   logic                          lookup_done_q;
   logic                          rsp_valid_q;
   logic       [ApbDataWidth-1:0] rsp_data_q;
   logic       [AntennaWidth-1:0] antenna_write_data;
-  cal_t                          va_cal_read_data   [Banks];
-  logic       [AntennaWidth-1:0] antenna_read_data  [Banks];
+  logic                          va_cal_read;
+  logic                          antenna_read;
+  logic                          va_cal_bank;
+  logic                          antenna_bank;
+  logic       [ChannelWidth-1:0] read_address;
+  cal_t                          va_cal_read_data;
+  logic       [AntennaWidth-1:0] antenna_read_data;
   cal_t                          va_cal_q;
   logic       [AntennaWidth-1:0] antenna_q;
 
@@ -85,49 +90,48 @@ module hr_angle_tables
   assign lookup_blocked = access_pending_q && !access_q.write;
   assign antenna_write_data = {access_q.data[15], access_q.data[10:4], access_q.data[3:0]};
 
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic                    va_cal_read;
-    logic                    antenna_read;
-    logic [ChannelWidth-1:0] read_address;
+  // Keep both banks of a table in one RAM, the bank as the top address bit
+  // A bank is read by lookups or by an access, never both in one cycle, and writes only reach
+  // a bank that no frame in flight uses, so a read never meets a write in one word.
+  assign va_cal_read = (access_read && access_va_cal) || (lookup_enable && !lookup_blocked);
+  assign antenna_read = (access_read && access_antenna) || (lookup_enable && !lookup_blocked);
+  assign va_cal_bank = lookup_blocked ? access_q.bank : cfg_bank_va_cal;
+  assign antenna_bank = lookup_blocked ? access_q.bank : cfg_bank_antenna;
+  assign read_address = lookup_blocked ? ChannelWidth'(access_q.index) : lookup_channel;
 
-    assign va_cal_read = (access_read && access_va_cal && access_q.bank == 1'(bank)) ||
-        (lookup_enable && !lookup_blocked && cfg_bank_va_cal == 1'(bank));
-    assign antenna_read = (access_read && access_antenna && access_q.bank == 1'(bank)) ||
-        (lookup_enable && !lookup_blocked && cfg_bank_antenna == 1'(bank));
-    assign read_address = lookup_blocked ? ChannelWidth'(access_q.index) : lookup_channel;
+  hr_ram_1r1w_packed #(
+      .WIDTH($bits(cal_t)),
+      .DEPTH(TableDepth),
+      .PACK (2)
+  ) u_va_cal (
+      .clk          (clk),
+      .write_enable (access_write && access_va_cal),
+      .write_address({access_q.bank, ChannelWidth'(access_q.index)}),
+      .write_data   (access_q.data),
+      .read_enable  (va_cal_read),
+      .read_address ({va_cal_bank, read_address}),
+      .read_data    (va_cal_read_data)
+  );
 
-    hr_ram_1r1w #(
-        .WIDTH($bits(cal_t)),
-        .DEPTH(Entries)
-    ) u_va_cal (
-        .clk          (clk),
-        .write_enable (access_write && access_va_cal && access_q.bank == 1'(bank)),
-        .write_address(ChannelWidth'(access_q.index)),
-        .write_data   (access_q.data),
-        .read_enable  (va_cal_read),
-        .read_address (read_address),
-        .read_data    (va_cal_read_data[bank])
-    );
-
-    hr_ram_1r1w #(
-        .WIDTH(AntennaWidth),
-        .DEPTH(Entries)
-    ) u_antenna (
-        .clk          (clk),
-        .write_enable (access_write && access_antenna && access_q.bank == 1'(bank)),
-        .write_address(ChannelWidth'(access_q.index)),
-        .write_data   (antenna_write_data),
-        .read_enable  (antenna_read),
-        .read_address (read_address),
-        .read_data    (antenna_read_data[bank])
-    );
-  end
+  hr_ram_1r1w_packed #(
+      .WIDTH(AntennaWidth),
+      .DEPTH(TableDepth),
+      .PACK (4)
+  ) u_antenna (
+      .clk          (clk),
+      .write_enable (access_write && access_antenna),
+      .write_address({access_q.bank, ChannelWidth'(access_q.index)}),
+      .write_data   (antenna_write_data),
+      .read_enable  (antenna_read),
+      .read_address ({antenna_bank, read_address}),
+      .read_data    (antenna_read_data)
+  );
 
   // Register lookups for the datapath
   always_ff @(posedge clk) begin
     if (lookup_done_q) begin
-      va_cal_q  <= va_cal_read_data[cfg_bank_va_cal];
-      antenna_q <= antenna_read_data[cfg_bank_antenna];
+      va_cal_q  <= va_cal_read_data;
+      antenna_q <= antenna_read_data;
     end
   end
 
@@ -139,20 +143,16 @@ module hr_angle_tables
   always_ff @(posedge clk) begin
     if (access_pending_q && !access_q.write) begin
       read_va_cal_q   <= access_va_cal;
-      read_bank_q     <= access_q.bank;
       read_in_range_q <= access_read;
     end
     if (read_done_q) begin
       if (!read_in_range_q) begin
         rsp_data_q <= '0;
       end else if (read_va_cal_q) begin
-        rsp_data_q <= va_cal_read_data[read_bank_q];
+        rsp_data_q <= va_cal_read_data;
       end else begin
         rsp_data_q <= {
-          16'h0000,
-          antenna_read_data[read_bank_q][AntennaWidth-1],
-          4'h0,
-          antenna_read_data[read_bank_q][AntennaWidth-2:0]
+          16'h0000, antenna_read_data[AntennaWidth-1], 4'h0, antenna_read_data[AntennaWidth-2:0]
         };
       end
     end
