@@ -452,6 +452,38 @@ gate:
 	@[ "$$(cat $(GATE_DIR)/status)" = pass ]
 
 # ---------------------------------------------------------------------------
+# Netlist reset check
+#
+# Icarus runs the netlist that make synth wrote for SYN_TOP with the platform's cell models, in
+# which every flop starts unknown, and the macro models of the RAM test. Every input is held low
+# through 16 cycles of reset and after it. Every one-bit output must be known in each of the 32
+# cycles after reset. Wider outputs are data buses and are only counted. Not part of CI.
+
+IVERILOG ?= iverilog
+VVP ?= vvp
+RESET_X_DIR = $(BUILD_DIR)/reset_x/$(SYN_TOP)
+RESET_X_NETLIST = $(SYN_DIR)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
+
+.PHONY: reset-x
+reset-x:
+	@if [ ! -f $(RESET_X_NETLIST) ]; then \
+	  echo "reset-x: missing netlist $(RESET_X_NETLIST), run make synth SYN_TOP=$(SYN_TOP) first"; exit 1; fi
+	@mkdir -p $(RESET_X_DIR)
+	@echo "ports: $(SYN_TOP)"
+	@TMPDIR=/tmp $(YOSYS) -q -p "read_verilog -lib $(RESET_X_NETLIST); write_json $(RESET_X_DIR)/ports.json"
+	@$(PYTHON) scripts/gate_ports.py $(RESET_X_DIR)/ports.json $(SYN_TOP) > $(RESET_X_DIR)/ports.svh \
+	  || { cat $(RESET_X_DIR)/ports.svh; exit 1; }
+	@echo "build: reset-x $(SYN_TOP)"
+	@$(IVERILOG) -g2012 -o $(RESET_X_DIR)/sim -I $(RESET_X_DIR) -DHR_TOP_NAME='"$(SYN_TOP)"' \
+	  -s tb_reset_x dv/gate/tb_reset_x.sv dv/unit/ram/asap7_macro_models.sv $(GATE_CELLS) \
+	  $(RESET_X_NETLIST) > $(RESET_X_DIR)/build.log 2>&1 \
+	  || { echo "build: reset-x FAILED, see $(RESET_X_DIR)/build.log"; \
+	       grep -iE 'error' $(RESET_X_DIR)/build.log | head -20; exit 1; }
+	@echo "run: reset-x $(SYN_TOP)"
+	@scripts/run_test.sh reset-x/$(SYN_TOP) $(RESET_X_DIR) $(VVP) -n ./sim
+	@[ "$$(cat $(RESET_X_DIR)/status)" = pass ]
+
+# ---------------------------------------------------------------------------
 # Formatting and cleanup
 
 format-check:

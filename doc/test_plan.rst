@@ -702,3 +702,28 @@ of at least 16). The event builder uses the chirp count only to find the
 frame's last chirp and the place of the next frame's chirps in the sequence,
 and frames of 2, 4 and 6 chirps start the next frame in each of the three
 ring slots.
+
+Netlist checks
+--------------
+
+Two checks run on the netlist that ``make synth SYN_TOP=<unit>`` writes for
+one unit. Neither is part of CI, and the README gives their last results.
+
+``make gate SYN_TOP=<unit>`` builds the unit test of the range FFT, the cube
+writer or the angle engine with Verilator on the unit's netlist, the
+platform's cell models and the macro models of the RAM test, and runs it
+with the same checks against the model as the RTL test. The netlist has the
+unit's default parameters, so only the test variant with the same parameters
+runs.
+
+``make reset-x SYN_TOP=<unit>`` runs ``dv/gate/tb_reset_x.sv`` in Icarus
+Verilog on the netlist with the platform's cell models, in which every flop
+starts unknown, and the same macro models. Yosys lists the netlist's ports
+and ``scripts/gate_ports.py`` writes the instance and one check per output.
+Every input is held low through 16 cycles of reset and after it. Every
+one-bit output (valid, ready, interrupt and enable outputs) must be known in
+each of the 32 cycles after reset. The run names every one that is not and
+fails, and it also fails when the unit has no one-bit output. Wider outputs
+are taken as data, address and count buses. Their unknown bits are counted
+and printed but do not fail the run, so a multi-bit control field (a state
+or a select carried in a bus) is not checked by this target.
