@@ -720,10 +720,11 @@ runs.
 Verilog on the netlist with the platform's cell models, in which every flop
 starts unknown, and the same macro models. Yosys lists the netlist's ports
 and ``scripts/gate_ports.py`` writes the instance and one check per output.
-Every input is held low through 16 cycles of reset and after it. Every
-one-bit output (valid, ready, interrupt and enable outputs) must be known in
-each of the 32 cycles after reset. The run names every one that is not and
-fails, and it also fails when the unit has no one-bit output. Wider outputs
-are taken as data, address and count buses. Their unknown bits are counted
-and printed but do not fail the run, so a multi-bit control field (a state
-or a select carried in a bus) is not checked by this target.
+Every input is held low through 16 cycles of reset and after it. The
+control outputs are every one-bit output and every output whose name ends in
+``valid``, ``ready`` or ``pulse``. Each must be known in each of the 32
+cycles after reset. The run names every one that is not and fails, and it
+also fails when the unit has no control output. The other outputs are taken
+as data, address and count buses. The run names those with unknown bits and
+counts the bits, but they do not fail it, so a multi-bit control field (a
+state or an owner carried in a bus) is not checked by this target.

@@ -7,6 +7,8 @@ import sys
 
 # Clock and reset are driven by the testbench itself
 DRIVEN = ("clk", "rst_n")
+# Handshake and strobe vectors count as control outputs beside every one-bit output
+CONTROL_NAME = re.compile(r".*(valid|ready|pulse)$")
 WIDTH_MAX = 4096
 
 
@@ -45,7 +47,8 @@ def main():
                 lines.append(f"  logic [{width - 1}:0] {name} = '0;")
         elif port["direction"] == "output":
             lines.append(f"  wire [{width - 1}:0] {name};")
-            (controls if width == 1 else data).append((name, width))
+            control = width == 1 or CONTROL_NAME.match(port_name)
+            (controls if control else data).append((name, width))
         else:
             print(f"gate_ports: port {port_name} of {top} is {port['direction']}")
             return 1
@@ -57,12 +60,12 @@ def main():
     # Check every one-bit output, count the bits of the wider ones
     lines.append(f"  localparam int unsigned ControlOutputs = {len(controls)};")
     lines.append("  task automatic check_controls();")
-    for index, (name, _) in enumerate(controls):
-        lines.append(f'    check_control({index}, "{name.strip()}", {name});')
+    for index, (name, width) in enumerate(controls):
+        lines.append(f'    check_control({index}, "{name.strip()}", 4096\'({name}), {width});')
     lines.append("  endtask")
     lines.append("  task automatic count_data_outputs();")
     for name, width in data:
-        lines.append(f"    count_data(4096'({name}), {width});")
+        lines.append(f'    count_data("{name.strip()}", 4096\'({name}), {width});')
     lines.append("  endtask")
     print("\n".join(lines))
     print(f"gate_ports: {top} has {len(controls)} control and {len(data)} data outputs",

@@ -18,23 +18,37 @@ module tb_reset_x;
   always #1.389 clk = !clk;
 
   // Name a control output the first time it is unknown
-  task automatic check_control(input int unsigned index, input string name, input logic value);
-    if ($isunknown(value) && !reported[index]) begin
+  task automatic check_control(input int unsigned index, input string name,
+                               input logic [4095:0] value, input int unsigned width);
+    if (unknown_bits(value, width) != 0 && !reported[index]) begin
       $display("reset_x: control output %s unknown at %0t", name, $time);
       reported[index] = 1'b1;
       control_unknown++;
     end
   endtask
 
-  // Count the unknown bits of a data output
-  task automatic count_data(input logic [4095:0] value, input int unsigned width);
+  // Count and name the unknown bits of a data output
+  task automatic count_data(input string name, input logic [4095:0] value,
+                            input int unsigned width);
+    int unsigned unknown;
+    unknown = unknown_bits(value, width);
     data_outputs++;
-    for (int unsigned index = 0; index < width; index++) begin
-      if ($isunknown(value[index])) begin
-        data_unknown_bits++;
-      end
+    data_unknown_bits += unknown;
+    if (unknown != 0) begin
+      $display("reset_x: data output %s has %0d of %0d bits unknown", name, unknown, width);
     end
   endtask
+
+  function automatic int unsigned unknown_bits(input logic [4095:0] value,
+                                               input int unsigned width);
+    int unsigned count = 0;
+    for (int unsigned index = 0; index < width; index++) begin
+      if ($isunknown(value[index])) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
 
   // Inputs, outputs, the netlist instance, ControlOutputs and the tasks that visit the outputs
   `include "ports.svh"
