@@ -38,11 +38,11 @@ module hr_frag_map
   localparam int unsigned NumBuffers = 2;
   localparam int unsigned PositionWidth = $clog2(ChirpsPerWord);
 
+  localparam int unsigned DopplerPack = 64 / NumMmic;
+
   logic [NumBuffers-1:0][ChirpIndexWidth:0] limit_q;
-  logic [NumBuffers-1:0][NumMmic-1:0] doppler_bits;
-  logic [NumBuffers-1:0][ChirpsPerWord-1:0][NumMmic-1:0] report_bits;
-  logic doppler_buffer_q;
-  logic report_buffer_q;
+  logic [ChirpsPerWord-1:0][NumMmic-1:0] report_write_mask;
+  logic [ChirpsPerWord-1:0][NumMmic-1:0] report_bits;
   logic [ChirpsPerWord-1:0] report_keep;
   logic [ChirpsPerWord-1:0] report_keep_q;
 
@@ -56,39 +56,42 @@ module hr_frag_map
   end
 
   // Store every chirp twice, once per read port
-  for (genvar buffer = 0; buffer < NumBuffers; buffer++) begin : g_buffer
-    logic write;
+  // Both buffers share each RAM, the buffer as the top address bit. The aligner only writes the
+  // buffer in ingest while the readers only read the buffer in post, so a read never meets a
+  // write in one word.
+  hr_ram_1r1w_packed #(
+      .WIDTH(NumMmic),
+      .DEPTH(NumBuffers * CHIRPS_MAX),
+      .PACK (DopplerPack)
+  ) u_doppler (
+      .clk          (clk),
+      .write_enable (map_write_valid),
+      .write_address({map_write_buffer, map_write_chirp}),
+      .write_data   (map_write_bits),
+      .read_enable  (doppler_read_enable),
+      .read_address ({doppler_read_buffer, doppler_read_chirp}),
+      .read_data    (doppler_read_bits)
+  );
 
-    assign write = map_write_valid && map_write_buffer == 1'(buffer);
-
-    hr_ram_1r1w #(
-        .WIDTH(NumMmic),
-        .DEPTH(CHIRPS_MAX)
-    ) u_doppler (
-        .clk          (clk),
-        .write_enable (write),
-        .write_address(map_write_chirp),
-        .write_data   (map_write_bits),
-        .read_enable  (doppler_read_enable && doppler_read_buffer == 1'(buffer)),
-        .read_address (doppler_read_chirp),
-        .read_data    (doppler_bits[buffer])
-    );
-
-    for (genvar position = 0; position < ChirpsPerWord; position++) begin : g_position
-      hr_ram_1r1w #(
-          .WIDTH(NumMmic),
-          .DEPTH(CHIRPS_MAX / ChirpsPerWord)
-      ) u_report (
-          .clk          (clk),
-          .write_enable (write && map_write_chirp[PositionWidth-1:0] == PositionWidth'(position)),
-          .write_address(map_write_chirp[ChirpIndexWidth-1:PositionWidth]),
-          .write_data   (map_write_bits),
-          .read_enable  (report_read_enable && report_read_buffer == 1'(buffer)),
-          .read_address (report_read_word),
-          .read_data    (report_bits[buffer][position])
-      );
-    end
+  // Keep eight chirps to a report word, writing one under the mask
+  always_comb begin
+    report_write_mask = '0;
+    report_write_mask[map_write_chirp[PositionWidth-1:0]] = '1;
   end
+
+  hr_ram_1r1w_mask #(
+      .WIDTH(32),
+      .DEPTH(NumBuffers * CHIRPS_MAX / ChirpsPerWord)
+  ) u_report (
+      .clk          (clk),
+      .write_enable (map_write_valid),
+      .write_address({map_write_buffer, map_write_chirp[ChirpIndexWidth-1:PositionWidth]}),
+      .write_data   ({ChirpsPerWord{map_write_bits}}),
+      .write_mask   (report_write_mask),
+      .read_enable  (report_read_enable),
+      .read_address ({report_read_buffer, report_read_word}),
+      .read_data    (report_bits)
+  );
 
   // Hide chirps at or beyond the frame's count, which hold bits of older frames
   always_comb begin
@@ -100,26 +103,16 @@ module hr_frag_map
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      doppler_buffer_q <= 1'b0;
-      report_buffer_q  <= 1'b0;
-      report_keep_q    <= '0;
-    end else begin
-      if (doppler_read_enable) begin
-        doppler_buffer_q <= doppler_read_buffer;
-      end
-      if (report_read_enable) begin
-        report_buffer_q <= report_read_buffer;
-        report_keep_q   <= report_keep;
-      end
+      report_keep_q <= '0;
+    end else if (report_read_enable) begin
+      report_keep_q <= report_keep;
     end
   end
-
-  assign doppler_read_bits = doppler_bits[doppler_buffer_q];
 
   always_comb begin
     for (int position = 0; position < ChirpsPerWord; position++) begin
       report_read_data[position*NumMmic+:NumMmic] =
-          report_keep_q[position] ? report_bits[report_buffer_q][position] : '0;
+          report_keep_q[position] ? report_bits[position] : '0;
     end
   end
 
