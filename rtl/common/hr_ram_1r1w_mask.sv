@@ -86,7 +86,7 @@ module hr_ram_1r1w_mask #(
     logic [Rows-1:0] tile_write_enable;
     logic [Rows-1:0] tile_read_enable;
     logic [Columns-1:0][MacroWidth-1:0] tile_write_data;
-    logic [Columns-1:0][MacroWidth-1:0] tile_write_mask;
+    logic [Rows-1:0][Columns-1:0][MacroWidth-1:0] tile_write_mask;
     // The padding bits above WIDTH in the last column are never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [Rows-1:0][Columns-1:0][MacroWidth-1:0] tile_read_data;
@@ -105,11 +105,16 @@ module hr_ram_1r1w_mask #(
       assign read_row  = '0;
     end
     assign tile_write_data = PaddedWidth'(write_data);
-    assign tile_write_mask = PaddedWidth'(write_mask);
 
     for (genvar row_index = 0; row_index < Rows; row_index++) begin : g_row
       assign tile_write_enable[row_index] = write_enable && write_row == RowWidth'(row_index);
-      assign tile_read_enable[row_index]  = read_enable && read_row == RowWidth'(row_index);
+      assign tile_read_enable[row_index] = read_enable && read_row == RowWidth'(row_index);
+
+      // Gate the mask with the row's write enable
+      // A mask bit often drives the same bit of every row, and a packed entry a whole field of
+      // them. Gating it per row splits that fanout, which the pre-placement repair left unbuffered.
+      assign tile_write_mask[row_index] = PaddedWidth'(write_mask) &
+          {PaddedWidth{tile_write_enable[row_index]}};
 
       for (genvar column = 0; column < Columns; column++) begin : g_column
         case (MacroIndex)
@@ -119,7 +124,7 @@ module hr_ram_1r1w_mask #(
                 .wen_in(tile_write_enable[row_index]),
                 .waddr_in(tile_write_address),
                 .wdata_in(tile_write_data[column]),
-                .wmask_in(tile_write_mask[column]),
+                .wmask_in(tile_write_mask[row_index][column]),
                 .rclk(clk),
                 .ren_in(tile_read_enable[row_index]),
                 .raddr_in(tile_read_address),
@@ -132,7 +137,7 @@ module hr_ram_1r1w_mask #(
                 .wen_in(tile_write_enable[row_index]),
                 .waddr_in(tile_write_address),
                 .wdata_in(tile_write_data[column]),
-                .wmask_in(tile_write_mask[column]),
+                .wmask_in(tile_write_mask[row_index][column]),
                 .rclk(clk),
                 .ren_in(tile_read_enable[row_index]),
                 .raddr_in(tile_read_address),
@@ -146,7 +151,7 @@ module hr_ram_1r1w_mask #(
                 .wen_in(tile_write_enable[row_index]),
                 .waddr_in(tile_write_address),
                 .wdata_in(tile_write_data[column]),
-                .wmask_in(tile_write_mask[column]),
+                .wmask_in(tile_write_mask[row_index][column]),
                 .rclk(clk),
                 .ren_in(tile_read_enable[row_index]),
                 .raddr_in(tile_read_address),
