@@ -126,10 +126,157 @@ it falls.
 Memories
 --------
 
-Every RAM is an ``hr_ram_sp``, ``hr_ram_1r1w`` or ``hr_ram_1r1w_mask``
-instance with one cycle of read latency. Arrays above 4,096 bits map to ASAP7
-macros in synthesis. A buffer counts by its whole size, so a buffer above
-4,096 bits is not split into smaller flop arrays to stay under the limit.
+Every RAM is an ``hr_ram_sp``, ``hr_ram_1r1w``, ``hr_ram_1r1w_mask`` or
+``hr_ram_1r1w_packed`` instance with one cycle of read latency. Arrays above
+4,096 bits map to ASAP7 macros in synthesis. A buffer counts by its whole
+size, so a buffer above 4,096 bits is not split into smaller flop arrays to
+stay under the limit. Where a buffer has two banks that are never read in the
+same cycle (the table banks and the fragment maps of the two cube buffers),
+both banks share one RAM with the bank as the top address bit.
+
+The register files are 64 bits wide, so entries of 32 bits or fewer are
+packed several to a word with ``hr_ram_1r1w_packed``. Each use keeps a read
+and a write of one word out of the same cycle, as listed below, and the
+wrapper's checker asserts it in every test.
+
+.. list-table:: Packed RAMs
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Buffer
+     - Entries per word
+     - Why a read never meets a write in one word
+   * - Doppler window table
+     - 4
+     - Writes only reach a bank that no frame in flight uses, and the
+       feeder reads the bank of the frame in post
+   * - Angle calibration and antenna tables
+     - 2 and 4
+     - As for the Doppler window table
+   * - Fragment map, Doppler copy
+     - 16
+     - The aligner writes the buffer in ingest and the Doppler engine reads
+       the buffer in post
+   * - Doppler accumulator
+     - 2
+     - A word holds pair ``p`` and pair ``p + 4`` of one Doppler bin. A path
+       handles its pairs one after the other, so stage 1 and stage 4 are
+       never 4 x D cells apart
+   * - CFAR verdict slots
+     - 2
+     - The engine never writes the result slot that the emitter reads
+
+The report copy of the fragment map keeps eight chirps in each 32-bit word
+of an ``hr_ram_1r1w_mask`` and writes one chirp under the mask.
+
+The table gives the on-chip RAM of the full build. The data column counts
+the bits that each buffer holds, and the budget column counts the same
+bits. ``make synth`` prints the macro capacity and the flop arrays of each
+unit against the total budget.
+
+.. list-table:: On-chip RAM of the full build
+   :header-rows: 1
+   :widths: 28 14 36 22
+
+   * - Memory
+     - Data
+     - Storage in the ASAP7 build
+     - Budget
+   * - Aligner ring
+     - 192 KB
+     - 24 ``fakeram7_256x256``
+     - 192 KB
+   * - CFAR log2 map
+     - 128 KB
+     - 256 ``fakeram_512x8``
+     - 128 KB
+   * - Doppler corner turn
+     - 512 KB
+     - 32 banks of 4,096 x 32 bits, each 2 ``fakeram7_2048x39`` (624 KB)
+     - 512 KB
+   * - Doppler input buffer
+     - 32 KB
+     - 32 ``fakeregfile_128x64``
+     - 32 KB
+   * - Doppler accumulator
+     - 16 KB
+     - 16 ``fakeregfile_128x64``
+     - 16 KB
+   * - CFAR verdict slots
+     - 25.5 KB
+     - 48 ``fakeregfile_128x64`` (48 KB)
+     - 25.5 KB
+   * - Memory port write buffers
+     - 16 KB
+     - 16 ``fakeregfile_128x64``
+     - 16 KB
+   * - Cube writer reorder buffer and raw FIFOs
+     - 12 KB
+     - 8 ``fakeregfile_128x64`` and 8 ``fakeregfile_64x64``
+     - 12 KB
+   * - Fragment maps, two copies
+     - 2 KB
+     - 3 ``fakeregfile_128x64`` (Doppler copy 1, report copy 2)
+     - 2 KB
+   * - FFT delay lines
+     - about 20 KB
+     - Register files, and flops for lines below 32 words
+     - about 20 KB
+   * - Angle engine buffers
+     - about 37 KB
+     - Grid 32, spectrum 16, gather FIFO 4 and profile 1
+       ``fakeregfile_128x64``
+     - about 37 KB
+   * - Tables
+     - about 11 KB
+     - Range window in 16 ``fakeram_512x8``, Doppler window and angle
+       tables in 4 ``fakeregfile_128x64``, RX calibration in flops
+     - about 11 KB
+   * - Total
+     -
+     -
+     - about 1,004 KB
+
+The plan's first budget of about 942 KB left out three buffers and
+underestimated two. The memory-port write buffers (four writers of 128
+beats) are needed because an AW is issued only when its whole burst is
+buffered, and 128 beats let the next burst of up to 64 beats fill while one
+waits. The CFAR verdict slots hold three range groups of 16 x 256 verdicts
+of 17 bits, so that the engine runs on while one group is emitted. The
+angle engine keeps two grids of 8 lanes by 256 entries of 32 bits, two
+azimuth spectra of 512 beats, a 128-beat gather FIFO and the first-pass
+profile, which is 37 KB
+where the plan assumed 24 KB. The cube writer's raw FIFOs (4 KB) and the
+second copy of the fragment maps, which gives the report writer its own
+read port, were also missing. The tables are 11 KB because the range window
+is kept once per conditioner lane.
+
+The macro capacity is above the data in two places. The corner turn keeps
+32-bit lanes on 39-bit macros, because its 32 single-port banks are written
+one lane at a time and have no write mask, and the exact-width shapes
+(``fakeram7_256x32``, or ``fakeram_256x64`` with both paths in one word)
+would take 512 or 256 macros and a 16-row read multiplexer per bank. The
+angle grid keeps 32-bit entries in 64-bit register files, because the
+accumulation pass reads one entry while it writes another of the same
+column or row, so entries cannot share a word without a bypass.
+
+One buffer above 4,096 bits stays in flops, because it needs more ports than
+the macros have.
+
+.. list-table:: Flop buffers above 4,096 bits
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Buffer
+     - Size
+     - Reason
+   * - CFAR bundle lanes (``hr_cfar``, ``u_lane`` of ``g_bundle``)
+     - 5 x 4 x 256 bits (5,120 bits)
+     - The engine takes the heads of all five lanes in one cycle while the
+       reader pushes one lane, which needs five read ports. One word of all
+       five lanes under a write mask would need a 1,280-bit word, 28
+       ``fakeregfile_32x46`` for four entries, and the four-entry prefetch of
+       the RAM FIFO in flops besides
 
 Each cube writer path holds its two channel halves in one
 ``hr_ram_1r1w_mask`` with one 256-bit beat per word (``KEPT_BINS_MAX / 4``
@@ -200,37 +347,6 @@ counts step by the position step of the active length, which only changes
 while the pipeline is empty. ``sat_event_count`` has one 4-bit count per
 context. The range FFT uses the ingest contexts, and the Doppler and angle
 engines use a single context.
-
-The on-chip RAM of the full build is budgeted as follows. ``make synth`` prints
-the macro capacity and the flop arrays of each unit against the total.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Memory
-     - Budget
-   * - Aligner ring
-     - 192 KB
-   * - CFAR log2 map
-     - 128 KB
-   * - Doppler corner turn
-     - 512 KB
-   * - Doppler input buffer
-     - 32 KB
-   * - Doppler accumulator
-     - 16 KB
-   * - Cube writer reorder buffer
-     - 8 KB
-   * - Fragment maps
-     - 1.5 KB
-   * - FFT delay lines
-     - about 20 KB
-   * - Angle engine buffers
-     - about 24 KB
-   * - Tables
-     - about 8 KB
-   * - Total
-     - about 942 KB
 
 Lane markers
 ------------

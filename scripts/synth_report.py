@@ -19,7 +19,7 @@ SUMMARY_LINES = {
 }
 ROM_NAMES = ("proc_rom", "bmux2rom")
 # On-chip RAM budget of the full build (Microarchitecture, Memories)
-RAM_BUDGET_KB = 942
+RAM_BUDGET_KB = 1004
 
 
 def fail(message):
