@@ -395,7 +395,7 @@ pnr:
 # Gate-level unit tests
 #
 # The unit test of SYN_TOP runs on the netlist that make synth wrote for that top, with the
-# platform's cell models and the macro models of the RAM test. The netlist has the unit's default
+# platform's cell functions and the macro models of the RAM test. The netlist has the unit's default
 # parameters, so only the test variant that sets the same ones runs. Signals inside the unit are
 # gone from a netlist, so the testbench ties its internal cover events low and skips their check.
 # With GATE_FROM=hr_top the unit is taken from the full-build netlist instead. Hierarchical
@@ -420,6 +420,17 @@ GATE_NETLIST = $(SYN_DIR)/results/asap7/$(GATE_FROM)/base/1_2_yosys.v
 GATE_MODULE = \\$(SYN_TOP)\$$$(GATE_FROM)\.$(GATE_INSTANCE_$(SYN_TOP))
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# Verilator's build time grows much faster than the netlist on the cell models, which make every
+# cell a module of primitives, UDPs and timing checks. The 184,000-cell range FFT had not left
+# Verilator after 15 minutes, and 15,700 and 23,500 cells took 29 s and 70 s to lint. Yosys
+# therefore flattens the netlist onto its own gates, with each cell's function taken from the
+# platform's Liberty files, and leaves the macros as black boxes for the macro models.
+GATE_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
+GATE_MACRO_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
+GATE_FLATTEN = $(foreach lib,$(GATE_LIBERTY),read_liberty -overwrite -ignore_miss_func $(lib);) \
+	$(foreach lib,$(GATE_MACRO_LIBERTY),read_liberty -lib $(lib);) \
+	read_verilog $(GATE_DIR)/netlist.v; hierarchy -check -top $(SYN_TOP); flatten; opt_clean; \
+	write_verilog -noattr $(GATE_DIR)/netlist_flat.v
 GATE_PACKAGES = $(filter %_pkg.sv,$(shell cat $(RTL_LIST)))
 # The cell models carry timing checks and UDP tables that Verilator ignores or warns about, and
 # the testbench sets parameters that the netlist no longer has.
@@ -439,12 +450,15 @@ gate:
 	  $(GATE_NETLIST) | sed -e 's/$(GATE_MODULE) /$(SYN_TOP) /g' > $(GATE_DIR)/netlist.v; fi
 	@grep -q "^module $(SYN_TOP) *(" $(GATE_DIR)/netlist.v \
 		|| { echo "netlist: no module $(SYN_TOP) in $(GATE_NETLIST)"; exit 1; }
+	@echo "flatten: $(SYN_TOP) onto the Liberty cell functions"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "$(GATE_FLATTEN)" > /dev/null \
+		|| { echo "flatten: FAILED, see $(GATE_DIR)/flatten.log"; grep ERROR $(GATE_DIR)/flatten.log; exit 1; }
 	@echo "build: gate $(GATE_UNIT)/$(GATE_VARIANT)"
 	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(GATE_VERILATOR_FLAGS) \
 		--Mdir $(GATE_DIR)/obj -o Vtb --top-module $($(GATE_UNIT)_TOP) \
 		$($(GATE_UNIT)_FLAGS) $($(GATE_UNIT)_FLAGS_$(GATE_VARIANT)) $(GATE_PACKAGES) \
-		$(filter dv/%,$($(GATE_UNIT)_SOURCES)) dv/unit/ram/asap7_macro_models.sv $(GATE_CELLS) \
-		$(GATE_DIR)/netlist.v $(abspath $($(GATE_UNIT)_CPP)) > $(GATE_DIR)/build.log 2>&1 \
+		$(filter dv/%,$($(GATE_UNIT)_SOURCES)) dv/unit/ram/asap7_macro_models.sv \
+		$(GATE_DIR)/netlist_flat.v $(abspath $($(GATE_UNIT)_CPP)) > $(GATE_DIR)/build.log 2>&1 \
 		|| { echo "build: gate FAILED, see $(GATE_DIR)/build.log"; \
 		     grep -E '%Error|error:' $(GATE_DIR)/build.log | head -20; exit 1; }
 	@echo "run: gate $(GATE_UNIT)/$(GATE_VARIANT)"

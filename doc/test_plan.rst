@@ -710,9 +710,12 @@ Two checks run on the netlist that ``make synth SYN_TOP=<unit>`` writes for
 one unit. Neither is part of CI, and the README gives their last results.
 
 ``make gate SYN_TOP=<unit>`` builds the unit test of the range FFT, the cube
-writer or the angle engine with Verilator on the unit's netlist, the
-platform's cell models and the macro models of the RAM test, and runs it
-with the same checks against the model as the RTL test. The netlist has the
+writer or the angle engine with Verilator on the unit's netlist and the
+macro models of the RAM test, and runs it with the same checks against the
+model as the RTL test. Yosys first flattens the netlist onto its own gates,
+taking each cell's function from the platform's Liberty files, because
+Verilator did not finish reading 184,000 cells built from the platform's
+Verilog cell models. The netlist has the
 unit's default parameters, so only the test variant with the same parameters
 runs.
 
