@@ -159,9 +159,9 @@ wrapper's checker asserts it in every test.
        the buffer in post
    * - Doppler accumulator
      - 2
-     - A word holds pair ``p`` and pair ``p + 4`` of one Doppler bin. A path
-       handles its pairs one after the other, so stage 1 and stage 4 are
-       never 4 x D cells apart
+     - A word holds pair ``p`` and pair ``p + 4`` of one Doppler bin, which a
+       path reaches 4 x D cells apart. The cells at stage 1 and stage 4 are
+       at most three cells apart
    * - CFAR verdict slots
      - 2
      - The engine never writes the result slot that the emitter reads
