@@ -436,6 +436,9 @@ GATE_PACKAGES = $(filter %_pkg.sv,$(shell cat $(RTL_LIST)))
 # the testbench sets parameters that the netlist no longer has.
 GATE_VERILATOR_FLAGS := -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Wno-SPECIFYIGN \
 	+define+HR_GATE_LEVEL -CFLAGS -DHR_GATE_LEVEL
+# Compile the model unoptimized in many small files. The range FFT's model is 340 MB of C++, and
+# gcc at -Os had not finished either of its two default files after 11 minutes.
+GATE_VERILATOR_FLAGS += --output-groups 64 -CFLAGS -O0 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: gate
 gate:
