@@ -257,7 +257,7 @@ one lane at a time and have no write mask, and the exact-width shapes
 (``fakeram7_256x32``, or ``fakeram_256x64`` with both paths in one word)
 would take 512 or 256 macros and a 16-row read multiplexer per bank. The
 angle grid keeps 32-bit entries in 64-bit register files, because the
-accumulation pass reads one entry while it writes another of the same
+accumulation pass can read one entry while it writes another of the same
 column or row, so entries cannot share a word without a bypass.
 
 One buffer above 4,096 bits stays in flops, because it needs more ports than
