@@ -41,8 +41,9 @@ full build does not yet meet that clock (see Known issues).
 | `dv/mutants/` | Mutant table and the equivalence proofs of its surviving rows |
 | `dv/formal/` | SymbiYosys proofs and their harnesses |
 | `dv/coverage/` | Coverage dump bound into every test build |
+| `dv/gate/` | Icarus reset check of a synthesized netlist |
 | `syn/` | OpenROAD flow configuration, SDC, pre-placement and post-route timing scripts and the hold-repair hook for ASAP7 |
-| `scripts/` | Twiddle table generator, the mutant scripts, the coverage report, the synthesis summary and the layout summary |
+| `scripts/` | Twiddle table generator, the mutant scripts, the coverage report, the synthesis summary, the layout summary and the port list of the netlist reset check |
 
 ## Building and testing
 
