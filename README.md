@@ -143,7 +143,7 @@ writer and angle engine that this build contains.
 | RAM of the memories changed in this build, each synthesized alone (flat, area script) | none | Doppler window table (`hr_doppler_window`) 1 fakeregfile_128x64 and 655 cells, where two banks of 4,096 bits were flops; accumulator (`hr_doppler_accumulate`) 16 fakeregfile_128x64 (32 before), 19,725 cells, slack +975 ps; CFAR verdict slots (`hr_cfar_emit`) 48 fakeregfile_128x64 (96 before), 12,258 cells, slack +755 ps; angle tables (`hr_angle_tables`) 3 fakeregfile_128x64, where the calibration table had 4 and the antenna table 4,608 bits of flops; fragment maps (`hr_frag_map`) 3 fakeregfile_128x64 and 853 cells, where 16,384 bits of flops took 93,111 cells in the last full build | `make synth SYN_TOP=<module> SYN_SETTINGS=ABC_AREA=1` |
 | Cells, flops, area and macros, full build | none | 3,342,244 cells, 342,598 flops, 823,565 um^2 and 633 macros, synthesized from the RTL before this build (so before the range FFT and cube writer fell by about 470,000 cells). Per unit: angle engine 1,427,258 cells, cube writer 424,841, Doppler 403,263, range FFT 360,948, CFAR 186,243, aligner 134,090, `hr_frag_map` 93,111, conditioner 89,513, memory port 69,093, ingress (four) 65,147, top-level events 28,948, registers 26,807, report writer 17,181, frame sequencer 14,270, other glue 1,531 | `make synth` |
 | On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories), about 942 KB before the buffers that the plan left out were added | 1,213 KB of macro capacity and 235,138 bits (28.7 KB) of flop arrays of 4,096 bits or less, 1,242 KB in all, before this build. The unit runs above remove 66 KB of macro capacity (CFAR verdict slots 48 KB, accumulator 16 KB, angle calibration table 2 KB). The full build has not been synthesized again | `make synth` |
-| Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 9 min 16 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. The cube writer figure is from the model compiled at -Os, before the gate models were compiled unoptimized | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
+| Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
 | Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros). Fail: `hr_cube_writer` (`tag_close_ctx` unknown) and `hr_mem_port` (`m_axi_wlast` unknown), both one-bit payloads of a handshake that is itself known (see known issues). Not run on the other units or the full build | `make reset-x SYN_TOP=<unit>` |
 
 ## Place and route
