@@ -62,9 +62,9 @@ VERIBLE_FORMAT ?= verible-verilog-format
 ci: lint elab test
 
 # Everything that CI runs: lint, elaboration and tests, then the proofs and the mutant table
+# The proofs run one at a time on one core, so the mutant rows run beside them.
 check: ci
-	@$(MAKE) --no-print-directory formal
-	@$(MAKE) --no-print-directory mutants
+	@$(MAKE) --no-print-directory -k -j2 formal mutants
 
 # ---------------------------------------------------------------------------
 # Lint and elaboration
@@ -123,19 +123,35 @@ $(foreach run,$(CHECK_RUNS),$(eval $(call elab_rule,$(run))))
 lint-runs: $(LINT_STATUS)
 elab-runs: $(ELAB_STATUS)
 
+# Count the status files of a target's runs, with a pass or a fail of a listed known issue reported
+# on its own. The name of a run is its status path below the build folder (unit/variant, top/case,
+# lint/<top>), which is how dv/known_issues.txt names it.
+define count_status
+	@passed=0; failed=0; known=0; \
+	for status in $(2); do \
+	  name=$${status#$(BUILD_DIR)/}; name=$${name#test/}; name=$${name#log/}; \
+	  name=$${name%status}; name=$${name%[./]}; \
+	  log=$$(dirname $$status)/run.log; [ "$${status%.status}" = "$$status" ] || log=$${status%.status}.log; \
+	  if [ "$$(cat $$status 2> /dev/null)" = pass ]; then passed=$$((passed + 1)); \
+	    case " $(KNOWN_ISSUES) " in *" $$name "*) echo "$(1): known issue passed: $$name";; esac; \
+	  else \
+	    case " $(KNOWN_ISSUES) " in \
+	      *" $$name "*) known=$$((known + 1)); echo "$(1): known issue failed: $$name";; \
+	      *) failed=$$((failed + 1)); echo "$(1): failed: $$name, see $$log"; \
+	         [ $(3) -eq 0 ] || tail -n $(3) $$log 2> /dev/null;; \
+	    esac; \
+	  fi; \
+	done; \
+	if [ $$((passed + failed + known)) -eq 0 ]; then echo "$(1): no runs found"; failed=1; fi; \
+	echo "$(1): $$passed passed, $$failed failed, $$known known issues"; \
+	[ $$failed -eq 0 ]
+endef
+
 # Run every top in parallel, then count the status files
 define check_summary
 	@rm -f $(2)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(1)-runs || true
-	@failed=0; \
-	for status in $(2); do \
-	  if [ "$$(cat $$status 2> /dev/null)" != pass ]; then \
-	    failed=$$((failed + 1)); echo "$(1): FAILED $$(basename $$status .status), see $${status%.status}.log"; \
-	    tail -20 $${status%.status}.log; \
-	  fi; \
-	done; \
-	if [ $$failed -ne 0 ]; then echo "$(1): $$failed of $(words $(CHECK_RUNS)) runs failed"; exit 1; fi; \
-	echo "$(1): all $(words $(CHECK_RUNS)) runs clean"
+	$(call count_status,$(1),$(2),20)
 endef
 
 lint:
@@ -152,8 +168,12 @@ elab:
 # TEST_ARGS (run-time arguments) and TEST_VARIANTS. Each variant builds and runs on its own
 # with TEST_FLAGS_<variant> added.
 
+# Compile the evaluation code, the runtime and the testbenches at -O1 and the __Slow files at -O0
+# The __Slow files hold the constructors and the initial and settle code, which run once, and they
+# are about half of the C++ of a build.
 VERILATOR_TEST_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
-	--prefix Vtb --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/unit/common
+	--prefix Vtb --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+	-CFLAGS -I$(CURDIR)/dv/unit/common
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 # Options added to every test build, called with the build's top module as the argument
@@ -237,7 +257,13 @@ TEST_STATUS += $(foreach test,$(MODEL_TESTS),$(TEST_DIR)/model/$(test)/status)
 include dv/top/top.mk
 TEST_STATUS += $(TOP_STATUS)
 
-test-runs: $(TEST_STATUS)
+# Start the two hr_top builds and the longest runs first, so that no long job is left alone at the end
+LONG_RUNS := $(foreach case,full-steady-short full-doppler full-list sustained-short range-saturation raw-full \
+	full-array-short raw-stress full-range,$(TOP_BUILD_DIR)/$(case)/status) \
+	$(TOP_BUILD_DIR)/reduced/status $(foreach test,angle/full angle/reduced ingest_chain/default cfar/full \
+	cfar/reduced aligner/default range_fft/default fft_core/default doppler/full,$(TEST_DIR)/$(test)/status)
+
+test-runs: $(foreach run,$(LONG_RUNS),$(filter $(run),$(TEST_STATUS))) $(TEST_STATUS)
 
 # Tests that fail on a listed known issue, by name (unit/variant or top/case)
 # They still run and report, and a pass among them is printed so that the list can be cut.
@@ -246,21 +272,7 @@ KNOWN_ISSUES := $(strip $(shell sed -e 's/#.*//' dv/known_issues.txt 2> /dev/nul
 test:
 	@rm -f $(TEST_STATUS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
-	@passed=0; failed=0; known=0; \
-	for status in $(TEST_STATUS); do \
-	  name=$$(dirname $${status#$(TEST_DIR)/}); name=$${name#$(BUILD_DIR)/}; \
-	  if [ -f $$status ] && [ "$$(cat $$status)" = pass ]; then passed=$$((passed + 1)); \
-	    case " $(KNOWN_ISSUES) " in *" $$name "*) echo "known issue passed: $$name";; esac; \
-	  else \
-	    case " $(KNOWN_ISSUES) " in \
-	      *" $$name "*) known=$$((known + 1)); echo "known issue failed: $$name";; \
-	      *) failed=$$((failed + 1)); echo "failed: $$name";; \
-	    esac; \
-	  fi; \
-	done; \
-	if [ $$((passed + failed + known)) -eq 0 ]; then echo "test: no unit tests found"; failed=1; fi; \
-	echo "$$passed passed, $$failed failed, $$known known issues"; \
-	[ $$failed -eq 0 ]
+	$(call count_status,test,$(TEST_STATUS),0)
 
 FORCE:
 
@@ -271,7 +283,7 @@ FORCE:
 
 # Run every row of dv/mutants/mutants.csv on its own copy under build/mutants with the tests' ccache
 mutants:
-	@python3 scripts/mutants.py run -j $(JOBS)
+	@python3 scripts/mutants.py run -j $(JOBS) --known "$(KNOWN_ISSUES)"
 
 # ---------------------------------------------------------------------------
 # Formal proofs

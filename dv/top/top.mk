@@ -111,30 +111,15 @@ test-top-runs: $(TOP_STATUS)
 test-top:
 	@rm -f $(TOP_STATUS)
 	@$(MAKE) --no-print-directory -f $(TOP_MAKEFILE) -k -j$(JOBS) test-top-runs || true
-	@passed=0; failed=0; \
-	for status in $(TOP_STATUS); do \
-	  if [ -f $$status ] && [ "$$(cat $$status)" = pass ]; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); echo "failed: top/$$(basename $$(dirname $$status))"; fi; \
-	done; \
-	echo "top: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	$(call count_status,top,$(TOP_STATUS),0)
 
-# Random case on seeds 1 to SEEDS, listing every failing seed
+# Random case on seeds 1 to SEEDS
 TOP_RANDOM_STATUS := $(foreach case,$(TOP_RANDOM_CASES),$(TOP_BUILD_DIR)/$(case)/status)
 
 random:
 	@rm -f $(TOP_RANDOM_STATUS)
 	@$(MAKE) --no-print-directory -f $(TOP_MAKEFILE) -k -j$(JOBS) $(TOP_RANDOM_STATUS) || true
-	@failed=; \
-	for case in $(TOP_RANDOM_CASES); do \
-	  status=$(TOP_BUILD_DIR)/$$case/status; \
-	  if [ ! -f $$status ] || [ "$$(cat $$status)" != pass ]; then \
-	    failed="$$failed $${case#random-}"; \
-	    echo "failed: top/$$case: $$(tail -n 1 $(TOP_BUILD_DIR)/$$case/run.log 2> /dev/null)"; \
-	  fi; \
-	done; \
-	echo "random: $(words $(TOP_RANDOM_CASES)) seeds, $$(echo $$failed | wc -w) failed$${failed:+ (seeds$$failed)}"; \
-	[ -z "$$failed" ]
+	$(call count_status,random,$(TOP_RANDOM_STATUS),1)
 
 latency: $(TOP_BUILD_DIR)/latency/status $(TOP_BUILD_DIR)/latency-rows/status
 	@[ "$$(cat $(TOP_BUILD_DIR)/latency/status)" = pass ] && [ "$$(cat $(TOP_BUILD_DIR)/latency-rows/status)" = pass ]
