@@ -18,7 +18,6 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 WORK = ROOT / "build" / "mutants"
 NOTE = ("# Deliberate test faults, drawn by scripts/mutants.py draw and applied only to copies "
         "under build/mutants by scripts/mutants.py run. The RTL never contains them.")
@@ -296,7 +295,8 @@ def command_run(arguments):
                                                                               "equivalent")})
     baseline = {}
     say(f"mutants: {len(selected)} rows, baseline of {len(tests)} tests, {arguments.jobs} jobs")
-    copy_tree(WORK / "base")
+    base_lock = threading.Lock()
+    base_copied = []
     sources = [path for name in ("rtl", "dv") for path in (ROOT / name).rglob("*")
                if path.is_file() and "mutants" not in path.parts]
     newest = max(path.stat().st_mtime for path in sources + [ROOT / "Makefile"])
@@ -309,6 +309,11 @@ def command_run(arguments):
             baseline[test] = "survived"
             say(f"mutants: baseline {test} passed in make test")
             return
+        # Copy the unchanged tree once, and only for a test that make test did not pass
+        with base_lock:
+            if not base_copied:
+                copy_tree(WORK / "base")
+                base_copied.append(True)
         baseline[test] = run_test(WORK / "base", test, arguments.timeout)
         say(f"mutants: baseline {test} {'passes' if baseline[test] == 'survived' else 'fails'}")
 
@@ -332,9 +337,14 @@ def command_run(arguments):
                 shutil.rmtree(folder / "build", ignore_errors=True)
         report(row, outcome, f"{detail or ''} {time.monotonic() - started:.0f} s")
 
-    # Start the proofs first, since each is one long job
+    # Start the proofs first, then the tests with the longest build in make test
+    def build_seconds(row):
+        log = ROOT / "build" / "test" / row["test"] / "build.log"
+        found = re.search(r"Walltime ([\d.]+)", log.read_text()) if log.exists() else None
+        return float(found.group(1)) if found else 0.0
+
     pending = [row for row in selected if row["id"] not in results]
-    pending.sort(key=lambda row: row["status"] != "equivalent")
+    pending.sort(key=lambda row: (row["status"] != "equivalent", -build_seconds(row)))
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
         list(pool.map(run_row, pending))
 
@@ -344,9 +354,7 @@ def command_run(arguments):
             row["status"] = results[row["id"]]
     write_table(comments, rows)
     # Report a surviving row listed as a known issue without failing, as make test does
-    known_rows = {line.split("#")[0].strip().removeprefix("mutant/")
-                  for line in KNOWN_ISSUES.read_text().splitlines()
-                  if line.startswith("mutant/")}
+    known_rows = {name.removeprefix("mutant/") for name in arguments.known.split()}
     good = ("killed", "equivalent", "waived")
     passed = sum(outcome in good for outcome in results.values())
     known = 0
@@ -373,6 +381,7 @@ def main():
     run.add_argument("ids", nargs="*")
     run.add_argument("-j", "--jobs", type=int, default=2)
     run.add_argument("--timeout", type=int, default=1800)
+    run.add_argument("--known", default="", help="known issues, as mutant/<id> names")
     arguments = parser.parse_args()
     return command_draw(arguments) if arguments.command == "draw" else command_run(arguments)
 
