@@ -70,7 +70,7 @@ SBY = """[options]
 mode prove
 
 [engines]
-abc pdr
+abc scorr; dc2; pdr
 
 [script]
 script miter.ys
