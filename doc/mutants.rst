@@ -197,7 +197,10 @@ assumption, ``abc pdr`` was stopped undecided after 6 minutes at
 ``DOPPLER_LEN_MAX`` 2, and so were trial runs of up to 10 minutes with the bin
 pair limited to two values or to one. A bounded run with the assumption
 (``abc bmc3``) found no difference in its first 16 steps, which is too short
-to rule one out. The row therefore has no proof and its status stays
+to rule one out. With ABC's signal correspondence ahead of PDR, the engine
+that every miter now uses, the proof was stopped undecided after 15 minutes
+in frame 21 of PDR on a loaded machine. No k-induction invariant was
+written. The row therefore has no proof and its status stays
 ``survived``. It is listed as ``mutant/M36`` in ``dv/known_issues.txt``, so
 ``make mutants`` prints it as a known issue without failing, in the same way
 as ``make test`` treats a listed test. The table does not meet its rule while
@@ -211,7 +214,8 @@ Run every row with::
 
    make mutants JOBS=2
 
-This calls ``python3 scripts/mutants.py run -j $(JOBS)``. You can name rows
+This calls ``python3 scripts/mutants.py run -j $(JOBS)`` with the names of
+``dv/known_issues.txt`` after ``--known``. You can name rows
 to run only those::
 
    python3 scripts/mutants.py run M03 M17 -j 4 --timeout 1800
@@ -220,8 +224,8 @@ The script first needs a pass of every named test on the unchanged tree. It
 takes the result of ``make test`` when ``build/test/<test>/status`` reads
 ``pass`` and is newer than every file of ``rtl/``, ``dv/`` and the
 ``Makefile``, and otherwise builds and runs the test on an unchanged copy in
-``build/mutants/base/``. A row whose test fails there ends as
-``no baseline``. For each other row it copies ``rtl/``, ``dv/``, the
+``build/mutants/base/``, which is made only when a test needs it. A row whose
+test fails there ends as ``no baseline``. For each other row it copies ``rtl/``, ``dv/``, the
 ``Makefile`` and the test runner to ``build/mutants/<id>/``, replaces the one
 line and runs only the named test::
 
@@ -234,24 +238,20 @@ gone or found more than once, the row ends as ``does not apply``.
 
 Every copy compiles into the ``ccache`` folder of ``make test``
 (``build/test/ccache``). Both hash paths relative to their own tree, and a
-copy has the same layout as the tree, so the Verilator runtime and every
-object whose generated C++ is unchanged come from the cache. Only the objects
-of the mutated module are compiled again. Rows run in parallel, each result
-is printed as it finishes, and the last line has the form
-``N passed, N failed``. The script exits
-non-zero if any row failed and writes ``killed`` or ``survived`` back to the
-``status`` column.
+copy has the same layout as the tree, so the Verilator runtime, the
+testbench and the reference model come from the cache. The generated model
+is compiled again in full, because a one-line fault changes the names that
+Verilator gives to merged signals and with them the header that every model
+file includes. Rows run in parallel, each result is printed as it finishes,
+and the last line has the form ``N passed, N failed, N known issues``. The
+script exits non-zero if any row failed and writes ``killed`` or ``survived``
+back to the ``status`` column.
 
-Rows run in the order proofs first, then tests, so that the longest jobs
-start early. On a clean clone of the table with both draws, limited to two
-cores (``taskset -c 0,1 make mutants JOBS=2``), the run took 2,051 s of wall
-time and 3,009 s of CPU time on a shared machine under heavy load. That run
-built 16 baselines, because no ``make test`` had run before it, and its
-proofs of M06, M07 and M25 took 205, 401 and 407 s of CPU time. M06 and M07
-have since moved to the reduced sizes, where they took 112 and 294 s. CI
-must finish within 60 minutes on two cores with lint, elaboration, tests and
-proofs, which leaves ``make mutants`` about 20 minutes. This measurement does
-not show that.
+The proofs start first, then the rows whose test took longest to build in
+``make test``, so that no long job is left for the end. ``make check`` runs
+``make formal`` beside ``make mutants``, because each proof uses one core.
+The measured times are given in the README, in the section on building and
+testing.
 
 .. list-table:: Outcomes
    :header-rows: 1
@@ -310,8 +310,14 @@ row passes only when SymbiYosys ends with ``PASS``.
 named in ``scripts/mutant_miter.py`` and builds a miter that compares every output of the two
 copies in every cycle. Both copies start with every flop at zero, and
 ``rst_n`` is a free input, so reset can be asserted in any cycle and the
-reset values of the two copies take effect together. The engine is
-``abc pdr``, which proves the property for every cycle with no depth limit.
+reset values of the two copies take effect together. The engine first runs
+ABC's signal correspondence (``scorr``), which merges the registers of the two
+copies that it proves equal by induction from the common start state, and
+then ``abc pdr``, which proves the property for every cycle with no depth
+limit. A miter whose fault changes no output is often settled by ``scorr``
+alone. To show that the step does not pass a real difference, the killed row
+M01, which lies in the same module as M25, was put into the M25 miter, and
+the same engine returned a counterexample at step 4.
 
 A proof runs at smaller parameters than the row's test when its reason does
 not depend on the size, and the row's reason then names the parameters and
