@@ -52,18 +52,37 @@ The test command is:
 make check
 ```
 
-It runs `make ci`, then `make formal` and `make mutants`. `make ci` runs
-`make lint` (Verilator `-Wall` and slang on every unit and on `hr_top` at the
-full and the reduced build), `make elab` (Yosys: no latch, combinational loop,
-undriven or multiply driven net, at both builds) and `make test` (every unit
-testbench, the model self-tests and the top-level cases, with assertions on
-and random initial state). `make formal` runs the SymbiYosys proofs of
-`dv/formal`, and `make mutants` applies every row of the mutant table to its
-own copy of the tree and runs its test or its equivalence proof. `.ci/run`
-installs what these need and runs `make check`. Lint and elaboration run
-their 28 tops in parallel. On a clean clone with an empty home folder, limited to two cores with `taskset` while other jobs ran on the remaining six, `.ci/run` took 4,127 s (69 minutes), about 42 minutes of it in `make ci`, most of that in the Verilator builds. Limited to six cores, `.ci/run` took 1,959 s. Both runs were on builds before the last mutant-script changes and failed at the end of `make mutants` on the M28 miter's file list, and the two-core run also on M36. Both are settled since (the M28 proof passes, and M36 is a listed known issue). Tests and mutant rows listed in
-`dv/known_issues.txt` run and report without failing `make test` or
-`make mutants`. Other targets:
+It runs `make ci`, then `make formal` and `make mutants` side by side.
+`make ci` runs `make lint` (Verilator `-Wall` and slang on every unit and on
+`hr_top` at the full and the reduced build), `make elab` (Yosys: no latch,
+combinational loop, undriven or multiply driven net, at both builds) and
+`make test` (every unit testbench, the model self-tests and the top-level
+cases, with assertions on and random initial state). `make formal` runs the
+SymbiYosys proofs of `dv/formal`, and `make mutants` applies every row of the
+mutant table to its own copy of the tree and runs its test or its equivalence
+proof. `.ci/run` installs what these need, runs `make check` and stamps each
+line of its output with the seconds since the start.
+
+Lint and elaboration run their 28 tops in parallel. The test builds compile
+the evaluation code, the Verilator runtime and the testbenches at `-O1`, and
+the constructors and initial code (the `__Slow` files, about 40 % of the
+generated C++) at `-O0`. `make test` starts the two `hr_top` builds before
+the unit tests and runs the longest top-level cases first. The mutant rows
+compile into the same `ccache` folder as `make test`, and the equivalence
+proofs run ABC's signal correspondence before `abc pdr` (`doc/mutants.rst`).
+
+On a clean clone with an empty home folder, limited to two cores with
+`taskset -c 0,1`, `.ci/run` (`make check`) passed in 6,206 s (103 minutes) of
+wall time. Other jobs shared the machine's eight cores at a load average of
+13 to 32 (23 on average), and the run used 6,505 s of CPU time (6,144 s user,
+361 s system), which would be 54 minutes with both cores kept busy. From the
+start of `make check`, lint took 243 s, elaboration 1,002 s, `make test`
+3,500 s (each `hr_top` harness build about 760 s) and `make formal` beside
+`make mutants` 1,457 s, in which the six equivalence proofs took 4 to 106 s
+each. The 60-minute requirement is therefore not shown (see Known issues).
+
+Tests and mutant rows listed in `dv/known_issues.txt` run and report without
+failing `make test` or `make mutants`. Other targets:
 
 | Target | Runs |
 | --- | --- |
@@ -217,7 +236,7 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
 | Coverage not measured for this build | `make coverage` was not run to the end on this build, so the line and branch figures above come from the build before it, and the 69 top-level cover points of `hr_top_cover` have no complete count. They are `cover property` points without crosses. `c_stall_axi_b` cannot be reached because `bready` is held high, and no top-level case answers with DECERR (`doc/test_plan.rst`). `make coverage` is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
-| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. Measured on two cores of this machine it took 69 minutes (4,127 s), with `make test` built from scratch and every mutant row rebuilt from the test's compiler cache. The Verilator builds of the unit tests and the two `hr_top` harnesses take most of it, and `make mutants` about 25 minutes, in which the M25 proof alone took 451 to 909 s depending on load. No test was dropped to shorten it |
-| Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
+| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,206 s (103 minutes) while other jobs kept the load average at 13 to 32 on its eight cores. It used 6,505 s of CPU time, which is 54 minutes of two busy cores, but that is not a run on a 2-core machine, so the requirement is not shown. The largest steps are the elaboration of the two `hr_top` builds (most of the 1,002 s of `make elab`) and the two `hr_top` harness builds (about 760 s each). No test was dropped to shorten it |
+| Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes, and so did ABC's signal correspondence followed by `abc pdr` after 15 minutes. No k-induction invariant was written. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
 | Largest cube not run | The largest cube run end to end is the 25 MB cube of `full-array`; a 32 MB buffer has not run |
 | Handshake assertions repeated in the aligner, angle and FFT checkers | The other units bind the shared stream checker `hr_stream_chk`, but `hr_aligner_chk`, `hr_angle_chk`, `hr_fft_sdf_chk` and `hr_range_fft_chk` still carry their own hold, stability and reset assertions |
