@@ -170,7 +170,7 @@ elab:
 
 # Compile the evaluation code, the runtime and the testbenches at -O1 and the __Slow files at -O0
 # The __Slow files hold the constructors and the initial and settle code, which run once, and they
-# are about half of the C++ of a build.
+# are about 40 % of the C++ of a build.
 VERILATOR_TEST_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique \
 	--prefix Vtb --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
 	-CFLAGS -I$(CURDIR)/dv/unit/common
@@ -257,7 +257,9 @@ TEST_STATUS += $(foreach test,$(MODEL_TESTS),$(TEST_DIR)/model/$(test)/status)
 include dv/top/top.mk
 TEST_STATUS += $(TOP_STATUS)
 
-# Start the two hr_top builds and the longest runs first, so that no long job is left alone at the end
+# Start the two hr_top builds first and list the longest runs ahead of the rest
+# Make passes over a case whose harness is still building, so the top-level cases start only after
+# every unit test has started, longest first.
 LONG_RUNS := $(foreach case,full-steady-short full-doppler full-list sustained-short range-saturation raw-full \
 	full-array-short raw-stress full-range,$(TOP_BUILD_DIR)/$(case)/status) \
 	$(TOP_BUILD_DIR)/reduced/status $(foreach test,angle/full angle/reduced ingest_chain/default cfar/full \
