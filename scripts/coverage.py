@@ -47,7 +47,9 @@ def read_not_reached(path):
     match = re.search(r"\nCover points not reached\n~+\n(.*?)(?:\n[^\n]+\n[~=-]{3,}\n|\Z)", text, re.S)
     if not match:
         fail(f"{path}: no section Cover points not reached")
-    rows = re.findall(r"^\s*\* - ``(\w+)``\n\s+- (\S.*)$", match[1], re.M)
+    rows = re.findall(r"^\s*\* - ``([\w.]+)``\n\s+- (\S.*)$", match[1], re.M)
+    if not rows:
+        fail(f"{path}: no rows under Cover points not reached")
     return {label for label, _ in rows}
 
 
@@ -82,7 +84,7 @@ def main():
         fail("verilator_coverage could not merge the runs")
 
     # Read every point, keyed without its instance so that all builds and instances add up
-    lines, branches, covers = defaultdict(int), defaultdict(int), defaultdict(int)
+    lines, branches, covers, bins = defaultdict(int), defaultdict(int), defaultdict(int), defaultdict(int)
     with open(args.merged, encoding="utf-8", errors="replace") as file:
         for number, text in enumerate(file, 1):
             match = re.fullmatch(r"C '(.*)' (\d+)\n?", text)
@@ -91,12 +93,18 @@ def main():
             if not match:
                 fail(f"{args.merged}:{number}: unparsed line")
             point = dict(item.split("\x02", 1) for item in match[1].split("\x01") if item)
-            if not {"f", "l", "t", "o"} <= point.keys() or point["t"] not in ("line", "branch", "user") or \
+            if point.get("t") == "covergroup":
+                if not {"f", "h", "bin"} <= point.keys() or point["h"].count(".") != 2:
+                    fail(f"{args.merged}:{number}: unexpected covergroup bin {point}")
+            elif not {"f", "l", "t", "o"} <= point.keys() or point["t"] not in ("line", "branch", "user") or \
                     point["t"] != "user" and point["o"] not in BRANCH_KINDS + ("block",):
                 fail(f"{args.merged}:{number}: unexpected point {point}")
             name = os.path.relpath(point["f"]).replace(os.sep, "/")
             count = int(match[2])
             if not name.startswith("rtl/"):
+                continue
+            if point["t"] == "covergroup":
+                bins[(name, point["h"])] += count
                 continue
             if point["t"] == "user":
                 covers[(name, point["o"])] += count
@@ -130,23 +138,29 @@ def main():
         print(f"{label:40} {line_hit:6} /{line_total:6} {percent(line_hit, line_total):5.1f}%"
               f" {branch_hit:6} /{branch_total:6} {percent(branch_hit, branch_total):5.1f}%")
 
-    # List the cover points, with the misses that the test plan gives a reason for
+    # List the cover points and covergroup bins, with the misses that the test plan gives a reason for
     not_reached = read_not_reached(args.not_reached)
-    print("cover points:")
-    for (name, label), count in sorted(covers.items()):
-        state = "hit" if count else "not reached, listed" if label in not_reached else "MISSED"
-        print(f"  {label:32} {os.path.basename(name):32} {count:10} {state}")
+    for title, points in (("cover points", covers), ("covergroup bins", bins)):
+        print(f"{title}:")
+        for (name, label), count in sorted(points.items()):
+            state = "hit" if count else "not reached, listed" if label in not_reached else "MISSED"
+            print(f"  {label:48} {os.path.basename(name):28} {count:10} {state}")
+        hit = sum(1 for count in points.values() if count)
+        listed = sum(1 for (_, label), count in points.items() if not count and label in not_reached)
+        print(f"{title}: {hit} of {len(points)} hit, {listed} listed as not reached")
 
     # Judge the totals, the cover points and the exclusion list
     errors = [f"exclusion {item['pattern']} matches nothing" for item in exclusions if not item["used"]]
     errors += [f"no counts in {name}" for name in unmeasured]
-    errors += [f"cover point {label} missed" for (_, label), count in sorted(covers.items())
+    points = {**covers, **bins}
+    errors += [f"cover point {label} missed" for (_, label), count in sorted(points.items())
                if not count and label not in not_reached]
-    errors += [f"cover point {label} listed as not reached but hit" for (_, label), count in sorted(covers.items())
+    errors += [f"cover point {label} listed as not reached but hit" for (_, label), count in sorted(points.items())
                if count and label in not_reached]
     errors += [f"cover point {label} listed as not reached but unknown" for label in sorted(not_reached)
-               if label not in {label for _, label in covers}]
+               if label not in {label for _, label in points}]
     errors += [] if covers else ["no cover points found"]
+    errors += [] if bins else ["no covergroup bins found"]
     line_hit, line_total, branch_hit, branch_total = figures["total"]
     for kind, hit, total in (("lines", line_hit, line_total), ("branches", branch_hit, branch_total)):
         if percent(hit, total) < TARGET:
