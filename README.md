@@ -133,7 +133,7 @@ writer and angle engine that this build contains.
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
 | Random top-level case, seeds 1 to 50 | every seed passes | 49 of 50; seed 31 fails (see known issues) | `make random SEEDS=50` |
-| Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches, 8 of 8 cover points, before this build; the 69 top-level cover points of `hr_top_cover` have no complete count | `make coverage` (see `doc/test_plan.rst`) |
+| Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.3 % of lines and 98.8 % of branches, 26 of 30 cover points and 81 of 156 covergroup bins hit, from 18 of the 44 top-level cases and 28 of the 39 unit test variants. 1 point and 14 bins are listed as not reached, and 3 points and 61 bins missed are not listed. The target did not run to the end (see known issues) | `make coverage`, its builds and part of its runs (see `doc/test_plan.rst`) |
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,732 ps as synthesized, before buffering (total -88,166,704 ps), worst endpoint `u_aligner.g_mmic[3].u_port/collect_full_q`, the 20 worst endpoints all in the aligner ports; the buffered figure was not reached. Synthesized from the RTL before this build | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack: range FFT +336 ps, cube writer +644 ps, Doppler +623 ps, angle engine +843 ps (hierarchical) in this build; aligner +447 ps, ingress +890 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps before it | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
@@ -215,7 +215,7 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Map accumulator saturated by strong targets at 64 LSB of input noise | With `ACC_PRESHIFT` 0, which the map needs at 4 LSB, targets above about 49 dB saturate their cell's accumulator at 64 LSB, and CFAR forwards extra detections on the saturated neighbours (6 to 14 detections for 6 targets). No preshift serves both ends of the 24 dB span, and the accumulator saturation is not counted |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
-| Coverage not measured for this build | `make coverage` was not run to the end on this build, so the line and branch figures above come from the build before it, and the 69 top-level cover points of `hr_top_cover` have no complete count. They are `cover property` points without crosses. `c_stall_axi_b` cannot be reached because `bready` is held high, and no top-level case answers with DECERR (`doc/test_plan.rst`). `make coverage` is not run by `.ci/run` |
+| Coverage not measured completely for this build | `make coverage JOBS=2` was started twice on this build and stopped before its runs, because on the loaded machine it could not finish in the time available. Its remaining work was run as make targets with the same flags, but only 18 of the 44 top-level cases and 28 of the 39 unit test variants were counted, so the figures above are those runs alone. The 3 cover points and 61 bins that they missed are not in the list of points not reached, because the runs not counted may reach them, so `make coverage` fails on those that a complete run still misses. The abort covergroup counts every abort during post as the report phase, because the report writer is busy for the whole post stage, so it cannot tell the Doppler, CFAR and angle phases apart until its decode names the earliest busy unit. `c_stall_axi_b` cannot be reached because `bready` is held high, and no top-level case answers with DECERR or answers a raw-capture or report write with an error (`doc/test_plan.rst`). `make coverage` is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. Measured on two cores of this machine it took 69 minutes (4,127 s), with `make test` built from scratch and every mutant row rebuilt from the test's compiler cache. The Verilator builds of the unit tests and the two `hr_top` harnesses take most of it, and `make mutants` about 25 minutes, in which the M25 proof alone took 451 to 909 s depending on load. No test was dropped to shorten it |
 | Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
