@@ -150,20 +150,20 @@ module hr_top_cover
   assign channels = 16 * tx_count;
 
   // Name the phase that an abort meets
-  // Post units overlap, so the latest busy unit names the phase. A frame in post with every unit
-  // idle waits for its last responses.
+  // Post units overlap, and the report writer is busy for the whole post stage, so the earliest
+  // busy unit names the phase. A frame in post with every unit idle waits for its last responses.
   assign abort_start = abort_request && !abort_active;
   assign ingest_open = ctx_open != '0;
 
   always_comb begin
-    if (report_busy) begin
-      post_phase = PostReport;
-    end else if (angle_busy) begin
-      post_phase = PostAngle;
+    if (doppler_busy) begin
+      post_phase = PostDoppler;
     end else if (cfar_busy) begin
       post_phase = PostCfar;
-    end else if (doppler_busy) begin
-      post_phase = PostDoppler;
+    end else if (angle_busy) begin
+      post_phase = PostAngle;
+    end else if (report_busy) begin
+      post_phase = PostReport;
     end else if (post_busy) begin
       post_phase = PostWait;
     end else begin
