@@ -213,7 +213,9 @@ module hr_cube_writer #(
   assign issue_out_ready = issue_out.close || issue_out.drop || wr_cmd_ready;
   assign tag_close_valid = issue_out_valid && issue_out.close;
   assign tag_close_tag = issue_out.cmd.tag;
-  assign tag_close_ctx = issue_out.ctx;
+
+  // Hold the closing context at zero without a close, because the skid data has no reset
+  assign tag_close_ctx = tag_close_valid ? issue_out.ctx : '0;
 
   // Send beats in command order
   hr_fifo #(

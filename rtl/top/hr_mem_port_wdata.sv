@@ -91,7 +91,8 @@ module hr_mem_port_wdata
   );
 
   assign m_axi_wdata = w_out.data;
-  assign m_axi_wlast = w_out.last;
+  // Hold the last flag low without a beat, because the skid data has no reset
+  assign m_axi_wlast = m_axi_wvalid && w_out.last;
   assign m_axi_wstrb = '1;
   assign w_burst_done = m_axi_wvalid && m_axi_wready && w_out.last;
   assign busy = order_fill != '0 || m_axi_wvalid;
