@@ -153,7 +153,6 @@ module hr_top_events
   logic [   Buffers-1:0]                                         buffer_open;
   logic [   Buffers-1:0]                                         ingest_error;
   logic                                                          post_error;
-  logic [          31:0]                                         post_saturation_q;
   logic [          31:0]                                         doppler_saturation_q;
   logic [          31:0]                                         angle_saturation_q;
   logic [          31:0]                                         dropped_q;
@@ -492,22 +491,17 @@ module hr_top_events
     end
   end
 
-  // Count post saturation events of the frame in post, Doppler and angle apart and together
+  // Count post saturation events of the frame in post, Doppler and angle apart
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      post_saturation_q    <= '0;
       doppler_saturation_q <= '0;
       angle_saturation_q   <= '0;
     end else if (post_start) begin
-      post_saturation_q    <= '0;
       doppler_saturation_q <= '0;
       angle_saturation_q   <= '0;
     end else begin
-      post_saturation_q <= sat_add32(
-          post_saturation_q, 32'(doppler_saturation) + 32'(angle_saturation)
-      );
       doppler_saturation_q <= sat_add32(doppler_saturation_q, 32'(doppler_saturation));
-      angle_saturation_q <= sat_add32(angle_saturation_q, 32'(angle_saturation));
+      angle_saturation_q   <= sat_add32(angle_saturation_q, 32'(angle_saturation));
     end
   end
 
@@ -530,8 +524,10 @@ module hr_top_events
   // Drive the header figures of the frame in post
   assign missing_fragments = buffer_missing_q[post_buffer];
   assign ingest_saturation = buffer_saturation_q[post_buffer];
-  assign post_saturation = post_saturation_q;
-  assign saturated = ingest_saturation != '0 || post_saturation_q != '0;
+  // Sum the post counts, which saturates exactly where a joint count would
+  assign post_saturation = sat_add32(doppler_saturation_q, angle_saturation_q);
+  assign saturated = ingest_saturation != '0 || doppler_saturation_q != '0 ||
+      angle_saturation_q != '0;
   assign overflow = records_dropped != '0 || detections_not_forwarded != '0;
 
   // The raw capture bit is added beside the cube writer in hr_top
