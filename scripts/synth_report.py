@@ -49,10 +49,30 @@ def read_summary(path):
                 break
         else:
             fail(f"{path.name}:{number}: unparsed line '{line}'")
-    for key, count in (("cells", 1), ("flops", 1), ("area", 1), ("stage", 2), ("wns", 2), ("tns", 2)):
+    for key, count in (("cells", 1), ("flops", 1), ("area", 1)):
         if len(found[key]) != count:
             fail(f"{path.name} has {len(found[key])} '{key}' lines, expected {count}")
+    if not 1 <= len(found["stage"]) <= 2 or found["stage"][0] != ("synthesized",):
+        fail(f"{path.name} does not time the synthesized netlist first")
+    for key in ("wns", "tns"):
+        if len(found[key]) != len(found["stage"]):
+            fail(f"{path.name} has {len(found[key])} '{key}' lines for {len(found['stage'])} stages")
     return found
+
+
+def read_paths(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    checks = json.loads(path.read_text()).get("checks")
+    if checks is None:
+        fail(f"{path.name} has no path list")
+    paths = []
+    for check in checks:
+        try:
+            paths.append((float(check["slack"]) * 1e12, check["startpoint"], check["endpoint"]))
+        except (KeyError, TypeError, ValueError):
+            fail(f"{path.name}: unparsed path {str(check)[:80]}")
+    return paths
 
 
 def flop_arrays(path):
@@ -77,12 +97,9 @@ def main():
     flow = pathlib.Path("asap7") / sys.argv[2] / "base"
     summary = read_summary(work / "reports" / flow / "hr_synth_summary.txt")
     arrays = flop_arrays(work / "results" / flow / "mem.json")
-    paths_file = work / "reports" / flow / "hr_synth_paths.json"
-    if not paths_file.is_file():
-        fail(f"missing report {paths_file}")
-    checks = json.loads(paths_file.read_text()).get("checks")
-    if checks is None:
-        fail(f"{paths_file.name} has no path list")
+    stages = [stage for stage, in summary["stage"]]
+    paths = {stage: read_paths(work / "reports" / flow / f"hr_synth_paths_{stage}.json")
+             for stage in stages}
 
     # Print size and macros
     print(f"cells: {int(summary['cells'][0][0]):,}")
@@ -128,13 +145,12 @@ def main():
     for (stage,), (wns,), (tns,) in zip(summary["stage"], summary["wns"], summary["tns"]):
         print(f"worst setup slack, netlist {stage}: {float(wns):.1f} ps, "
               f"total negative slack: {float(tns):.1f} ps")
-    print("worst setup paths, netlist buffered:")
-    for check in checks:
-        try:
-            slack = float(check["slack"]) * 1e12
-            print(f"  {slack:9.1f} ps  {check['startpoint']} -> {check['endpoint']}")
-        except (KeyError, TypeError, ValueError):
-            fail(f"{paths_file.name}: unparsed path {str(check)[:80]}")
+    if len(stages) == 1:
+        print("netlist not buffered (HR_BUFFERING=none)")
+    for stage in stages:
+        print(f"worst setup paths, netlist {stage} (full paths in hr_synth_paths_{stage}.txt):")
+        for slack, start, end in paths[stage][:20]:
+            print(f"  {slack:9.1f} ps  {start} -> {end}")
     return 0
 
 

@@ -54,23 +54,51 @@ puts $summary "flops $flops"
 puts $summary [format "area %.1f" $area]
 close $summary
 
-# Time the netlist as synthesized
-set summary [open $summary_file a]
-puts $summary "netlist synthesized"
-close $summary
-report_worst_slack -max -digits 1 >> $summary_file
-report_tns -digits 1 >> $summary_file
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end -digits 1
+# Report the worst paths of one stage
+# The summary takes the worst and total slack, the JSON file the start and end point of the worst
+# path to each of the 50 worst endpoints, and the text files the 10 worst full paths and the 5
+# worst from a register, with the fanout, load and slew of every net. Paths from the ports carry
+# a third of the period as input delay and often hide the register paths behind them.
+proc report_stage { stage } {
+  set summary_file $::env(REPORTS_DIR)/hr_synth_summary.txt
+  set summary [open $summary_file a]
+  puts $summary "netlist $stage"
+  close $summary
+  report_worst_slack -max -digits 1 >> $summary_file
+  report_tns -digits 1 >> $summary_file
+  report_checks -path_delay max -group_path_count 50 -endpoint_path_count 1 -format json \
+    > $::env(REPORTS_DIR)/hr_synth_paths_$stage.json
+  report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+    -fields {fanout capacitance slew} -digits 1 > $::env(REPORTS_DIR)/hr_synth_paths_$stage.txt
+  report_checks -path_delay max -from [all_registers -clock_pins] -group_path_count 5 \
+    -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
+    > $::env(REPORTS_DIR)/hr_synth_paths_${stage}_registers.txt
+  report_check_types -max_slew -max_capacitance -max_fanout \
+    > $::env(REPORTS_DIR)/hr_synth_drv_$stage.txt
+}
 
-# Buffer high-fanout nets, then report the worst setup paths at the slow corner
+# Time the netlist as synthesized
+report_stage synthesized
+
+# Buffer high-fanout nets, then time again
 # Synthesis leaves nets of several hundred loads on one small driver, which alone cost
-# nanoseconds. The fixes for slew and capacitance, as the flow makes them after placement, are
-# applied first so that the paths show the logic depth.
-repair_design
-set summary [open $summary_file a]
-puts $summary "netlist buffered"
-close $summary
-report_worst_slack -max -digits 1 >> $summary_file
-report_tns -digits 1 >> $summary_file
-report_checks -path_delay max -corner WC -group_path_count 20 -endpoint_path_count 1 \
-  -format json > $::env(REPORTS_DIR)/hr_synth_paths.json
+# nanoseconds. The slew and capacitance fixes are applied first so that the paths show the logic
+# depth. HR_BUFFERING picks the repair: pre_placement (the default) runs the resizer's sizing and
+# buffering round for unplaced designs, design runs plain repair_design, which sizes gates but
+# inserts no buffer before placement, and none skips the step.
+set buffering pre_placement
+if { [info exists ::env(HR_BUFFERING)] } {
+  set buffering $::env(HR_BUFFERING)
+}
+
+set start [clock seconds]
+switch $buffering {
+  pre_placement { repair_design -pre_placement -verbose }
+  design { repair_design -verbose }
+  none { }
+  default { error "timing: unknown HR_BUFFERING $buffering" }
+}
+puts "timing: buffering $buffering took [expr { [clock seconds] - $start }] s"
+if { $buffering != "none" } {
+  report_stage buffered
+}
