@@ -151,7 +151,8 @@ module hr_top_events
   logic [   Buffers-1:0][              31:0]                     buffer_missing_q;
   logic [   Buffers-1:0][              31:0]                     buffer_saturation_q;
   logic [   Buffers-1:0]                                         buffer_open;
-  logic [   Buffers-1:0]                                         ingest_error;
+  logic [   Buffers-1:0]                                         cube_error;
+  logic [   Buffers-1:0]                                         raw_error;
   logic                                                          post_error;
   logic [          31:0]                                         doppler_saturation_q;
   logic [          31:0]                                         angle_saturation_q;
@@ -229,13 +230,17 @@ module hr_top_events
   end
 
   // Mark memory errors on the frame that owns the transaction
-  assign post_error = read_error_valid ||
-      (write_error_valid && write_error_tag != TagCubeA && write_error_tag != TagCubeB);
+  // A raw tag belongs to the frame of its cube buffer, so its errors mark that frame and not the
+  // frame in post.
+  assign post_error = read_error_valid || (write_error_valid &&
+      write_error_tag != TagCubeA && write_error_tag != TagCubeB &&
+      write_error_tag != TagRawA && write_error_tag != TagRawB);
 
   for (genvar buffer = 0; buffer < Buffers; buffer++) begin : g_buffer
     assign buffer_open[buffer] = tag_open[buffer?TagCubeB : TagCubeA];
-    assign ingest_error[buffer] = write_error_valid &&
+    assign cube_error[buffer] = write_error_valid &&
         write_error_tag == (buffer ? TagCubeB : TagCubeA);
+    assign raw_error[buffer] = write_error_valid && write_error_tag == (buffer ? TagRawB : TagRawA);
   end
 
   // Keep the figures of each buffer's frame from its frame start
@@ -251,7 +256,8 @@ module hr_top_events
           buffer_missing_q[buffer]    <= '0;
           buffer_saturation_q[buffer] <= '0;
         end else begin
-          if (ingest_error[buffer] || (post_error && post_buffer == 1'(buffer))) begin
+          if (cube_error[buffer] || raw_error[buffer] ||
+              (post_error && post_buffer == 1'(buffer))) begin
             buffer_error_q[buffer] <= 1'b1;
           end
           if (map_write_valid && map_write_buffer == 1'(buffer)) begin
@@ -412,7 +418,7 @@ module hr_top_events
         end
 
         // Cube writes of this buffer
-        if (ingest_error[buffer]) begin
+        if (cube_error[buffer]) begin
           stats_q[buffer].cube_memory_errors <=
               sat_add32(stats_q[buffer].cube_memory_errors, 32'd1);
         end

@@ -209,7 +209,7 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Random seed 31 loses a chirp | `random-31` (in `make test`, listed in `dv/known_issues.txt`) drops chirps 24 and 25 on MMIC 2 and has a CRC error on chirp 27 of MMIC 0. When MMIC 2's header of chirp 26 needs the slot of chirp 23, the aligner closes chirp 23 as empty, although the MMIC 1 and MMIC 2 fragments had ended before that header. Statistics word 2 reads 1 and header word 7 reads 7 against 3. The testbench does not predict such a close either, so its expected flags for MMIC 0 and 3 are also wrong |
 | Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 17 (one frame of two chirps). IC3 stopped without a result after 200 to 400 s, and no k-induction invariants were written. No sample reaches a lane within the lane bound, so that task is vacuous, and the deadline task reaches no chirp closed by its deadline with a fragment received (the cover reaches it at cycle 17). Formal sizes (N of 2 and 8) are below the specification's minimum of 16 (`doc/test_plan.rst`) |
 | Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
-| Frame of a raw-capture write error not specified | The interface specification names the frame of a write error on a cube, Doppler group or report tag, but not on a raw tag. `hr_top` charges such an error to the frame in post, although each raw tag belongs to the frame of its cube buffer. No test injects an error on a raw write |
+| Raw-capture write errors charged ahead of the specification | `hr_top` charges a write error on raw tag A or B to the frame whose ingest context took cube buffer A or B, exactly as an error on that buffer's cube tag, and leaves it out of statistics word 30 because raw-capture errors are not counted in the block. The interface specification in this tree still names no frame for a raw-tag error, and no test in this tree injects one |
 | SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
 | Map accumulator saturated by strong targets at 64 LSB of input noise | With `ACC_PRESHIFT` 0, which the map needs at 4 LSB, targets above about 49 dB saturate their cell's accumulator at 64 LSB, and CFAR forwards extra detections on the saturated neighbours (6 to 14 detections for 6 targets). No preshift serves both ends of the 24 dB span, and the accumulator saturation is not counted |
