@@ -75,7 +75,7 @@ their 28 tops in parallel. On a clean clone with an empty home folder, limited t
 | `make detection` | The detection target and false alarms on noise-only frames through the model, one scene through the design |
 | `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 17 minutes on 6 jobs |
 | `make pnr SYN_TOP=<unit>` | Synthesis, floorplan, macro placement, placement, clock tree, routing and final reports of one unit with the same flow, then timing at both corners (see Place and route) |
-| `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it |
+| `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). `syn/timing.tcl` times the netlist as synthesized, buffers it and times it again, and writes for each stage the 50 worst endpoints with their start points (`hr_synth_paths_<stage>.json`), the 10 worst full paths and the 5 worst from a register with the fanout, load and slew of every net (`.txt`). `HR_BUFFERING` picks the buffering: `pre_placement` (default, `repair_design -pre_placement`), `design` (plain `repair_design`) or `none`, for example `SYN_SETTINGS="ABC_AREA=1 HR_BUFFERING=design"`. Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it |
 | `make gate SYN_TOP=<unit>` | The unit test of the range FFT, cube writer or angle engine on that unit's netlist from `make synth`, with the ASAP7 cell models (`GATE_FROM=hr_top` takes the unit from the full-build netlist). Not run by CI |
 | `make format-check` | Verible formatting of `rtl/` |
 
@@ -136,7 +136,8 @@ writer and angle engine that this build contains.
 | Line and branch coverage of the RTL | 90 % | 99.7 % of lines, 99.2 % of branches, 8 of 8 cover points, before this build; the 69 top-level cover points of `hr_top_cover` have no complete count | `make coverage` (see `doc/test_plan.rst`) |
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,732 ps as synthesized, before buffering (total -88,166,704 ps), worst endpoint `u_aligner.g_mmic[3].u_port/collect_full_q`, the 20 worst endpoints all in the aligner ports; the buffered figure was not reached. Synthesized from the RTL before this build | `make synth` |
-| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack: range FFT +336 ps, cube writer +644 ps, Doppler +623 ps, angle engine +843 ps (hierarchical) in this build; aligner +447 ps, ingress +890 ps, CFAR +1,173 ps (-1,582 ps before buffering), report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps before it | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
+| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack: range FFT +336 ps, cube writer +644 ps, angle engine +843 ps (hierarchical) in this build; aligner +447 ps, ingress +890 ps, report writer +939 ps, memory port +876 ps, conditioner +1,383 ps, registers +1,154 ps, frame sequencer +1,295 ps before it | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat) with the plain `repair_design` of the earlier timing script, the angle engine with the default hierarchical settings. CFAR and Doppler are in the next row |
+| Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
 | Cells and macros, units synthesized alone (flat, area script) | none | range FFT 184,259 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64 (328,818 before); cube writer 56,393, 8 fakeregfile_128x64 and 8 fakeregfile_64x64 (380,257 before); Doppler 240,541 (288,748 before); angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
 | Cells, flops, area and macros, full build | none | 3,342,244 cells, 342,598 flops, 823,565 um^2 and 633 macros, synthesized from the RTL before this build (so before the range FFT and cube writer fell by about 470,000 cells). Per unit: angle engine 1,427,258 cells, cube writer 424,841, Doppler 403,263, range FFT 360,948, CFAR 186,243, aligner 134,090, `hr_frag_map` 93,111, conditioner 89,513, memory port 69,093, ingress (four) 65,147, top-level events 28,948, registers 26,807, report writer 17,181, frame sequencer 14,270, other glue 1,531 | `make synth` |
 | On-chip RAM, full build | budget about 942 KB (`doc/microarchitecture.rst`, Memories) | 1,213 KB of macro capacity and 235,138 bits (28.7 KB) of flop arrays of 4,096 bits or less, 1,242 KB in all, before this build | `make synth` |
@@ -195,13 +196,14 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 
 | Item | Reason |
 | --- | --- |
-| Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy and the area script (Yosys 1 h 48 min, 6.2 GB). As synthesized it misses 2,778 ps by 2,732 ps, with the 20 worst endpoints in the aligner ports. The timing script's `repair_design` on the whole build used 14 GB and made no progress past its first iteration in 20 minutes on the shared machine, so the buffered slack is not known and no timing fix was attempted |
+| Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy and the area script (Yosys 1 h 48 min, 6.2 GB). As synthesized it misses 2,778 ps by 2,732 ps, with the 20 worst endpoints in the aligner ports. The plain `repair_design` of the earlier timing script used 14 GB on the whole build and made no progress past its first iteration in 20 minutes on the shared machine, so the buffered slack is not known. The timing script now buffers with `repair_design -pre_placement` by default, but it has not run on the full build, and no full-build path outside the aligner has been fixed |
+| Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish but neither scales to 3.3 M cells on this machine. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
 | Full-build figures predate this build | The full-build netlist was made from the RTL before the range FFT, cube writer, aligner and angle changes of this build, and before the 16-bit sine table of `hr_twiddle_rom`. It has not been synthesized again |
 | Gate-level runs not completed | `make gate SYN_TOP=hr_range_fft GATE_FROM=hr_top` was stopped while Verilator still read the 360,948-cell netlist after 13 minutes. No gate-level result exists. The `smoke` case on the full netlist was not tried, and the angle engine and cube writer gate-level runs were not started. No netlist has been checked to leave reset with every control output known |
 | `hr_twiddle_rom` warning explained by reading Yosys's output only | Every sine of the octant is below 2^16, so bit 16 of the old sine table was constant. Yosys dropped that ROM lane and merged the output register into the read port, which left the rest of the register reading `table_sine[15:0]` with no driver until it was trimmed. A Yosys run of the ROM alone gave the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. No simulation settled it, and the angle engine's hierarchical run above still had the old table |
 | Multipliers dominate the area | An `hr_cmul3` maps to about 20,000 to 24,000 cells, about 60 % of the range FFT. The angle engine holds 27 of the 43 complex multipliers. The eight azimuth paths run in lockstep and could share their twiddle generation. A three-multiplier complex multiply or Booth recoding was not tried |
 | On-chip RAM above the plan's budget | The full build held 1,242 KB against about 942 KB. The memory-port beat FIFOs add 16 KB, the angle engine uses 57 KB of macros against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. Buffers made of banks of 4,096 bits or less but larger as a whole, such as the Doppler window table (two banks of 256 x 16 bits) and the CFAR bundle FIFOs, are still in flops |
-| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units not changed by this build have not been synthesized again. The aligner's +447 ps predates its stamp deadline, which adds per-slot 32-bit compares over the four ports |
+| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units not changed by this build other than CFAR and the Doppler engine have not been synthesized again. The aligner's +447 ps predates its stamp deadline, which adds per-slot 32-bit compares over the four ports |
 | No unit routed, so no post-route figures | `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow (setup +508 ps and hold +1.4 ps over both corners with wires from the global routes), but the detailed router left 3,579 violations after its first pass of 48 minutes and was stopped in its second pass on the loaded machine. The violation types were not read |
 | Units not laid out | `hr_frame_seq` (12,223 cells) needs 15 % utilization for its 3,757 pins and went only through floorplan and pin placement. `hr_report` (15,728) and `hr_regs` (22,465) were not run. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not run, because each would take hours and about 18 GB of the machine's 23 GB. `hr_aligner` (105,471) is beyond that memory |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. The clock-tree step added 3,586 hold buffers (8.8 % more cell area). The SDC is kept as it is |
