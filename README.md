@@ -197,13 +197,13 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Item | Reason |
 | --- | --- |
 | Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy and the area script (Yosys 1 h 48 min, 6.2 GB). As synthesized it misses 2,778 ps by 2,732 ps, with the 20 worst endpoints in the aligner ports. The plain `repair_design` of the earlier timing script used 14 GB on the whole build and made no progress past its first iteration in 20 minutes on the shared machine, so the buffered slack is not known. The timing script now buffers with `repair_design -pre_placement` by default, but it has not run on the full build, and no full-build path outside the aligner has been fixed |
-| Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish but neither scales to 3.3 M cells on this machine. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
+| Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s, which does not extrapolate to a usable run time on 3.3 M cells, and a plain `repair_design` of the Doppler engine was stopped unfinished after 8 minutes to leave memory for the full build. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
 | Full-build figures predate this build | The full-build netlist was made from the RTL before the range FFT, cube writer, aligner and angle changes of this build, and before the 16-bit sine table of `hr_twiddle_rom`. It has not been synthesized again |
 | Gate-level runs not completed | `make gate SYN_TOP=hr_range_fft GATE_FROM=hr_top` was stopped while Verilator still read the 360,948-cell netlist after 13 minutes. No gate-level result exists. The `smoke` case on the full netlist was not tried, and the angle engine and cube writer gate-level runs were not started. No netlist has been checked to leave reset with every control output known |
 | `hr_twiddle_rom` warning explained by reading Yosys's output only | Every sine of the octant is below 2^16, so bit 16 of the old sine table was constant. Yosys dropped that ROM lane and merged the output register into the read port, which left the rest of the register reading `table_sine[15:0]` with no driver until it was trimmed. A Yosys run of the ROM alone gave the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. No simulation settled it, and the angle engine's hierarchical run above still had the old table |
 | Multipliers dominate the area | An `hr_cmul3` maps to about 20,000 to 24,000 cells, about 60 % of the range FFT. The angle engine holds 27 of the 43 complex multipliers. The eight azimuth paths run in lockstep and could share their twiddle generation. A three-multiplier complex multiply or Booth recoding was not tried |
 | On-chip RAM above the plan's budget | The full build held 1,242 KB against about 942 KB. The memory-port beat FIFOs add 16 KB, the angle engine uses 57 KB of macros against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. Buffers made of banks of 4,096 bits or less but larger as a whole, such as the Doppler window table (two banks of 256 x 16 bits) and the CFAR bundle FIFOs, are still in flops |
-| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units not changed by this build other than CFAR and the Doppler engine have not been synthesized again. The aligner's +447 ps predates its stamp deadline, which adds per-slot 32-bit compares over the four ports |
+| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units not changed by this build other than CFAR and the Doppler engine have not been synthesized again. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes to leave memory for the full build, and the cube writer, memory port, conditioner and angle engine were not synthesized again. The aligner's +447 ps predates its stamp deadline, which adds per-slot 32-bit compares over the four ports |
 | No unit routed, so no post-route figures | `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow (setup +508 ps and hold +1.4 ps over both corners with wires from the global routes), but the detailed router left 3,579 violations after its first pass of 48 minutes and was stopped in its second pass on the loaded machine. The violation types were not read |
 | Units not laid out | `hr_frame_seq` (12,223 cells) needs 15 % utilization for its 3,757 pins and went only through floorplan and pin placement. `hr_report` (15,728) and `hr_regs` (22,465) were not run. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not run, because each would take hours and about 18 GB of the machine's 23 GB. `hr_aligner` (105,471) is beyond that memory |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. The clock-tree step added 3,586 hold buffers (8.8 % more cell area). The SDC is kept as it is |
