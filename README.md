@@ -196,7 +196,7 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 
 | Item | Reason |
 | --- | --- |
-| Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy and the area script (Yosys 1 h 48 min, 6.2 GB). As synthesized it misses 2,778 ps by 2,732 ps, with the 20 worst endpoints in the aligner ports. The plain `repair_design` of the earlier timing script used 14 GB on the whole build and made no progress past its first iteration in 20 minutes on the shared machine, so the buffered slack is not known. The timing script now buffers with `repair_design -pre_placement` by default, but it has not run on the full build, and no full-build path outside the aligner has been fixed |
+| Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy and the area script (Yosys 1 h 48 min, 6.2 GB). As synthesized it misses 2,778 ps by 2,732 ps, with the 20 worst endpoints in the aligner ports. The plain `repair_design` of the earlier timing script used 14 GB on the whole build and made no progress past its first iteration in 20 minutes on the shared machine, so the buffered slack is not known. A later full build of the RTL without the changes of this branch mapped to 2,662,431 cells, 227,812 flops and 736,467 um^2 (Yosys 1 h 59 min, 5.3 GB peak), but its slack was not read. The timing script now buffers with `repair_design -pre_placement` by default, but it has not run on the full build, and no full-build path outside the aligner has been fixed |
 | Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s, which does not extrapolate to a usable run time on 3.3 M cells, and a plain `repair_design` of the Doppler engine was stopped unfinished after 8 minutes to leave memory for the full build. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
 | Full-build figures predate this build | The full-build netlist was made from the RTL before the range FFT, cube writer, aligner and angle changes of this build, and before the 16-bit sine table of `hr_twiddle_rom`. It has not been synthesized again |
 | Gate-level runs not completed | `make gate SYN_TOP=hr_range_fft GATE_FROM=hr_top` was stopped while Verilator still read the 360,948-cell netlist after 13 minutes. No gate-level result exists. The `smoke` case on the full netlist was not tried, and the angle engine and cube writer gate-level runs were not started. No netlist has been checked to leave reset with every control output known |
