@@ -95,7 +95,7 @@ failing `make test` or `make mutants`. Other targets:
 | `make detection` | The detection target and false alarms on noise-only frames through the model, one scene through the design |
 | `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 17 minutes on 6 jobs |
 | `make pnr SYN_TOP=<unit>` | Synthesis, floorplan, macro placement, placement, clock tree, routing and final reports of one unit with the same flow, then timing at both corners (see Place and route) |
-| `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it |
+| `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). `syn/timing.tcl` times the netlist as synthesized, buffers it and times it again, and writes for each stage the 50 worst endpoints with their start points (`hr_synth_paths_<stage>.json`), the 10 worst full paths and the 5 worst from a register with the fanout, load and slew of every net (`.txt`). `HR_BUFFERING` picks the buffering: `pre_placement` (default, `repair_design -pre_placement`), `design` (plain `repair_design`) or `none`, for example `SYN_SETTINGS="ABC_AREA=1 HR_BUFFERING=design"`. Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it |
 | `make gate SYN_TOP=<unit>` | The unit test of the range FFT, cube writer or angle engine on that unit's netlist from `make synth`, flattened by Yosys onto the cell functions of the ASAP7 Liberty files, with the project's macro models (`GATE_FROM=hr_top` takes the unit from the full-build netlist). Not run by CI |
 | `make reset-x SYN_TOP=<unit>` | Icarus Verilog on that unit's netlist from `make synth` with the ASAP7 cell models, every flop starting unknown: after 16 cycles of reset every control output must be known for 32 cycles (Test plan, Netlist checks). Not run by CI |
 | `make format-check` | Verible formatting of `rtl/` |
@@ -159,6 +159,7 @@ writer and angle engine that this build contains.
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,732 ps as synthesized, before buffering (total -88,166,704 ps), worst endpoint `u_aligner.g_mmic[3].u_port/collect_full_q`, the 20 worst endpoints all in the aligner ports; the buffered figure was not reached. Synthesized from the RTL before this build | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
+| Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
 | Cells and macros, units synthesized alone (flat, area script) | none | in this build: range FFT 184,061 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 56,378, 8 fakeregfile_128x64 and 8 fakeregfile_64x64; CFAR 149,494, 256 fakeram_512x8 and 48 fakeregfile_128x64; conditioner 71,240 and 16 fakeram_512x8; memory port 64,784 and 16 fakeregfile_128x64; ingress 15,014 and 3 fakeregfile_64x64; report writer 15,728 and 4 fakeregfile_64x64; registers 23,463; frame sequencer 12,266; Doppler 243,786 with 64 fakeram7_2048x39, 51 fakeregfile_128x64 and 4 fakeregfile_64x64 (677.9 KB, where the accumulator alone had 32 register files before). Before it: angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
 | RAM of the memories changed in this build, each synthesized alone (flat, area script) | none | Doppler window table (`hr_doppler_window`) 1 fakeregfile_128x64 and 655 cells, where two banks of 4,096 bits were flops; accumulator (`hr_doppler_accumulate`) 16 fakeregfile_128x64 (32 before), 19,725 cells, slack +975 ps; CFAR verdict slots (`hr_cfar_emit`) 48 fakeregfile_128x64 (96 before), 12,258 cells, slack +755 ps; angle tables (`hr_angle_tables`) 3 fakeregfile_128x64, where the calibration table had 4 and the antenna table 4,608 bits of flops; fragment maps (`hr_frag_map`) 3 fakeregfile_128x64 and 853 cells, where 16,384 bits of flops took 93,111 cells in the last full build | `make synth SYN_TOP=<module> SYN_SETTINGS=ABC_AREA=1` |
 | Cells, flops, area and macros, full build | none | 3,342,244 cells, 342,598 flops, 823,565 um^2 and 633 macros, synthesized from the RTL before this build (so before the range FFT and cube writer fell by about 470,000 cells). Per unit: angle engine 1,427,258 cells, cube writer 424,841, Doppler 403,263, range FFT 360,948, CFAR 186,243, aligner 134,090, `hr_frag_map` 93,111, conditioner 89,513, memory port 69,093, ingress (four) 65,147, top-level events 28,948, registers 26,807, report writer 17,181, frame sequencer 14,270, other glue 1,531 | `make synth` |
@@ -220,14 +221,15 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 
 | Item | Reason |
 | --- | --- |
-| Full-build timing not closed | The full build mapped as one netlist of 3,342,244 cells with kept hierarchy and the area script (Yosys 1 h 48 min, 6.2 GB). As synthesized it misses 2,778 ps by 2,732 ps, with the 20 worst endpoints in the aligner ports. The timing script's `repair_design` on the whole build used 14 GB and made no progress past its first iteration in 20 minutes on the shared machine, so the buffered slack is not known. The aligner paths named here have since been shortened (its close decision no longer reaches the port handshake, and the deadline select no longer chains over the ports), but the full build has not been synthesized again |
+| Full-build timing not closed | The full build was synthesized again from the RTL before this build's aligner, memory and top-level changes (Yosys 1 h 59 min, 5.3 GB peak, on a machine at a load of about 25): 2,662,431 cells, 227,812 flops and 736,467 um^2 as one netlist with kept hierarchy and the area script. As synthesized it misses 2,778 ps by 2,452 ps (total -52,615,656 ps), and the 20 worst endpoints are the deadline register `u_aligner.u_builder/deadline_q` of the aligner's event builder. The aligner's close and deadline paths have since been shortened, and the aligner alone now meets +791 ps before and after buffering, but the full build has not been synthesized again with that change, so its slack is not known. The run's `repair_design` was stopped before it finished, to keep memory for other work, so the buffered full-build slack is not known either |
+| Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s, which does not extrapolate to a usable run time on 3.3 M cells, and a plain `repair_design` of the Doppler engine was stopped unfinished after 8 minutes to leave memory for the full build. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
 | Full-build figures predate this build | The full-build netlist was made from the RTL before the range FFT, cube writer, aligner and angle changes of this build, and before the 16-bit sine table of `hr_twiddle_rom`. It has not been synthesized again |
 | Gate-level runs limited | Verilator did not finish reading the range FFT netlist on the platform's Verilog cell models (stopped after 15 minutes, like the 360,948-cell full-netlist run before it), because its build time grows much faster than the cell count (15,700 and 23,500 cells took 29 s and 70 s to lint). `make gate` therefore flattens the netlist with Yosys onto the cell functions of the ASAP7 Liberty files and compiles the model unoptimized. The Verilog cell models themselves, with their UDPs and timing checks, run only in `make reset-x`. The angle engine (1.4 M cells) and the `smoke` case on the full netlist were not tried. The gate-level cases run only the unit tests' default variants at the unit's default parameters |
 | Payload outputs unknown after reset | `make reset-x` counts every one-bit output as control. `hr_cube_writer` leaves `tag_close_ctx` unknown and `hr_mem_port` leaves `m_axi_wlast` unknown after reset, while their own valid outputs (`tag_close_valid`, `m_axi_wvalid`) are low and known. Each comes from the data register of an `hr_skid`, which has no reset. The check was not changed to pass them, and the RTL was not changed in this build. `hr_aligner`, `hr_angle` and `hr_top` were not checked |
 | `hr_twiddle_rom` warning explained by reading Yosys's output only | Every sine of the octant is below 2^16, so bit 16 of the old sine table was constant. Yosys dropped that ROM lane and merged the output register into the read port, which left the rest of the register reading `table_sine[15:0]` with no driver until it was trimmed. A Yosys run of the ROM alone gave the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. No simulation settled it, and the angle engine's hierarchical run above still had the old table |
 | Multipliers dominate the area | An `hr_cmul3` maps to about 20,000 to 24,000 cells, about 60 % of the range FFT. The angle engine holds 27 of the 43 complex multipliers. The eight azimuth paths run in lockstep and could share their twiddle generation. A three-multiplier complex multiply or Booth recoding was not tried |
 | On-chip RAM above the plan's budget | The last full build held 1,242 KB, before this build. The plan's budget of about 942 KB left out the memory-port write buffers (16 KB), the CFAR verdict slots (25.5 KB), the cube writer's raw FIFOs and the second copy of the fragment maps, and underestimated the angle engine buffers (37 KB against 24 KB) and the tables, so the Memories table now gives about 1,004 KB with the reasons. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files (32 KB for 16 KB) because its accumulation pass can read one entry while it writes another that would share its word if entries were packed (found by reading the grid, not by a test), and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The full build has not been synthesized again, so its total after this build is not measured
-| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. |
+| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
 | No unit routed, so no post-route figures | `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow (setup +508 ps and hold +1.4 ps over both corners with wires from the global routes), but the detailed router left 3,579 violations after its first pass of 48 minutes and was stopped in its second pass on the loaded machine. The violation types were not read |
 | Units not laid out | `hr_frame_seq` (12,223 cells) needs 15 % utilization for its 3,757 pins and went only through floorplan and pin placement. `hr_report` (15,728) and `hr_regs` (22,465) were not run. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not run, because each would take hours and about 18 GB of the machine's 23 GB. `hr_aligner` (105,471) is beyond that memory |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. The clock-tree step added 3,586 hold buffers (8.8 % more cell area). The SDC is kept as it is |
@@ -235,7 +237,6 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Aligner lane and deadline proofs bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule and the ring slot rule by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The lane readout holds only to 30 cycles, with one frame of two chirps and fragments on MMIC 0 only, and the first watched sample leaves lane 0 at cycle 25, so no whole chirp passes a lane within the bound. The chirp deadline holds to 18 cycles, and its first chirp closed by the deadline with a fragment received comes at cycle 17, the last of the bound. No induction invariants were written for either. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
 | Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
 | Closes by a later chirp bounded by a reading | The specification leaves the fragments cut by a close by a later chirp to internal timing. The top-level tracker accepts either outcome only for a fragment whose trailer was accepted after, or at most 64 cycles before, a header on another port of a chirp three or more places later, and expects every other fragment decided. The bound assumes the same ingress pipeline delay on every port and holds only for fragments longer than the 64-beat skid (N of 64 and more), so at N of 16 and 32 it may expect a fragment good that the block may cut. The cases that check logs and histograms fail on a cut fragment that may also have been late at the aligner, because the logs cannot tell the two apart (`dv/top/README.rst`, Readings and limits) |
-| Raw-capture write error charged to the frame in post | The interface specification (Memory port and ordering, Errors) charges a write error on a raw tag to the frame whose chirps were captured. `hr_top` charges it to the frame in post. `raw-error` (in `make test`, listed in `dv/known_issues.txt`) answers frame 1's first raw write with SLVERR while frame 0 is in post, and frame 0's header word 6 reads 1 and frame 1's reads 0, with `MEM_ERROR` beside frame 0's `FRAME_DONE` instead of frame 1's |
 | SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
 | Map accumulator saturated by strong targets at 64 LSB of input noise | With `ACC_PRESHIFT` 0, which the map needs at 4 LSB, targets above about 49 dB saturate their cell's accumulator at 64 LSB, and CFAR forwards extra detections on the saturated neighbours (6 to 14 detections for 6 targets). No preshift serves both ends of the 24 dB span, and the accumulator saturation is not counted |
