@@ -157,13 +157,13 @@ writer and angle engine that this build contains.
 | Random top-level case, seeds 51 to 100 | every seed passes | 49 of 50 before the aligner kept fragments that ended before a slot close (seed 99 failed); since then seed 99 passes and the others have not run again | `make random FIRST_SEED=51 SEEDS=100` |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.3 % of lines and 98.8 % of branches, 26 of 30 cover points and 81 of 156 covergroup bins hit, from 18 of the 44 top-level cases and 28 of the 39 unit test variants. 1 point and 14 bins are listed as not reached, and 3 points and 61 bins missed are not listed. The target did not run to the end (see known issues) | `make coverage`, its builds and part of its runs (see `doc/test_plan.rst`) |
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
-| Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,732 ps as synthesized, before buffering (total -88,166,704 ps), worst endpoint `u_aligner.g_mmic[3].u_port/collect_full_q`, the 20 worst endpoints all in the aligner ports; the buffered figure was not reached. Synthesized from the RTL before this build | `make synth` |
+| Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,452 ps as synthesized, before buffering (total -52,615,656 ps), the 20 worst endpoints all `u_aligner.u_builder/deadline_q`, synthesized from the RTL before this build's aligner change, which brought the aligner alone to +791 ps. The buffered figure was not reached, and the full build has not been timed with this build's RTL | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
 | Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
 | Cells and macros, units synthesized alone (flat, area script) | none | in this build: range FFT 184,061 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 56,378, 8 fakeregfile_128x64 and 8 fakeregfile_64x64; CFAR 149,494, 256 fakeram_512x8 and 48 fakeregfile_128x64; conditioner 71,240 and 16 fakeram_512x8; memory port 64,784 and 16 fakeregfile_128x64; ingress 15,014 and 3 fakeregfile_64x64; report writer 15,728 and 4 fakeregfile_64x64; registers 23,463; frame sequencer 12,266; Doppler 243,786 with 64 fakeram7_2048x39, 51 fakeregfile_128x64 and 4 fakeregfile_64x64 (677.9 KB, where the accumulator alone had 32 register files before). Before it: angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
 | RAM of the memories changed in this build, each synthesized alone (flat, area script) | none | Doppler window table (`hr_doppler_window`) 1 fakeregfile_128x64 and 655 cells, where two banks of 4,096 bits were flops; accumulator (`hr_doppler_accumulate`) 16 fakeregfile_128x64 (32 before), 19,725 cells, slack +975 ps; CFAR verdict slots (`hr_cfar_emit`) 48 fakeregfile_128x64 (96 before), 12,258 cells, slack +755 ps; angle tables (`hr_angle_tables`) 3 fakeregfile_128x64, where the calibration table had 4 and the antenna table 4,608 bits of flops; fragment maps (`hr_frag_map`) 3 fakeregfile_128x64 and 853 cells, where 16,384 bits of flops took 93,111 cells in the last full build | `make synth SYN_TOP=<module> SYN_SETTINGS=ABC_AREA=1` |
-| Cells, flops, area and macros, full build | none | 3,342,244 cells, 342,598 flops, 823,565 um^2 and 633 macros, synthesized from the RTL before this build (so before the range FFT and cube writer fell by about 470,000 cells). Per unit: angle engine 1,427,258 cells, cube writer 424,841, Doppler 403,263, range FFT 360,948, CFAR 186,243, aligner 134,090, `hr_frag_map` 93,111, conditioner 89,513, memory port 69,093, ingress (four) 65,147, top-level events 28,948, registers 26,807, report writer 17,181, frame sequencer 14,270, other glue 1,531 | `make synth` |
-| On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories), about 942 KB before the buffers that the plan left out were added | 1,213 KB of macro capacity and 235,138 bits (28.7 KB) of flop arrays of 4,096 bits or less, 1,242 KB in all, before this build. The unit runs above remove 66 KB of macro capacity (CFAR verdict slots 48 KB, accumulator 16 KB, angle calibration table 2 KB). The full build has not been synthesized again | `make synth` |
+| Cells, flops, area and macros, full build | none | 2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros, synthesized from the RTL before this build's aligner, memory and top-level changes. Per unit: angle engine 1,210,840 cells (azimuth 886,759), Doppler 348,519, range FFT 306,669, CFAR 182,570, aligner 148,739, `hr_frag_map` 93,093, conditioner 87,125, ingress (four) 65,912, cube writer 59,916, memory port 69,288, top-level events 29,703, registers 26,934, report writer 17,181, frame sequencer 14,320, other glue 1,622 | `make synth` |
+| On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories), about 942 KB before the buffers that the plan left out were added | 1,233 KB of macro capacity (272 fakeram_512x8, 257 fakeregfile_128x64, 64 fakeram7_2048x39, 48 fakeregfile_64x64, 24 fakeram7_256x256) and 14.3 KB of flop arrays of 4,096 bits or less, 1,247 KB in all, from the same full build before this build's memory changes. The unit runs above remove 66 KB of macro capacity (CFAR verdict slots 48 KB, accumulator 16 KB, angle calibration table 2 KB), and the full build has not been synthesized again with them | `make synth` |
 | Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
 | Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros). Fail: `hr_cube_writer` (`tag_close_ctx` unknown) and `hr_mem_port` (`m_axi_wlast` unknown), both one-bit payloads of a handshake that is itself known (see known issues). Not run on the other units or the full build | `make reset-x SYN_TOP=<unit>` |
 
@@ -223,7 +223,7 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | --- | --- |
 | Full-build timing not closed | The full build was synthesized again from the RTL before this build's aligner, memory and top-level changes (Yosys 1 h 59 min, 5.3 GB peak, on a machine at a load of about 25): 2,662,431 cells, 227,812 flops and 736,467 um^2 as one netlist with kept hierarchy and the area script. As synthesized it misses 2,778 ps by 2,452 ps (total -52,615,656 ps), and the 20 worst endpoints are the deadline register `u_aligner.u_builder/deadline_q` of the aligner's event builder. The aligner's close and deadline paths have since been shortened, and the aligner alone now meets +791 ps before and after buffering, but the full build has not been synthesized again with that change, so its slack is not known. The run's `repair_design` was stopped before it finished, to keep memory for other work, so the buffered full-build slack is not known either |
 | Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s, which does not extrapolate to a usable run time on 3.3 M cells, and a plain `repair_design` of the Doppler engine was stopped unfinished after 8 minutes to leave memory for the full build. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
-| Full-build figures predate this build | The full-build netlist was made from the RTL before the range FFT, cube writer, aligner and angle changes of this build, and before the 16-bit sine table of `hr_twiddle_rom`. It has not been synthesized again |
+| Full-build figures predate this build | The full-build netlist of 2,662,431 cells was made from the RTL before this build's aligner, memory and top-level changes. It has not been synthesized again, because Yosys alone takes about two hours of the machine |
 | Gate-level runs limited | Verilator did not finish reading the range FFT netlist on the platform's Verilog cell models (stopped after 15 minutes, like the 360,948-cell full-netlist run before it), because its build time grows much faster than the cell count (15,700 and 23,500 cells took 29 s and 70 s to lint). `make gate` therefore flattens the netlist with Yosys onto the cell functions of the ASAP7 Liberty files and compiles the model unoptimized. The Verilog cell models themselves, with their UDPs and timing checks, run only in `make reset-x`. The angle engine (1.4 M cells) and the `smoke` case on the full netlist were not tried. The gate-level cases run only the unit tests' default variants at the unit's default parameters |
 | Payload outputs unknown after reset | `make reset-x` counts every one-bit output as control. `hr_cube_writer` leaves `tag_close_ctx` unknown and `hr_mem_port` leaves `m_axi_wlast` unknown after reset, while their own valid outputs (`tag_close_valid`, `m_axi_wvalid`) are low and known. Each comes from the data register of an `hr_skid`, which has no reset. The check was not changed to pass them, and the RTL was not changed in this build. `hr_aligner`, `hr_angle` and `hr_top` were not checked |
 | `hr_twiddle_rom` warning explained by reading Yosys's output only | Every sine of the octant is below 2^16, so bit 16 of the old sine table was constant. Yosys dropped that ROM lane and merged the output register into the read port, which left the rest of the register reading `table_sine[15:0]` with no driver until it was trimmed. A Yosys run of the ROM alone gave the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. No simulation settled it, and the angle engine's hierarchical run above still had the old table |
