@@ -165,7 +165,7 @@ writer and angle engine that this build contains.
 | Cells, flops, area and macros, full build | none | 2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros, synthesized from the RTL before this build's aligner, memory and top-level changes. Per unit: angle engine 1,210,840 cells (azimuth 886,759), Doppler 348,519, range FFT 306,669, CFAR 182,570, aligner 148,739, `hr_frag_map` 93,093, conditioner 87,125, ingress (four) 65,912, cube writer 59,916, memory port 69,288, top-level events 29,703, registers 26,934, report writer 17,181, frame sequencer 14,320, other glue 1,622 | `make synth` |
 | On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories), about 942 KB before the buffers that the plan left out were added | 1,233 KB of macro capacity (272 fakeram_512x8, 257 fakeregfile_128x64, 64 fakeram7_2048x39, 48 fakeregfile_64x64, 24 fakeram7_256x256) and 14.3 KB of flop arrays of 4,096 bits or less, 1,247 KB in all, from the same full build before this build's memory changes. The unit runs above remove 66 KB of macro capacity (CFAR verdict slots 48 KB, accumulator 16 KB, angle calibration table 2 KB), and the full build has not been synthesized again with them | `make synth` |
 | Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
-| Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros). Fail: `hr_cube_writer` (`tag_close_ctx` unknown) and `hr_mem_port` (`m_axi_wlast` unknown), both one-bit payloads of a handshake that is itself known (see known issues). Not run on the other units or the full build | `make reset-x SYN_TOP=<unit>` |
+| Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. Not run on the aligner, the angle engine or the full build | `make reset-x SYN_TOP=<unit>` |
 
 ## Place and route
 
@@ -225,7 +225,6 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s, which does not extrapolate to a usable run time on 3.3 M cells, and a plain `repair_design` of the Doppler engine was stopped unfinished after 8 minutes to leave memory for the full build. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
 | Full-build figures predate this build | The full-build netlist of 2,662,431 cells was made from the RTL before this build's aligner, memory and top-level changes. It has not been synthesized again, because Yosys alone takes about two hours of the machine |
 | Gate-level runs limited | Verilator did not finish reading the range FFT netlist on the platform's Verilog cell models (stopped after 15 minutes, like the 360,948-cell full-netlist run before it), because its build time grows much faster than the cell count (15,700 and 23,500 cells took 29 s and 70 s to lint). `make gate` therefore flattens the netlist with Yosys onto the cell functions of the ASAP7 Liberty files and compiles the model unoptimized. The Verilog cell models themselves, with their UDPs and timing checks, run only in `make reset-x`. The angle engine (1.4 M cells) and the `smoke` case on the full netlist were not tried. The gate-level cases run only the unit tests' default variants at the unit's default parameters |
-| Payload outputs unknown after reset | `make reset-x` counts every one-bit output as control. `hr_cube_writer` leaves `tag_close_ctx` unknown and `hr_mem_port` leaves `m_axi_wlast` unknown after reset, while their own valid outputs (`tag_close_valid`, `m_axi_wvalid`) are low and known. Each comes from the data register of an `hr_skid`, which has no reset. The check was not changed to pass them, and the RTL was not changed in this build. `hr_aligner`, `hr_angle` and `hr_top` were not checked |
 | `hr_twiddle_rom` warning explained by reading Yosys's output only | Every sine of the octant is below 2^16, so bit 16 of the old sine table was constant. Yosys dropped that ROM lane and merged the output register into the read port, which left the rest of the register reading `table_sine[15:0]` with no driver until it was trimmed. A Yosys run of the ROM alone gave the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. No simulation settled it, and the angle engine's hierarchical run above still had the old table |
 | Multipliers dominate the area | An `hr_cmul3` maps to about 20,000 to 24,000 cells, about 60 % of the range FFT. The angle engine holds 27 of the 43 complex multipliers. The eight azimuth paths run in lockstep and could share their twiddle generation. A three-multiplier complex multiply or Booth recoding was not tried |
 | On-chip RAM above the plan's budget | The last full build held 1,242 KB, before this build. The plan's budget of about 942 KB left out the memory-port write buffers (16 KB), the CFAR verdict slots (25.5 KB), the cube writer's raw FIFOs and the second copy of the fragment maps, and underestimated the angle engine buffers (37 KB against 24 KB) and the tables, so the Memories table now gives about 1,004 KB with the reasons. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files (32 KB for 16 KB) because its accumulation pass can read one entry while it writes another that would share its word if entries were packed (found by reading the grid, not by a test), and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The full build has not been synthesized again, so its total after this build is not measured
