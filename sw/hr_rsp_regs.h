@@ -28,6 +28,9 @@
 #define HR_RAW_STATUS            0x0050u
 
 #define HR_ID_VALUE              0x48525350u
+#define HR_VERSION_VALUE         0x00010000u
+#define HR_VERSION_MAJOR(v)      (((v) >> 16) & 0xFFFFu)
+#define HR_VERSION_MINOR(v)      ((v) & 0xFFFFu)
 
 /* CTRL fields */
 #define HR_CTRL_ENABLE           (1u << 0)
