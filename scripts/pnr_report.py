@@ -18,6 +18,9 @@ ROUTE_METRICS = {
     "antenna_nets": "detailedroute__antenna__violating__nets",
     "antenna_pins": "detailedroute__antenna__violating__pins",
 }
+VIOLATION_LINE = re.compile(r"violation type: (.+)$")
+SOURCE_LINE = re.compile(r"srcs:")
+LAYER_LINE = re.compile(r"bbox = .* on Layer (\S+)$")
 ELAPSED_LINE = re.compile(
     r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
@@ -59,6 +62,25 @@ def read_route(path):
         if name not in metrics:
             fail(f"{path.name} has no {name}")
     return {key: int(metrics[name]) for key, name in ROUTE_METRICS.items()}
+
+
+def violation_types(path):
+    # Count the router's violations by type and layer
+    if not path.is_file():
+        fail(f"missing report {path}")
+    counts = {}
+    kind = None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        violation = VIOLATION_LINE.match(line.strip())
+        layer = LAYER_LINE.match(line.strip())
+        if violation:
+            kind = violation.group(1)
+        elif layer and kind is not None:
+            counts[kind, layer.group(1)] = counts.get((kind, layer.group(1)), 0) + 1
+            kind = None
+        elif line.strip() and not SOURCE_LINE.match(line.strip()):
+            fail(f"{path.name}:{number}: unparsed line '{line}'")
+    return counts
 
 
 def run_time(log_dir):
@@ -106,6 +128,13 @@ def main():
     print(f"utilization: {100 * summary['utilization']:.1f} %")
     print(f"macros: {int(summary['macros'])}")
     print(f"DRC violations: {route['drc']}")
+    if route["drc"]:
+        counts = violation_types(work / "reports" / flow / "5_route_drc.rpt")
+        if sum(counts.values()) != route["drc"]:
+            fail(f"5_route_drc.rpt lists {sum(counts.values())} violations, "
+                 f"the router counted {route['drc']}")
+        for (kind, layer), count in sorted(counts.items(), key=lambda item: -item[1]):
+            print(f"  {count:6d}  {kind} on {layer}")
     print(f"antenna violations: {route['antenna_nets']} nets, {route['antenna_pins']} pins")
     print(f"run time: {seconds / 60:.1f} min, peak memory {memory / 2**20:.1f} GB")
 

@@ -154,10 +154,11 @@ flow, `syn/pnr_timing.tcl` times the routed unit with propagated clocks and
 the extracted parasitics, setup and hold at both corners, and
 `scripts/pnr_report.py` prints the worst setup and hold slack and the total
 negative slack per corner, the cell count, core area, utilization, macro
-count, DRC and antenna violations and the run time. The script fails when a
-report is missing or a line does not parse, when slack is negative at either
-corner, or when a DRC or antenna violation remains. The flow uses at most
-three threads (`PNR_JOBS`).
+count, DRC and antenna violations and the run time. When the router leaves
+violations, it also lists them by type and layer from the router's DRC
+report. The script fails when a report is missing or a line does not parse,
+when slack is negative at either corner, or when a DRC or antenna violation
+remains. The flow uses at most three threads (`PNR_JOBS`).
 
 The full build is not laid out in one run, because about 60,000 ASAP7 cells
 already need 18 GB. Units are laid out one at a time instead, smallest first.
@@ -169,27 +170,64 @@ with chains of buffers. The resizer stops at 20 % added buffers by default,
 which the ingress checker exceeded, so `syn/pnr_hold.tcl` raises the limit to
 100 % of the instances at clock tree and global routing.
 
-No unit has been routed to the end yet, so there are no post-route figures.
-The table gives the state of each unit. The cell counts are from the
-synthesis step of `make pnr SYN_TOP=<unit>` where it ran, and otherwise from
-`make synth SYN_TOP=<unit> ABC_AREA=1` (`make pnr` maps with the same
-`ABC_AREA=1`).
+### Unit results
+
+No unit has been routed to the end yet, so the table has no post-route
+figures. The cell counts are from the synthesis step of
+`make pnr SYN_TOP=<unit>` where it ran on this build, and otherwise from
+`make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` on earlier RTL.
 
 | Unit | Cells after synthesis | Macros | State |
 | --- | --- | --- | --- |
-| `hr_ingress` | 14,446 | 3 fakeregfile_64x64 | Placed, clock tree built and globally routed; detailed routing stopped in its second pass (see known issues) |
-| `hr_frame_seq` | 12,223 | none | Synthesized, floorplanned at 15 % utilization and its pins placed; not placed or routed further |
-| `hr_report` | 15,728 | 4 fakeregfile_64x64 | Synthesized and floorplanned, then stopped to keep one layout at a time |
+| `hr_ingress` | 15,014 | 3 fakeregfile_64x64 | Placed, clock tree built and globally routed on this build; detailed routing not finished (see known issues) |
+| `hr_frame_seq` | 12,223 | none | Floorplanned at 15 % utilization and its pins placed on an earlier build; not run on this one |
+| `hr_report` | 15,728 | 4 fakeregfile_64x64 | Not run on this build |
 | `hr_regs` | 22,465 | none | Not run |
-| `hr_conditioner` | 58,869 | 16 fakeram_512x8 | Not run |
-| `hr_mem_port` | 65,054 | 16 fakeregfile_128x64 | Not run |
+| `hr_conditioner` | 58,869 | 16 fakeram_512x8 | Not run (see below) |
+| `hr_mem_port` | 65,054 | 16 fakeregfile_128x64 | Not run (see below) |
 | `hr_aligner` | 105,471 | 24 fakeram7_256x256 | Not run, too large for one layout here |
 
-After global routing of the ingress checker, the flow's own report of
-`make pnr SYN_TOP=hr_ingress` gave a worst setup slack of +508 ps and a worst
-hold slack of +1.4 ps over both corners, with wires estimated from the global
-routes rather than extracted. That database holds 19,999 cells including 934
-taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
+The run of `make pnr SYN_TOP=hr_ingress` on this build gave these
+intermediate figures:
+
+| Step | Result |
+| --- | --- |
+| Floorplan | 86.8 um square die, 7,160 um^2 core at 40 % utilization, 1,402 pins of which 788 have no sink |
+| Clock tree | 2,964 hold buffers at 1,136 endpoints, cell area from 2,938 to 3,249 um^2 (45 % utilization) |
+| Global route | 20,018 instances, no overflow, 13.7 % of the routing resources used (M2 32 %, M3 24 %, M4 to M7 below 8 %), setup +579.9 ps and hold +6.8 ps with wires estimated from the global routes |
+| Detailed route | Pin access took 18 minutes. The first pass had 1,486 violations at 70 % of the design after 39 minutes, with 5.3 GB of memory |
+
+`hr_conditioner` (58,869 cells) and `hr_mem_port` (65,054) each need about
+18 GB for layout. A full-build synthesis of up to 14 GB ran on the same
+23 GB machine during this build, so neither was started.
+
+### Synthesis cell counts
+
+The synthesis step of `make pnr` and `make synth SYN_TOP=hr_ingress
+SYN_SETTINGS=ABC_AREA=1` write the same Yosys statistics for the ingress
+checker on this build, 15,014 cells and 1,402 port bits, because both run the
+flat flow with the area script. The default `make synth` settings, with kept
+hierarchy, give 16,783. The earlier unit figure of 10,386 cells came from the
+ingress RTL before its cycle stamp, CRC log read port, skid high-water mark
+and event outputs were added. That RTL, synthesized again with the same settings, gives
+10,386 cells and 1,283 port bits. The difference is in the RTL, not in the
+flow.
+
+### Fast-corner arcs
+
+OpenROAD warns (STA-1111) that an arc of the fast-corner library is not
+found in the slow-corner library for the XOR2, XNOR2 and half-adder cells.
+The platform's fast-corner file of the simple cells is a newer revision of
+the library than the slow-corner file. It adds one unconditional non-unate
+arc from each input beside the two conditional arcs (positive unate when the
+other input is low, negative unate when it is high) that both revisions
+have. OpenSTA links the arcs of every corner to those of the first library
+read, so the extra arc is dropped at the fast corner. Hold at the fast corner
+is still timed through the two conditional arcs, which cover both input
+transitions, so no path is left untimed. On the globally routed ingress
+checker, `report_edges` lists both conditional arcs of an XOR2 cell with
+delays at both corners, and a hold path through that cell is timed at the
+fast corner with the fast-corner delay of the arc.
 
 ## Known issues
 
@@ -202,10 +240,10 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Multipliers dominate the area | An `hr_cmul3` maps to about 20,000 to 24,000 cells, about 60 % of the range FFT. The angle engine holds 27 of the 43 complex multipliers. The eight azimuth paths run in lockstep and could share their twiddle generation. A three-multiplier complex multiply or Booth recoding was not tried |
 | On-chip RAM above the plan's budget | The full build held 1,242 KB against about 942 KB. The memory-port beat FIFOs add 16 KB, the angle engine uses 57 KB of macros against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. Buffers made of banks of 4,096 bits or less but larger as a whole, such as the Doppler window table (two banks of 256 x 16 bits) and the CFAR bundle FIFOs, are still in flops |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units not changed by this build have not been synthesized again. The aligner's +447 ps predates its stamp deadline, which adds per-slot 32-bit compares over the four ports |
-| No unit routed, so no post-route figures | `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow (setup +508 ps and hold +1.4 ps over both corners with wires from the global routes), but the detailed router left 3,579 violations after its first pass of 48 minutes and was stopped in its second pass on the loaded machine. The violation types were not read |
-| Units not laid out | `hr_frame_seq` (12,223 cells) needs 15 % utilization for its 3,757 pins and went only through floorplan and pin placement. `hr_report` (15,728) and `hr_regs` (22,465) were not run. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not run, because each would take hours and about 18 GB of the machine's 23 GB. `hr_aligner` (105,471) is beyond that memory |
-| Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. The clock-tree step added 3,586 hold buffers (8.8 % more cell area). The SDC is kept as it is |
-| Layout flow not run to the end | `scripts/pnr_report.py` ran only on unfinished runs, where it failed on the missing reports as it should. The post-route path, the SPEF read per corner and the router metrics have not run. The synthesis step of `make pnr` gave more cells than the unit synthesis row (ingress 14,446 against 10,386), and OpenROAD warns that some fast-corner arcs are missing from the slow-corner library. Neither was looked into |
+| No unit routed, so no post-route figures | On this build `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow (setup +579.9 ps and hold +6.8 ps with wires from the global routes). The detailed router was still in its first pass when these figures were taken, with 1,486 violations at 70 % of the design after 39 minutes on the loaded machine. Global routing used 13.7 % of the routing resources, so the violations are not from congestion, but their types have not been read yet |
+| Units not laid out | `hr_frame_seq` (12,223 cells), `hr_report` (15,728) and `hr_regs` (22,465) were not run on this build, because `hr_ingress` held the one layout run for the whole time. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not started, because each needs about 18 GB and a full-build synthesis of up to 14 GB ran on the same 23 GB machine. `hr_aligner` (105,471) is beyond that memory |
+| Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. On this build the clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
+| Layout flow not run to the end | `scripts/pnr_report.py` has run only on unfinished runs, where it fails on the missing final report. Its post-route path, the SPEF read per corner, the router metrics and the new count of violations by type have not run on a finished run. `syn/pnr_timing.tcl` ran once on the globally routed ingress database without parasitics, to check its commands, and wrote every summary line |
 | Random seed 31 loses a chirp | `random-31` (in `make test`, listed in `dv/known_issues.txt`) drops chirps 24 and 25 on MMIC 2 and has a CRC error on chirp 27 of MMIC 0. When MMIC 2's header of chirp 26 needs the slot of chirp 23, the aligner closes chirp 23 as empty, although the MMIC 1 and MMIC 2 fragments had ended before that header. Statistics word 2 reads 1 and header word 7 reads 7 against 3. The testbench does not predict such a close either, so its expected flags for MMIC 0 and 3 are also wrong |
 | Aligner proofs bounded | The requirements ask for unbounded proofs of aligner no-loss and no-duplication. `make formal` proves buffer ownership and the abort bound unbounded, but the aligner's properties only by BMC: record order to 16 cycles, received-only-if-delivered to 17, ring slots to 17, lane readout to 17 and the chirp deadline to 17 (one frame of two chirps). IC3 stopped without a result after 200 to 400 s, and no k-induction invariants were written. No sample reaches a lane within the lane bound, so that task is vacuous, and the deadline task reaches no chirp closed by its deadline with a fragment received (the cover reaches it at cycle 17). Formal sizes (N of 2 and 8) are below the specification's minimum of 16 (`doc/test_plan.rst`) |
 | Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
