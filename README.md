@@ -195,7 +195,7 @@ intermediate figures:
 | Floorplan | 86.8 um square die, 7,160 um^2 core at 40 % utilization, 1,402 pins of which 788 have no sink |
 | Clock tree | 2,964 hold buffers at 1,136 endpoints, cell area from 2,938 to 3,249 um^2 (45 % utilization) |
 | Global route | 20,018 instances, no overflow, 13.7 % of the routing resources used (M2 32 %, M3 24 %, M4 to M7 below 8 %), setup +579.9 ps and hold +6.8 ps with wires estimated from the global routes |
-| Detailed route | Pin access took 18 minutes. The first pass took 58 minutes and 6.1 GB at its peak, and left 3,737 violations (see below) |
+| Detailed route | Pin access took 18 minutes. The first pass took 58 minutes and 6.1 GB at its peak, and left 3,737 violations (see below). The second pass took 26 minutes and left 391 |
 
 The router's own table at the end of its first pass on the ingress checker
 lists the violations by type and layer. About 70 % are on M2, the lowest
@@ -213,8 +213,9 @@ markers left for recheck. M6 and M7 have none.
 
 Global routing used a third of M2 and a quarter of M3 with no overflow, so
 these violations point to pin access and local wiring next to the cells
-rather than to congestion. Whether the later passes clear them is not yet
-known, so no placement setting has been changed for them.
+rather than to congestion. The second pass cut them to 391 (199 on M2), so
+the router was converging when this build was taken, and no placement setting
+has been changed for them.
 
 `hr_conditioner` (58,869 cells) and `hr_mem_port` (65,054) each need about
 18 GB for layout. A full-build synthesis of up to 14 GB ran on the same
@@ -259,7 +260,7 @@ fast corner with the fast-corner delay of the arc.
 | Multipliers dominate the area | An `hr_cmul3` maps to about 20,000 to 24,000 cells, about 60 % of the range FFT. The angle engine holds 27 of the 43 complex multipliers. The eight azimuth paths run in lockstep and could share their twiddle generation. A three-multiplier complex multiply or Booth recoding was not tried |
 | On-chip RAM above the plan's budget | The full build held 1,242 KB against about 942 KB. The memory-port beat FIFOs add 16 KB, the angle engine uses 57 KB of macros against about 24 KB, the Doppler corner turn and accumulator take more macro capacity than their data because 256-bit words are tiled on 39-bit and 64-bit macros, and the CFAR detection emitter holds 96 KB that the budget does not list. Buffers made of banks of 4,096 bits or less but larger as a whole, such as the Doppler window table (two banks of 256 x 16 bits) and the CFAR bundle FIFOs, are still in flops |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the units not changed by this build have not been synthesized again. The aligner's +447 ps predates its stamp deadline, which adds per-slot 32-bit compares over the four ports |
-| No unit routed, so no post-route figures | On this build `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow (setup +579.9 ps and hold +6.8 ps with wires from the global routes). Detailed routing had not finished by the time of this build. Its first pass took 58 minutes on the loaded machine and left 3,737 violations, about 70 % of them on M2 (Place and route, Unit results). Post-route timing, DRC and antenna figures do not exist for any unit |
+| No unit routed, so no post-route figures | On this build `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow (setup +579.9 ps and hold +6.8 ps with wires from the global routes). Detailed routing had not finished by the time of this build. Its first pass took 58 minutes on the loaded machine and left 3,737 violations, about 70 % of them on M2 (Place and route, Unit results), and its second pass left 391. Post-route timing, DRC and antenna figures do not exist for any unit |
 | Units not laid out | `hr_frame_seq` (12,223 cells), `hr_report` (15,728) and `hr_regs` (22,465) were not run on this build, because `hr_ingress` held the one layout run for the whole time. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not started, because each needs about 18 GB and a full-build synthesis of up to 14 GB ran on the same 23 GB machine. `hr_aligner` (105,471) is beyond that memory |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. On this build the clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
 | Layout flow not run to the end | `scripts/pnr_report.py` has run only on unfinished runs, where it fails on the missing final report. Its post-route path, the SPEF read per corner, the router metrics and the new count of violations by type have not run on a finished run. `syn/pnr_timing.tcl` ran once on the globally routed ingress database without parasitics, to check its commands, and wrote every summary line |
