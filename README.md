@@ -213,7 +213,7 @@ markers left for recheck. M6 and M7 have none.
 
 Global routing used a third of M2 and a quarter of M3 with no overflow, so
 these violations point to pin access and local wiring next to the cells
-rather than to congestion. The second pass cut them to 391 (199 on M2), so
+rather than to congestion. The second pass cut them to 391 (225 on M2), so
 the router was converging when this build was taken, and no placement setting
 has been changed for them.
 
