@@ -180,42 +180,86 @@ flow, `syn/pnr_timing.tcl` times the routed unit with propagated clocks and
 the extracted parasitics, setup and hold at both corners, and
 `scripts/pnr_report.py` prints the worst setup and hold slack and the total
 negative slack per corner, the cell count, core area, utilization, macro
-count, DRC and antenna violations and the run time. The script fails when a
-report is missing or a line does not parse, when slack is negative at either
-corner, or when a DRC or antenna violation remains. The flow uses at most
-three threads (`PNR_JOBS`).
+count, DRC and antenna violations and the run time. When the router leaves
+violations, it also lists them by type and layer from the router's DRC
+report. The script fails when a report is missing or a line does not parse,
+when slack is negative at either corner, or when a DRC or antenna violation
+remains. The flow uses at most three threads (`PNR_JOBS`).
 
 The full build is not laid out in one run, because about 60,000 ASAP7 cells
 already need 18 GB. Units are laid out one at a time instead, smallest first.
 
 Every input port has a minimum delay of 20 ps against the ideal clock edge,
-while the clock tree reached the flops and macros of the ingress checker 140
-to 190 ps later at the fast corner. Hold repair therefore pads the input bits
+while the routed clock tree reaches the flops of the ingress checker about
+110 ps and its macros about 153 ps later at the fast corner. Hold repair therefore pads the input bits
 with chains of buffers. The resizer stops at 20 % added buffers by default,
 which the ingress checker exceeded, so `syn/pnr_hold.tcl` raises the limit to
 100 % of the instances at clock tree and global routing.
 
-No unit has been routed to the end yet, so there are no post-route figures.
-The table gives the state of each unit. The cell counts are from the
-synthesis step of `make pnr SYN_TOP=<unit>` where it ran, and otherwise from
-`make synth SYN_TOP=<unit> ABC_AREA=1` (`make pnr` maps with the same
-`ABC_AREA=1`).
+### Unit results
+
+The ingress checker is the one unit routed to the end. Its figures are those
+that `scripts/pnr_report.py` printed for `make pnr SYN_TOP=hr_ingress`, which
+fails on its hold slack at the fast corner.
+
+| Check | Result |
+| --- | --- |
+| Setup, slow corner | +595.1 ps |
+| Hold, fast corner | -1.6 ps on one endpoint, total negative slack -1.6 ps (see known issues) |
+| Hold, slow corner | +56.8 ps |
+| Setup, fast corner | +781.2 ps |
+| Cells, without taps and fillers | 19,035, with 3 fakeregfile_64x64 |
+| Core area and utilization | 7,160.2 um^2, 45.0 % |
+| Router DRC and antenna violations | none, every net routed |
+| Run time and peak memory | 158.6 minutes, 6.4 GB, at a machine load of about 15 to 30 on 8 cores |
+
+The detailed router left 3,737 violations after its first pass, about 70 %
+of them end-of-line keep-out and recheck markers on M2, and then 391, 170, 5,
+4, 4 and none. Global routing had used 13.7 % of the routing resources with
+no overflow, so these point to pin access next to the cells rather than to
+congestion, and no placement setting was changed for them.
+
+The other units have not been laid out. The cell counts are from
+`make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, which gives the same
+netlist as the synthesis step of `make pnr`.
 
 | Unit | Cells after synthesis | Macros | State |
 | --- | --- | --- | --- |
-| `hr_ingress` | 14,446 | 3 fakeregfile_64x64 | Placed, clock tree built and globally routed; detailed routing stopped in its second pass (see known issues) |
-| `hr_frame_seq` | 12,223 | none | Synthesized, floorplanned at 15 % utilization and its pins placed; not placed or routed further |
-| `hr_report` | 15,728 | 4 fakeregfile_64x64 | Synthesized and floorplanned, then stopped to keep one layout at a time |
-| `hr_regs` | 22,465 | none | Not run |
-| `hr_conditioner` | 58,869 | 16 fakeram_512x8 | Not run |
-| `hr_mem_port` | 65,054 | 16 fakeregfile_128x64 | Not run |
-| `hr_aligner` | 105,471 | 24 fakeram7_256x256 | Not run, too large for one layout here |
+| `hr_ingress` | 15,014 | 3 fakeregfile_64x64 | Routed, hold misses by 1.6 ps at the fast corner |
+| `hr_frame_seq` | 12,266 | none | Not run on this build |
+| `hr_report` | 15,728 | 4 fakeregfile_64x64 | Not run on this build |
+| `hr_regs` | 23,463 | none | Not run |
+| `hr_conditioner` | 71,240 | 16 fakeram_512x8 | Not run, about 18 GB |
+| `hr_mem_port` | 64,784 | 16 fakeregfile_128x64 | Not run, about 18 GB |
+| `hr_aligner` | 105,471 (earlier RTL) | 24 fakeram7_256x256 | Not run, too large for one layout here |
 
-After global routing of the ingress checker, the flow's own report of
-`make pnr SYN_TOP=hr_ingress` gave a worst setup slack of +508 ps and a worst
-hold slack of +1.4 ps over both corners, with wires estimated from the global
-routes rather than extracted. That database holds 19,999 cells including 934
-taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
+### Synthesis cell counts
+
+The synthesis step of `make pnr` and `make synth SYN_TOP=hr_ingress
+SYN_SETTINGS=ABC_AREA=1` write the same Yosys statistics for the ingress
+checker on this build, 15,014 cells and 1,402 port bits, because both run the
+flat flow with the area script. The default `make synth` settings, with kept
+hierarchy, give 16,783. The earlier unit figure of 10,386 cells came from the
+ingress RTL before its cycle stamp, CRC log read port, skid high-water mark
+and event outputs were added. That RTL, synthesized again with the same
+settings, gives 10,386 cells and 1,283 port bits. The difference is in the
+RTL, not in the flow.
+
+### Fast-corner arcs
+
+OpenROAD warns (STA-1111) that an arc of the fast-corner library is not
+found in the slow-corner library for the XOR2, XNOR2 and half-adder cells.
+The platform's fast-corner file of the simple cells is a newer revision of
+the library than the slow-corner file. It adds one unconditional non-unate
+arc from each input beside the two conditional arcs (positive unate when the
+other input is low, negative unate when it is high) that both revisions
+have. OpenSTA links the arcs of every corner to those of the first library
+read, so the extra arc is dropped at the fast corner. Hold at the fast corner
+is still timed through the two conditional arcs, which cover both input
+transitions, so no path is left untimed. On the globally routed ingress
+checker, `report_edges` lists both conditional arcs of an XOR2 cell with
+delays at both corners, and a hold path through that cell is timed at the
+fast corner with the fast-corner delay of the arc.
 
 ## Known issues
 
@@ -227,12 +271,12 @@ taps, 3 macros and a utilization of 46 % of a 7,015 um^2 core.
 | Gate-level runs limited | Verilator did not finish reading the range FFT netlist on the platform's Verilog cell models (stopped after 15 minutes, like the 360,948-cell full-netlist run before it), because its build time grows much faster than the cell count (15,700 and 23,500 cells took 29 s and 70 s to lint). `make gate` therefore flattens the netlist with Yosys onto the cell functions of the ASAP7 Liberty files and compiles the model unoptimized. The Verilog cell models themselves, with their UDPs and timing checks, run only in `make reset-x`. The angle engine (1.4 M cells) and the `smoke` case on the full netlist were not tried. The gate-level cases run only the unit tests' default variants at the unit's default parameters |
 | `hr_twiddle_rom` warning explained by reading Yosys's output only | Every sine of the octant is below 2^16, so bit 16 of the old sine table was constant. Yosys dropped that ROM lane and merged the output register into the read port, which left the rest of the register reading `table_sine[15:0]` with no driver until it was trimmed. A Yosys run of the ROM alone gave the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. No simulation settled it, and the angle engine's hierarchical run above still had the old table |
 | Multipliers dominate the area | An `hr_cmul3` maps to about 20,000 to 24,000 cells, about 60 % of the range FFT. The angle engine holds 27 of the 43 complex multipliers. The eight azimuth paths run in lockstep and could share their twiddle generation. A three-multiplier complex multiply or Booth recoding was not tried |
-| On-chip RAM above the plan's budget | The last full build held 1,242 KB, before this build. The plan's budget of about 942 KB left out the memory-port write buffers (16 KB), the CFAR verdict slots (25.5 KB), the cube writer's raw FIFOs and the second copy of the fragment maps, and underestimated the angle engine buffers (37 KB against 24 KB) and the tables, so the Memories table now gives about 1,004 KB with the reasons. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files (32 KB for 16 KB) because its accumulation pass can read one entry while it writes another that would share its word if entries were packed (found by reading the grid, not by a test), and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The full build has not been synthesized again, so its total after this build is not measured
+| On-chip RAM above the plan's budget | The last full build held 1,242 KB, before this build. The plan's budget of about 942 KB left out the memory-port write buffers (16 KB), the CFAR verdict slots (25.5 KB), the cube writer's raw FIFOs and the second copy of the fragment maps, and underestimated the angle engine buffers (37 KB against 24 KB) and the tables, so the Memories table now gives about 1,004 KB with the reasons. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files (32 KB for 16 KB) because its accumulation pass can read one entry while it writes another that would share its word if entries were packed (found by reading the grid, not by a test), and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The full build has not been synthesized again, so its total after this build is not measured |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
-| No unit routed, so no post-route figures | `make pnr SYN_TOP=hr_ingress` placed the ingress checker, built its clock tree and routed it globally without overflow (setup +508 ps and hold +1.4 ps over both corners with wires from the global routes), but the detailed router left 3,579 violations after its first pass of 48 minutes and was stopped in its second pass on the loaded machine. The violation types were not read |
-| Units not laid out | `hr_frame_seq` (12,223 cells) needs 15 % utilization for its 3,757 pins and went only through floorplan and pin placement. `hr_report` (15,728) and `hr_regs` (22,465) were not run. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not run, because each would take hours and about 18 GB of the machine's 23 GB. `hr_aligner` (105,471) is beyond that memory |
-| Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the clock reached the flops and macros of the ingress checker 140 to 190 ps later at the fast corner. The clock-tree step added 3,586 hold buffers (8.8 % more cell area). The SDC is kept as it is |
-| Layout flow not run to the end | `scripts/pnr_report.py` ran only on unfinished runs, where it failed on the missing reports as it should. The post-route path, the SPEF read per corner and the router metrics have not run. The synthesis step of `make pnr` gave more cells than the unit synthesis row (ingress 14,446 against 10,386), and OpenROAD warns that some fast-corner arcs are missing from the slow-corner library. Neither was looked into |
+| Ingress layout misses hold by 1.6 ps | `make pnr SYN_TOP=hr_ingress` routed every net with no DRC or antenna violation (the detailed router went from 3,737 violations after its first pass to 391, 170, 5, 4, 4 and 0), and meets setup by +595.1 ps at the slow corner and +781.2 ps at the fast one and hold by +56.8 ps at the slow corner. Hold at the fast corner misses by 1.6 ps on one endpoint: the skid FIFO read pointer (`read_pointer_q[2]`) to `raddr_in[2]` of a `fakeregfile_64x64`, whose `rclk` arrives at 153 ps against the macro's 50 ps hold time. Global routing had estimated +6.8 ps there. This was the second layout of the ingress checker. A hold margin for the resizer (`HOLD_SLACK_MARGIN` in the unit block of `syn/config.mk`) was not tried, because a layout of this unit takes about 2 h 40 min here |
+| Units not laid out | `hr_frame_seq` (12,223 cells), `hr_report` (15,728) and `hr_regs` (22,465) were not run on this build, because the ingress layout took 158.6 minutes and one layout runs at a time on this machine. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not started, because each needs about 18 GB and a full-build synthesis of up to 14 GB ran on the same 23 GB machine. `hr_aligner` (105,471) is beyond that memory |
+| Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
+| Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
 | Aligner lane and deadline proofs bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule and the ring slot rule by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The lane readout holds only to 30 cycles, with one frame of two chirps and fragments on MMIC 0 only, and the first watched sample leaves lane 0 at cycle 25, so no whole chirp passes a lane within the bound. The chirp deadline holds to 18 cycles, and its first chirp closed by the deadline with a fragment received comes at cycle 17, the last of the bound. No induction invariants were written for either. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
 | Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
 | Closes by a later chirp bounded by a reading | The specification leaves the fragments cut by a close by a later chirp to internal timing. The top-level tracker accepts either outcome only for a fragment whose trailer was accepted after, or at most 64 cycles before, a header on another port of a chirp three or more places later, and expects every other fragment decided. The bound assumes the same ingress pipeline delay on every port and holds only for fragments longer than the 64-beat skid (N of 64 and more), so at N of 16 and 32 it may expect a fragment good that the block may cut. The cases that check logs and histograms fail on a cut fragment that may also have been late at the aligner, because the logs cannot tell the two apart (`dv/top/README.rst`, Readings and limits) |
