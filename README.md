@@ -265,7 +265,7 @@ fast corner with the fast-corner delay of the arc.
 
 | Item | Reason |
 | --- | --- |
-| Full-build timing not closed | The full build was synthesized again from the RTL before this build's aligner, memory and top-level changes (Yosys 1 h 59 min, 5.3 GB peak, on a machine at a load of about 25): 2,662,431 cells, 227,812 flops and 736,467 um^2 as one netlist with kept hierarchy and the area script. As synthesized it misses 2,778 ps by 2,452 ps (total -52,615,656 ps), and the 20 worst endpoints are the deadline register `u_aligner.u_builder/deadline_q` of the aligner's event builder. The aligner's close and deadline paths have since been shortened, and the aligner alone now meets +791 ps before and after buffering, but the full build has not been synthesized again with that change, so its slack is not known. The run's `repair_design` was stopped before it finished, to keep memory for other work, so the buffered full-build slack is not known either |
+| Full-build timing not closed | The full build was synthesized again from the RTL before this build's aligner, memory and top-level changes (Yosys 1 h 59 min, 5.3 GB peak, on a machine at a load of about 25): 2,662,431 cells, 227,812 flops and 736,467 um^2 as one netlist with kept hierarchy and the area script. As synthesized it misses 2,778 ps by 2,452 ps (total -52,615,656 ps), and the 20 worst endpoints are the deadline register `u_aligner.u_builder/deadline_q` of the aligner's event builder. The aligner's close and deadline paths have since been shortened, and the aligner alone now meets +791 ps before and after buffering, but the full build has not been synthesized again with that change, so its slack is not known. The run's `repair_design` was stopped before it finished, to keep memory for other work, so the buffered full-build slack is not known either. A list of the 20,000 worst endpoints of that netlist, before buffering, has every one of them failing, so the whole count is not known. The worst per unit are the aligner event builder (-2,452 ps), CFAR (-2,057 ps, the read enable of a verdict-slot macro, before the write-mask change of this build), the aligner ports (-1,703 ps), the aligner lanes (-1,688 ps), the memory-port read arbiter (-1,645 ps), the ingress checkers (-1,569 ps) and every other unit between -1,214 and -1,485 ps, among them the delay-line counters of the FFT stages. Most of these paths end on nets of hundreds of loads that only buffering can judge |
 | Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s, which does not extrapolate to a usable run time on 3.3 M cells, and a plain `repair_design` of the Doppler engine was stopped unfinished after 8 minutes to leave memory for the full build. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
 | Full-build figures predate this build | The full-build netlist of 2,662,431 cells was made from the RTL before this build's aligner, memory and top-level changes. It has not been synthesized again, because Yosys alone takes about two hours of the machine |
 | Gate-level runs limited | Verilator did not finish reading the range FFT netlist on the platform's Verilog cell models (stopped after 15 minutes, like the 360,948-cell full-netlist run before it), because its build time grows much faster than the cell count (15,700 and 23,500 cells took 29 s and 70 s to lint). `make gate` therefore flattens the netlist with Yosys onto the cell functions of the ASAP7 Liberty files and compiles the model unoptimized. The Verilog cell models themselves, with their UDPs and timing checks, run only in `make reset-x`. The angle engine (1.4 M cells) and the `smoke` case on the full netlist were not tried. The gate-level cases run only the unit tests' default variants at the unit's default parameters |
