@@ -153,8 +153,7 @@ writer and angle engine that this build contains.
 | False alarms with the detection descriptor, 25 noise-only frames of 8,192 cells (model) | none | 0 per frame, 0 per cell (one-sided 95 % upper bound 1.5e-5 per cell) | `make detection` |
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
-| Random top-level case, seeds 1 to 50 | every seed passes | 49 of 50 before the aligner kept fragments that ended before a slot close (seed 31 failed); since then seeds 1, 2, 3 and 31 pass and the others have not run again | `make random SEEDS=50` |
-| Random top-level case, seeds 51 to 100 | every seed passes | 49 of 50 before the aligner kept fragments that ended before a slot close (seed 99 failed); since then seed 99 passes and the others have not run again | `make random FIRST_SEED=51 SEEDS=100` |
+| Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100, with the aligner change that keeps fragments ended before a slot close and the testbench's prediction of such closes, before the memory, coverage and top-level changes of this build were merged. Before that aligner change seeds 31 and 99 failed | `make random SEEDS=100` |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.3 % of lines and 98.8 % of branches, 26 of 30 cover points and 81 of 156 covergroup bins hit, from 18 of the 44 top-level cases and 28 of the 39 unit test variants. 1 point and 14 bins are listed as not reached, and 3 points and 61 bins missed are not listed. The target did not run to the end (see known issues) | `make coverage`, its builds and part of its runs (see `doc/test_plan.rst`) |
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,452 ps as synthesized, before buffering (total -52,615,656 ps), the 20 worst endpoints all `u_aligner.u_builder/deadline_q`, synthesized from the RTL before this build's aligner change, which brought the aligner alone to +791 ps. The buffered figure was not reached, and the full build has not been timed with this build's RTL | `make synth` |
