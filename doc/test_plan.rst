@@ -681,25 +681,15 @@ forbids the combination, or no top-level case produces it yet.
    * - ``c_stall_axi_b``
      - The block holds ``bready`` high from the end of reset, so B never
        waits on it
-   * - ``write_response_cg.response.decerr``
-     - No top-level case answers with DECERR. The memory model of the
-       ``mem_port`` unit test does, but ``hr_top_cover`` is not bound there
-   * - ``write_response_cg.requester_x_response.cube_x_decerr``
-     - As ``write_response_cg.response.decerr``
    * - ``write_response_cg.requester_x_response.raw_x_decerr``
-     - As ``write_response_cg.response.decerr``
+     - ``write-error-decerr`` answers DECERR on a cube row write, tile reads
+       and gathers only, and no case answers a raw-capture write with DECERR
    * - ``write_response_cg.requester_x_response.doppler_x_decerr``
-     - As ``write_response_cg.response.decerr``
+     - As ``write_response_cg.requester_x_response.raw_x_decerr``, for the
+       Doppler output writes
    * - ``write_response_cg.requester_x_response.report_x_decerr``
-     - As ``write_response_cg.response.decerr``
-   * - ``read_response_cg.response.decerr``
-     - As ``write_response_cg.response.decerr``, for read beats
-   * - ``read_response_cg.requester_x_response.doppler_x_decerr``
-     - As ``read_response_cg.response.decerr``
-   * - ``read_response_cg.requester_x_response.angle_x_decerr``
-     - As ``read_response_cg.response.decerr``
-   * - ``write_response_cg.requester_x_response.raw_x_slverr``
-     - No top-level case answers a raw-capture write with an error
+     - As ``write_response_cg.requester_x_response.raw_x_decerr``, for the
+       report writer
    * - ``write_response_cg.requester_x_response.report_x_slverr``
      - No top-level case answers a write of the report writer with an error.
        The error cases answer cube rows, Doppler output blocks, tile reads
@@ -716,25 +706,100 @@ forbids the combination, or no top-level case produces it yet.
      - ``K D`` must not exceed ``MAP_CELLS_MAX``, which forbids ``K`` of 512
        with ``D`` of 256 in the full build. The reduced build allows 128 with
        64, but its only case has ``D`` of 16
+   * - ``abort_cg.post.cfar``
+     - No case aborts while CFAR is the earliest busy post unit.
+       ``abort-post`` aborts during the Doppler pass, and no case was written
+       for the later phases
+   * - ``abort_cg.post.angle``
+     - As ``abort_cg.post.cfar``, for the angle engine
+   * - ``abort_cg.post.wait_responses``
+     - As ``abort_cg.post.cfar``, while post waits for its last
+       responses
+   * - ``abort_cg.ingest_x_post.closed_x_cfar``
+     - As ``abort_cg.post.cfar``
+   * - ``abort_cg.ingest_x_post.closed_x_angle``
+     - As ``abort_cg.post.angle``
+   * - ``abort_cg.ingest_x_post.closed_x_wait_responses``
+     - As ``abort_cg.post.wait_responses``
+   * - ``abort_cg.ingest_x_post.open_x_cfar``
+     - As ``abort_cg.post.cfar``
+   * - ``abort_cg.ingest_x_post.open_x_angle``
+     - As ``abort_cg.post.angle``
+   * - ``abort_cg.ingest_x_post.open_x_wait_responses``
+     - As ``abort_cg.post.wait_responses``
+   * - ``abort_cg.ingest_x_post.open_x_report``
+     - No case aborts during ingest while the report writer is the only
+       busy post unit
+   * - ``c_stall_angle_report``
+     - The report writer took every angle record when it was offered in
+       every case of ``make test``. It was not shown whether a case can hold
+       it back
+   * - ``c_stall_axi_r``
+     - No case saw ``rvalid`` high with ``rready`` low. It was not shown
+       whether the block can hold ``rready`` low
+   * - ``stall_cg.read_beat.angle``
+     - No case held back this read stream inside the block. It was not
+       shown whether it can be held back
+   * - ``stall_cg.read_beat.doppler``
+     - As ``stall_cg.read_beat.angle``
+   * - ``stall_cg.read_command.angle``
+     - As ``stall_cg.read_beat.angle``, for the read commands
+   * - ``stall_cg.table_request.antenna``
+     - No table request waited in any case. It was not shown whether one
+       can wait
+   * - ``stall_cg.table_request.doppler_window``
+     - No table request waited in any case. It was not shown whether one
+       can wait
+   * - ``stall_cg.table_request.range_window``
+     - No table request waited in any case. It was not shown whether one
+       can wait
+   * - ``stall_cg.table_request.rx_calibration``
+     - No table request waited in any case. It was not shown whether one
+       can wait
+   * - ``stall_cg.table_request.va_calibration``
+     - No table request waited in any case. It was not shown whether one
+       can wait
+   * - ``stall_cg.write_beat.cube``
+     - The memory port took this writer's beats when they were offered in
+       every case. It was not shown whether they can be held back
+   * - ``stall_cg.write_beat.raw``
+     - As ``stall_cg.write_beat.cube``
+   * - ``stall_cg.write_beat.report``
+     - As ``stall_cg.write_beat.cube``
+   * - ``stall_cg.write_command.report``
+     - As ``stall_cg.write_beat.cube``, for the report writer's commands
+   * - ``descriptor_cg.samples_x_kept.max_x_min``
+     - No case keeps the fewest range bins with the largest number of
+       samples
+   * - ``descriptor_cg.samples_x_kept.mid_x_min``
+     - No case keeps the fewest range bins with a middle number of
+       samples
+   * - ``descriptor_cg.kept_x_doppler.max_x_mid``
+     - No case combines the most kept bins with a middle Doppler length
+   * - ``descriptor_cg.kept_x_doppler.min_x_mid``
+     - No case combines the fewest kept bins with a middle Doppler length
+   * - ``descriptor_cg.kept_x_doppler.min_x_max``
+     - No case combines the fewest kept bins with the longest Doppler length
+   * - ``descriptor_cg.tx_x_doppler.max_x_mid``
+     - No case runs 12 TX with a middle Doppler length
+   * - ``ingress_error_cg.port_x_kind.mmic_0_x_late``
+     - The cases of ``make test`` put late fragments on MMIC 1 and 3 only
+   * - ``ingress_error_cg.port_x_kind.mmic_2_x_late``
+     - As ``ingress_error_cg.port_x_kind.mmic_0_x_late``
+   * - ``ingress_error_cg.port_x_kind.mmic_1_x_length``
+     - The cases of ``make test`` put length errors on MMIC 0, 2 and 3 only
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-``make coverage JOBS=2`` was started twice on this build and stopped both
-times, because on the loaded machine it could not finish in the time
-available. The second run had built 28 of the 39 unit test variants when it
-was stopped. Its remaining work was then run as make targets in the same
-folder with the target's coverage flags: the two ``hr_top`` harnesses, 18 of
-the 44 top-level cases of ``make test`` and the 28 unit test variants that
-were built. ``scripts/coverage.py`` was run on their 46 count files, and every
-one of these runs passed. The counted top-level cases are ``abort-ingest``,
-``abort-overlap``, ``abort-post``, ``adc-interference``, ``backpressure``,
-``chirp-gap``, ``desc-change``, ``ingress-faults``, ``list-overflow``,
-``mem-error``, ``raw-full``, ``raw-stress``, ``review-1``, ``seq-regs``,
-``skid-full``, ``smoke``, ``stalled-mmic`` and ``write-error``. The unit tests
-of ``ingest_chain``, ``range_fft``, ``regs``, ``report``, ``reset_sync``,
-``round_sat`` and ``skid`` were not run. The figures below are therefore
-those of the counted runs alone, and the other runs can only add to them.
+``make coverage JOBS=4`` ran to the end on this build before its last
+top-level changes (the derived post saturation count, the frame of a
+raw-capture write error, and the idle last flag and closing context). It
+merged 83 runs, every one of which passed apart from ``raw-error``, which
+failed as the known issue it then was. ``make coverage`` itself failed that
+run on 39 points and bins: 33 missed and not listed, and 6 listed but hit by
+the DECERR and raw-error cases. The list above was then brought up to date,
+and ``scripts/coverage.py`` passes on the same 83 count files.
 
 .. list-table::
    :header-rows: 1
@@ -743,55 +808,35 @@ those of the counted runs alone, and the other runs can only add to them.
      - Lines
      - Branches
    * - ``rtl/common/``
-     - 889 of 908 (97.9 %)
-     - 551 of 555 (99.3 %)
+     - 896 of 914 (98.0 %)
+     - 554 of 557 (99.5 %)
    * - ``rtl/ingest/``
-     - 1,705 of 1,713 (99.5 %)
-     - 667 of 675 (98.8 %)
+     - 1,730 of 1,738 (99.5 %)
+     - 674 of 682 (98.8 %)
    * - ``rtl/post/``
-     - 2,188 of 2,194 (99.7 %)
-     - 892 of 902 (98.9 %)
+     - 2,186 of 2,191 (99.8 %)
+     - 896 of 904 (99.1 %)
    * - ``rtl/top/``
-     - 889 of 897 (99.1 %)
-     - 376 of 383 (98.2 %)
+     - 896 of 897 (99.9 %)
+     - 382 of 383 (99.7 %)
    * - Total
-     - 5,671 of 5,712 (99.3 %)
-     - 2,486 of 2,515 (98.8 %)
+     - 5,708 of 5,740 (99.4 %)
+     - 2,506 of 2,526 (99.2 %)
 
-Of the cover points, 26 of 30 were hit, and of the covergroup bins,
-81 of 156. The points and bins on the list above were not hit. The counted cases
-also missed the points and bins below, which are not on that list, because
-the cases not counted may reach them. ``make coverage`` fails on each of them
-that a complete run still misses.
+Of the cover points, 27 of 30 were hit, and of the covergroup bins, 117 of
+156. The others are on the list above. ``hr_mul_tree.sv`` shows 0 of its 14
+lines, although every FFT and complex multiply uses it. From its source, the
+counted lines appear to be those of the constant functions that size its
+adder tree at elaboration, which never run in simulation. This was not
+checked line by line, and the file has no exclusion.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Checker or covergroup
-     - Missed points and bins
-   * - ``hr_top_cover`` and unit checkers
-     - ``c_stall_angle_report``, ``c_stall_axi_r``, ``c_stall_cfar_angle``
-   * - ``abort_cg``
-     - ``ingest_x_post.closed_x_angle``, ``ingest_x_post.closed_x_cfar``, ``ingest_x_post.closed_x_doppler``, ``ingest_x_post.closed_x_wait_responses``, ``ingest_x_post.open_x_angle``, ``ingest_x_post.open_x_cfar``, ``ingest_x_post.open_x_doppler``, ``ingest_x_post.open_x_wait_responses``, ``post.angle``, ``post.cfar``, ``post.doppler``, ``post.wait_responses``
-   * - ``descriptor_cg``
-     - ``antenna_rows.max``, ``azimuth.max``, ``azimuth.mid``, ``doppler.max``, ``kept.max``, ``kept.min``, ``kept_x_doppler.max_x_mid``, ``kept_x_doppler.max_x_min``, ``kept_x_doppler.mid_x_max``, ``kept_x_doppler.min_x_max``, ``kept_x_doppler.min_x_mid``, ``kept_x_doppler.min_x_min``, ``samples.max``, ``samples.min``, ``samples_x_kept.max_x_max``, ``samples_x_kept.max_x_mid``, ``samples_x_kept.max_x_min``, ``samples_x_kept.mid_x_max``, ``samples_x_kept.mid_x_min``, ``samples_x_kept.min_x_min``, ``tx.max``, ``tx_x_doppler.max_x_mid``, ``tx_x_doppler.max_x_min``, ``tx_x_doppler.mid_x_max``, ``tx_x_doppler.min_x_max``
-   * - ``ingress_error_cg``
-     - ``port_x_kind.mmic_0_x_bad_header``, ``port_x_kind.mmic_0_x_late``, ``port_x_kind.mmic_0_x_late_duplicate``, ``port_x_kind.mmic_1_x_crc``, ``port_x_kind.mmic_1_x_late_duplicate``, ``port_x_kind.mmic_1_x_length``, ``port_x_kind.mmic_2_x_bad_header``, ``port_x_kind.mmic_2_x_late``, ``port_x_kind.mmic_3_x_crc``, ``port_x_kind.mmic_3_x_late_duplicate``, ``port_x_kind.mmic_3_x_length``
-   * - ``stall_cg``
-     - ``read_beat.angle``, ``read_beat.doppler``, ``read_command.angle``, ``table_request.antenna``, ``table_request.doppler_window``, ``table_request.range_window``, ``table_request.rx_calibration``, ``table_request.va_calibration``, ``write_beat.cube``, ``write_beat.raw``, ``write_beat.report``, ``write_command.doppler``, ``write_command.report``
-
-Every abort that started while a frame was in post counted as ``report``,
-because the report writer is busy for the whole post stage. The ``post``
-coverpoint therefore cannot tell the Doppler, CFAR and angle phases apart
-(``abort-post`` starts its first abort during the Doppler tile reads), so its
-misses above say nothing yet about those phases. Its decode must name the
-earliest busy unit instead. This was found in the count and is not fixed.
+The abort covergroup names the earliest busy post unit, so an abort during
+the Doppler pass counts as ``doppler`` although the report writer is busy for
+the whole post stage.
 
 The covergroups add little to the ``hr_top`` harness. Verilating it with the
 coverage flags gave 79,773,297 bytes of C++, against 79,726,599 for the build
-before without the covergroups (0.06 % more). The two harness builds of this count took 770 s (full) and
-686 s (reduced) of Verilator wall time at ``-O0``, both at once on the loaded
-machine.
+before without the covergroups (0.06 % more).
 
 The figures of the build before this one, measured by ``make coverage``
 (``JOBS=6``, 1,006 s on 8 cores) with every unit test, before ``hr_top_cover``
