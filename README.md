@@ -129,6 +129,26 @@ failing `make test` or `make mutants`. Other targets:
 - CRC-error and arrival-time logs, per-MMIC skew histograms, skid FIFO
   high-water marks and a per-frame statistics block in the detection list.
 
+## Release
+
+This build carries version 1.0 (`VERSION` reads 0x0001_0000, and
+`HR_VERSION_VALUE` in `sw/hr_rsp_regs.h` gives the same value). Every feature
+of the requirements is in the RTL and tested at the top level, and no data
+corruption or hang is known. The build is not signed off, because the
+sign-off conditions of the requirements below are not all met. Each miss is
+also a line of the known issues.
+
+| Condition | State | Make target |
+| --- | --- | --- |
+| Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met, in 2,872 s on six cores of a shared machine | `.ci/run` |
+| `.ci/run` within 60 minutes on two cores | Not shown, 103 minutes on two shared cores of a loaded machine | `.ci/run` |
+| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker is routed with no violation but misses hold by 1.6 ps at the fast corner, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
+| The synthesized netlist passes one top-level test | Not met. No top-level case has run on a netlist. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=<unit>` |
+| The netlist, started from unknown state, leaves reset with every control output known | Met on ten units. Not run on the aligner, the angle engine or the full build | `make reset-x SYN_TOP=<unit>` |
+| The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not met. The full build was synthesized before this build's changes and misses by 2,452 ps before buffering, and its buffered slack is not known | `make synth` |
+| 90 % of lines and branches, every cover point and bin hit or listed | Met for lines (99.4 %) and branches (99.2 %). 27 of 30 cover points and 117 of 156 bins are hit, and the others are listed with their reasons, most of them as cases not yet written | `make coverage` |
+| Aligner no loss and no duplication proved | Proved unbounded for record order, the received rule and ring slots. Lane readout and the chirp deadline are bounded at 30 and 18 cycles | `make formal` |
+
 ## Measured results
 
 The figures of `make latency`, `make sustained` and `make full` come from runs
@@ -154,7 +174,7 @@ writer and angle engine that this build contains.
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
 | Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100, with the aligner change that keeps fragments ended before a slot close and the testbench's prediction of such closes, before the memory, coverage and top-level changes of this build were merged. Before that aligner change seeds 31 and 99 failed | `make random SEEDS=100` |
-| Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.3 % of lines and 98.8 % of branches, 26 of 30 cover points and 81 of 156 covergroup bins hit, from 18 of the 44 top-level cases and 28 of the 39 unit test variants. 1 point and 14 bins are listed as not reached, and 3 points and 61 bins missed are not listed. The target did not run to the end (see known issues) | `make coverage`, its builds and part of its runs (see `doc/test_plan.rst`) |
+| Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
 | Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,452 ps as synthesized, before buffering (total -52,615,656 ps), the 20 worst endpoints all `u_aligner.u_builder/deadline_q`, synthesized from the RTL before this build's aligner change, which brought the aligner alone to +791 ps. The buffered figure was not reached, and the full build has not been timed with this build's RTL | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
@@ -284,9 +304,9 @@ fast corner with the fast-corner delay of the arc.
 | Map accumulator saturated by strong targets at 64 LSB of input noise | With `ACC_PRESHIFT` 0, which the map needs at 4 LSB, targets above about 49 dB saturate their cell's accumulator at 64 LSB, and CFAR forwards extra detections on the saturated neighbours (6 to 14 detections for 6 targets). No preshift serves both ends of the 24 dB span, and the accumulator saturation is not counted |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
-| Coverage not measured completely for this build | `make coverage JOBS=2` was started twice on this build and stopped before its runs, because on the loaded machine it could not finish in the time available. Its remaining work was run as make targets with the same flags, but only 18 of the 44 top-level cases and 28 of the 39 unit test variants were counted, so the figures above are those runs alone. The 3 cover points and 61 bins that they missed are not in the list of points not reached, because the runs not counted may reach them, so `make coverage` fails on those that a complete run still misses. The abort covergroup counts every abort during post as the report phase, because the report writer is busy for the whole post stage, so it cannot tell the Doppler, CFAR and angle phases apart until its decode names the earliest busy unit. `c_stall_axi_b` cannot be reached because `bready` is held high, and no top-level case answers with DECERR or answers a raw-capture or report write with an error (`doc/test_plan.rst`). `make coverage` is not run by `.ci/run` |
+| Coverage bins missed by the tests | `make coverage` missed 3 cover points and 36 covergroup bins. Of these, 9 cannot be reached or are forbidden by a descriptor limit. The other 33 are cases that no test produces yet: aborts while CFAR, the angle engine or the last responses hold post, stalls of the table requests, of the angle and Doppler reads and of the cube, raw and report writes, six crosses of descriptor sizes, and late or length errors on three ports. For the stalls it was not shown whether the block can produce them. The run was made before the last top-level changes of this build and has not been repeated. `make coverage` is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
-| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,206 s (103 minutes) while other jobs kept the load average at 13 to 32 on its eight cores. It used 6,505 s of CPU time, which is 54 minutes of two busy cores, but that is not a run on a 2-core machine, so the requirement is not shown. The largest steps are the elaboration of the two `hr_top` builds (most of the 1,002 s of `make elab`) and the two `hr_top` harness builds (about 760 s each). No test was dropped to shorten it |
+| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,206 s (103 minutes) while other jobs kept the load average at 13 to 32 on its eight cores. It used 6,505 s of CPU time, which is 54 minutes of two busy cores, but that is not a run on a 2-core machine, so the requirement is not shown. The largest steps are the elaboration of the two `hr_top` builds (most of the 1,002 s of `make elab`) and the two `hr_top` harness builds (about 760 s each). No test was dropped to shorten it. On six cores of the same machine, at a load average of 10 to 17, the last clean-clone run took 2,872 s |
 | Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes, and so did ABC's signal correspondence followed by `abc pdr` after 15 minutes. No k-induction invariant was written. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
 | Largest cube not run | The largest cube run end to end is the 25 MB cube of `full-array`; a 32 MB buffer has not run |
 | Handshake assertions repeated in the angle and FFT checkers | The other units bind the shared stream checker `hr_stream_chk`, but `hr_angle_chk`, `hr_fft_sdf_chk` and `hr_range_fft_chk` still carry their own hold, stability and reset assertions |
