@@ -304,7 +304,7 @@ fast corner with the fast-corner delay of the arc.
 | Map accumulator saturated by strong targets at 64 LSB of input noise | With `ACC_PRESHIFT` 0, which the map needs at 4 LSB, targets above about 49 dB saturate their cell's accumulator at 64 LSB, and CFAR forwards extra detections on the saturated neighbours (6 to 14 detections for 6 targets). No preshift serves both ends of the 24 dB span, and the accumulator saturation is not counted |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
-| Coverage bins missed by the tests | `make coverage` missed 3 cover points and 36 covergroup bins. Of these, 9 cannot be reached or are forbidden by a descriptor limit. The other 33 are cases that no test produces yet: aborts while CFAR, the angle engine or the last responses hold post, stalls of the table requests, of the angle and Doppler reads and of the cube, raw and report writes, six crosses of descriptor sizes, and late or length errors on three ports. For the stalls it was not shown whether the block can produce them. The run was made before the last top-level changes of this build and has not been repeated. `make coverage` is not run by `.ci/run` |
+| Coverage points and bins not reached | `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). The other 37 are cases that no test produces yet: DECERR on raw, Doppler and report writes and SLVERR on report writes, aborts while CFAR, the angle engine or the last responses hold post, stalls of the table requests, of the angle and Doppler reads and of the cube, raw and report writes, six crosses of descriptor sizes, and late or length errors on three ports. For the stalls it was not shown whether the block can produce them. The run was made before the last top-level changes of this build and has not been repeated. `make coverage` is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,206 s (103 minutes) while other jobs kept the load average at 13 to 32 on its eight cores. It used 6,505 s of CPU time, which is 54 minutes of two busy cores, but that is not a run on a 2-core machine, so the requirement is not shown. The largest steps are the elaboration of the two `hr_top` builds (most of the 1,002 s of `make elab`) and the two `hr_top` harness builds (about 760 s each). No test was dropped to shorten it. On six cores of the same machine, at a load average of 10 to 17, the last clean-clone run took 2,872 s |
 | Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes, and so did ABC's signal correspondence followed by `abc pdr` after 15 minutes. No k-induction invariant was written. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
