@@ -489,8 +489,9 @@ gate:
 #
 # Icarus runs the netlist that make synth wrote for SYN_TOP with the platform's cell models, in
 # which every flop starts unknown, and the macro models of the RAM test. Every input is held low
-# through 16 cycles of reset and after it. Every one-bit output must be known in each of the 32
-# cycles after reset. Wider outputs are data buses and are only counted. Not part of CI.
+# through 16 cycles of reset and after it. Every one-bit output, and every valid, ready or pulse
+# vector, must be known in each of the 32 cycles after reset. Other wider outputs are data buses
+# and are only counted. Not part of CI.
 
 IVERILOG ?= iverilog
 VVP ?= vvp
