@@ -45,3 +45,9 @@ export PRE_GLOBAL_ROUTE_TCL = $(HR_ROOT)/syn/pnr_hold.tcl
 ifeq ($(DESIGN_NAME),hr_frame_seq)
 export CORE_UTILIZATION = 15
 endif
+
+# Fix hold at the ingress checker with margin, because the routed clock reaches its register-file
+# macros later than global routing estimates
+ifeq ($(DESIGN_NAME),hr_ingress)
+export HOLD_SLACK_MARGIN = 25
+endif
