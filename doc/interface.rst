@@ -676,13 +676,29 @@ Output conversion
   output.
 
 Power
-  ``q = (z.re * z.re + z.im * z.im) >> ACC_PRESHIFT`` (unsigned, at most
-  2**31 before the shift).
+  ``q = z.re * z.re + z.im * z.im`` (unsigned, at most ``2**31``).
 
 Accumulator
-  ``acc = q`` for ``v = 0`` and ``acc = usat(acc + q, 32)`` for later
-  channels. After channel ``V - 1``, ``map[r D + k] = lg(acc)`` with
-  ``r = 16 g + b``.
+  Each cell holds a floating value ``m * 2**e`` in one 32-bit word, with the
+  mantissa ``m`` (28 bits, unsigned) in bits 27:0 and the exponent ``e``
+  (4 bits) in bits 31:28. Channel ``v = 0`` stores ``norm(q, 0)`` and every
+  later channel stores ``norm(m + (q >> e), e)``, where ``norm(x, e)`` with
+  ``s = max(0, bitlen(x) - 28)`` is ``(x >> s, e + s)``. The shifts truncate.
+  ``x`` is below ``2**32``, so ``s`` is at most 4, and the cell holds
+  ``V 2**31`` without overflow at ``e`` of 11 or less. Below ``2**28`` the
+  cell is exact.
+
+Map
+  After channel ``V - 1`` the cell goes through the extended logarithm and
+  the map shift. ``lgx(m, e)`` is 0 when ``m`` is 0. Otherwise let ``p`` be
+  the position of the leading one of ``m`` (0 to 27) and ``f`` the 11 bits
+  that follow it, zero-filled on the right when fewer exist, and
+  ``lgx(m, e) = ((p + e) << 11) + f + C[f >> 7]`` with the correction table
+  of ``lg``, unclamped (17 bits). Then
+  ``map[r D + k] = min(max(lgx(m, e) - 2048 MAP_SHIFT, 0), 65535)`` with
+  ``r = 16 g + b``. A cell whose value before the clamp exceeds 65,535 raises
+  one map clamp event. A cell clamped at 0 raises none. For ``e`` of 0 and
+  ``MAP_SHIFT`` of 0, ``lgx`` equals ``lg`` of the cell's value.
 
 The engine writes the output of group ``g`` only after every read of slot
 ``g - 1`` has returned its data, because that slot receives the output. The
@@ -989,10 +1005,12 @@ Frame header (16 words of 32 bits):
        cube conversion)
    * - 9
      - Saturation events in the post chain, the sum of the unclamped counts of
-       statistics words 25 and 59, clamped to ``2**32 - 1``
+       statistics words 25, 59 and 60, clamped to ``2**32 - 1``
    * - 10
      - Detections not forwarded by CFAR
-   * - 11 to 15
+   * - 11
+     - Map clamp events (statistics word 60)
+   * - 12 to 15
      - Zero
 
 Record (16 bytes):
@@ -1087,7 +1105,9 @@ Statistics block (64 words of 32 bits, counts saturate at 2**32 - 1):
        skew histogram)
    * - 59
      - Angle engine saturation events
-   * - 60 to 63
+   * - 60
+     - Map clamp events
+   * - 61 to 63
      - Zero
 
 The block covers its frame alone. Each event is charged to the frame that
@@ -1107,7 +1127,7 @@ in time, so words 0 to 27 and 34 to 58 add up to the frame's own events:
   pipeline together. An ingest event is charged only while its context is
   open, so a late fragment seen after the close of its frame's context is
   charged to no frame.
-* Doppler and angle saturation, CFAR detections and records belong to the
+* Doppler and angle saturation, map clamp events, CFAR detections and records belong to the
   frame in post.
 * Memory errors are charged as for header status bit 0 and split by AXI ID.
   Raw-capture errors (ID 1) are not counted in the block. The block is
@@ -1644,7 +1664,7 @@ index advances and are read by the sequencer at ``frame_start``.
      - 0 to 8
    * - 3
      - 30:26
-     - ``ACC_PRESHIFT``
+     - ``MAP_SHIFT``
      - 0 to 31
    * - 4, 5
      - 31:5 and 7:0
@@ -1757,8 +1777,11 @@ is refused at load. The sequencer does not check ``RECIPROCAL``.
 ``RAW_FIRST`` must keep its limit even when ``RAW_COUNT`` is 0.
 
 Choose ``DOPPLER_SHIFT`` as small as the strongest target you expect allows
-without saturating ``z``, and ``ACC_PRESHIFT`` so that its accumulator stays
-below ``2**32``. Because the angle engine scales every detection itself,
+without saturating ``z``. The accumulator holds any sum of ``V`` powers, and
+``MAP_SHIFT`` places the map's 32 octaves over the sums you expect: a cell
+clamps at 65,535 when its sum reaches about ``2**(32 + MAP_SHIFT)`` and at 0
+below ``2**MAP_SHIFT``. The map keeps 11 fraction bits of every cell whatever
+the shift, so a larger shift costs nothing for cells above ``2**MAP_SHIFT``. Because the angle engine scales every detection itself,
 ``AZ_SCALE``, ``AZ_SHIFT``, ``EL_SCALE`` and ``EL_SHIFT`` depend on the
 antenna table and the calibration, not on the scene. With calibration gains
 of at most 1, a grid point that holds one channel has a magnitude of at most
