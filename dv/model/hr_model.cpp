@@ -209,7 +209,7 @@ Descriptor decode_descriptor(const uint32_t words[16]) {
   desc.range_shift = field(words[3], 10, 4);
   desc.doppler_scale = field(words[3], 14, 8);
   desc.doppler_shift = field(words[3], 22, 4);
-  desc.acc_preshift = field(words[3], 26, 5);
+  desc.map_shift = field(words[3], 26, 5);
 
   // List and raw capture
   desc.list_address = (words[4] & ~uint32_t{0x1F}) | uint64_t{field(words[5], 0, 8)} << 32;
@@ -271,7 +271,7 @@ void encode_descriptor(const Descriptor &desc, uint32_t words[16]) {
   place(words[3], desc.range_shift, 10, 4);
   place(words[3], desc.doppler_scale, 14, 8);
   place(words[3], desc.doppler_shift, 22, 4);
-  place(words[3], desc.acc_preshift, 26, 5);
+  place(words[3], desc.map_shift, 26, 5);
 
   // List and raw capture
   words[4] = static_cast<uint32_t>(desc.list_address) & ~uint32_t{0x1F};
@@ -318,7 +318,7 @@ bool descriptor_valid(const Descriptor &desc, const Limits &limits) {
   const bool encodable =
       fits(desc.tx_count, 4) && fits(desc.log2_doppler, 4) && fits(desc.log2_samples, 4) &&
       fits(desc.kept_bins, 10) && fits(desc.range_scale, 10) && fits(desc.range_shift, 4) &&
-      fits(desc.doppler_scale, 8) && fits(desc.doppler_shift, 4) && fits(desc.acc_preshift, 5) &&
+      fits(desc.doppler_scale, 8) && fits(desc.doppler_shift, 4) && fits(desc.map_shift, 5) &&
       fits(desc.list_address, 40) && (desc.list_address & 0x1F) == 0 &&
       fits(desc.list_capacity, 13) && fits(desc.raw_address, 40) &&
       (desc.raw_address & 0xFFF) == 0 && fits(desc.raw_first, 10) && fits(desc.raw_count, 5) &&
@@ -350,7 +350,7 @@ bool descriptor_valid(const Descriptor &desc, const Limits &limits) {
   }
 
   // Scaling, list and capture
-  if (desc.range_shift > 8 || desc.doppler_shift > 8 || desc.acc_preshift > 31) return false;
+  if (desc.range_shift > 8 || desc.doppler_shift > 8 || desc.map_shift > 31) return false;
   if (desc.list_capacity < 1 || desc.list_capacity > limits.list_records_max) return false;
   if (desc.raw_first >= chirps || desc.raw_count > 16) return false;
   if (uint64_t{desc.raw_first} + desc.raw_count > chirps) return false;
@@ -399,7 +399,7 @@ DopplerOut doppler_frame(const Cube &cube, const Descriptor &desc, const Tables 
 
   // Walk the cube a range group at a time, so each channel's rows stay in cache
   constexpr uint32_t kGroup = 16;
-  std::vector<uint64_t> power(size_t{kGroup} * length);
+  std::vector<uint32_t> cells(size_t{kGroup} * length);
   for (uint32_t first = 0; first < kept; first += kGroup) {
     const uint32_t bins = std::min(kGroup, kept - first);
     for (uint32_t v = 0; v < channels; ++v) {
@@ -420,9 +420,9 @@ DopplerOut doppler_frame(const Cube &cube, const Descriptor &desc, const Tables 
           out.data[(size_t{bin} * length + k) * channels + v] = z;
 
           // Integrate power over the channels
-          const uint64_t q = static_cast<uint64_t>(z.re * z.re + z.im * z.im) >> desc.acc_preshift;
-          uint64_t &sum = power[size_t{b} * length + k];
-          sum = v == 0 ? q : static_cast<uint64_t>(usat(static_cast<int64_t>(sum + q), 32));
+          const uint64_t q = static_cast<uint64_t>(z.re * z.re + z.im * z.im);
+          uint32_t &cell = cells[size_t{b} * length + k];
+          cell = v == 0 ? acc_first(q) : acc_add(cell, q);
         }
       }
     }
@@ -430,8 +430,9 @@ DopplerOut doppler_frame(const Cube &cube, const Descriptor &desc, const Tables 
     // Write the log2 map rows of the group
     for (uint32_t b = 0; b < bins; ++b) {
       for (uint32_t k = 0; k < length; ++k) {
-        out.map[size_t{first + b} * length + k] =
-            log2_q(static_cast<uint32_t>(power[size_t{b} * length + k]));
+        bool clamped = false;
+        out.map[size_t{first + b} * length + k] = map_value(cells[size_t{b} * length + k], desc.map_shift, &clamped);
+        count.map_clamp += clamped ? 1 : 0;
       }
     }
   }

@@ -37,7 +37,7 @@ struct Descriptor {
   uint32_t range_shift = 0;
   uint32_t doppler_scale = 0;
   uint32_t doppler_shift = 0;
-  uint32_t acc_preshift = 0;
+  uint32_t map_shift = 0;
   uint64_t list_address = 0;
   uint32_t list_capacity = 1;
   uint64_t raw_address = 0;
@@ -95,6 +95,7 @@ struct ChainCounts {
   uint64_t cal_saturation = 0;
   uint64_t range_saturation = 0;      // FFT plus cube conversion
   uint64_t doppler_saturation = 0;    // FFT plus output conversion
+  uint64_t map_clamp = 0;             // map cells above 65535 before the clamp
   uint64_t intf_flagged = 0;
   uint64_t adc_saturated = 0;
 

@@ -16,6 +16,10 @@ constexpr int kTwiddleShift = 16;
 constexpr int kMinLog2n = 4;
 constexpr int kMaxLog2n = 10;
 constexpr uint32_t kMaxPoints = 1u << kMaxLog2n;
+constexpr int kMantissaWidth = 28;
+constexpr uint32_t kMantissaMask = (1u << kMantissaWidth) - 1;
+constexpr std::array<int64_t, 16> kCorrection = {27,  73,  109, 137, 156, 169, 175, 176,
+                                                 171, 161, 147, 128, 106, 80,  50,  17};
 
 int64_t round_half_away(double value) { return static_cast<int64_t>(std::round(value)); }
 
@@ -247,8 +251,6 @@ uint32_t crc32_bytes(const uint8_t *data, size_t length) {
 }
 
 uint16_t log2_q(uint32_t x) {
-  static constexpr std::array<int64_t, 16> kCorrection = {27,  73,  109, 137, 156, 169, 175, 176,
-                                                          171, 161, 147, 128, 106, 80,  50,  17};
   if (x == 0) return 0;
 
   int e = 31;
@@ -256,6 +258,47 @@ uint16_t log2_q(uint32_t x) {
   const uint32_t f = ((x << (31 - e)) >> 20) & 0x7FFu;
   const int64_t value = (int64_t{e} << 11) + f + kCorrection[f >> 7];
   return static_cast<uint16_t>(usat(value, 16));
+}
+
+namespace {
+
+// Shift a sum back under 2**28 and pack it with its exponent
+uint32_t normalize(uint64_t x, uint32_t exponent) {
+  if (x >> 32) throw std::invalid_argument("accumulator: sum reaches 2**32");
+  uint32_t shift = 0;
+  while ((x >> shift) > kMantissaMask) ++shift;
+  if (exponent + shift > 15) throw std::invalid_argument("accumulator: exponent beyond 4 bits");
+  return (exponent + shift) << kMantissaWidth | static_cast<uint32_t>(x >> shift);
+}
+
+}  // namespace
+
+uint32_t acc_first(uint64_t q) {
+  if (q > (uint64_t{1} << 31)) throw std::invalid_argument("accumulator: power above 2**31");
+  return normalize(q, 0);
+}
+
+uint32_t acc_add(uint32_t cell, uint64_t q) {
+  if (q > (uint64_t{1} << 31)) throw std::invalid_argument("accumulator: power above 2**31");
+  const uint32_t exponent = cell >> kMantissaWidth;
+  return normalize(uint64_t{cell & kMantissaMask} + (q >> exponent), exponent);
+}
+
+uint32_t log2_cell(uint32_t cell) {
+  const uint32_t mantissa = cell & kMantissaMask;
+  const uint32_t exponent = cell >> kMantissaWidth;
+  if (mantissa == 0) return 0;
+
+  int lead = kMantissaWidth - 1;
+  while (((mantissa >> lead) & 1u) == 0) --lead;
+  const uint32_t f = lead >= 11 ? (mantissa >> (lead - 11)) & 0x7FFu : (mantissa << (11 - lead)) & 0x7FFu;
+  return ((static_cast<uint32_t>(lead) + exponent) << 11) + f + static_cast<uint32_t>(kCorrection[f >> 7]);
+}
+
+uint16_t map_value(uint32_t cell, uint32_t map_shift, bool *clamped) {
+  const int64_t value = int64_t{log2_cell(cell)} - 2048 * int64_t{map_shift};
+  if (value > 65535 && clamped) *clamped = true;
+  return static_cast<uint16_t>(std::min<int64_t>(std::max<int64_t>(value, 0), 65535));
 }
 
 uint64_t udiv(uint64_t a, uint64_t b, int width) {

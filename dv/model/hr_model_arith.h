@@ -42,6 +42,16 @@ uint32_t crc32_bytes(const uint8_t *data, size_t length);
 // Log2 approximation, unsigned Q5.11
 uint16_t log2_q(uint32_t x);
 
+// Floating accumulator cell, mantissa in bits 27:0 and exponent in bits 31:28
+uint32_t acc_first(uint64_t q);
+uint32_t acc_add(uint32_t cell, uint64_t q);
+
+// Extended logarithm of a cell, unsigned Q6.11 without the clamp
+uint32_t log2_cell(uint32_t cell);
+
+// Map entry of a cell; *clamped is set when the value exceeded 65535
+uint16_t map_value(uint32_t cell, uint32_t map_shift, bool *clamped = nullptr);
+
 }  // namespace hr
 
 namespace hr {

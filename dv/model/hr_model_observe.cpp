@@ -39,6 +39,7 @@ void add_chain_counts(const ChainCounts &ingest, const ChainCounts &post, const 
   counts->cube_saturation += ingest.cube_saturation;
   counts->doppler_saturation += post.doppler_saturation;
   counts->angle_saturation += report.angle_saturation;
+  counts->map_clamp += post.map_clamp;
   for (uint32_t lane = 0; lane < 2; ++lane) {
     counts->flagged[lane] += ingest.lane_flagged[lane];
     counts->adc_flagged[lane] += ingest.lane_adc_saturated[lane];
@@ -75,6 +76,7 @@ std::array<uint32_t, kStatisticsWords> statistics_block(const FrameCounts &count
   words[24] = clamp32(counts.range_fft_saturation + counts.cube_saturation);
   words[25] = clamp32(counts.doppler_saturation);
   words[59] = clamp32(counts.angle_saturation);
+  words[60] = clamp32(counts.map_clamp);
   words[26] = clamp32(counts.flagged[0] + counts.flagged[1]);
   words[27] = clamp32(counts.adc_flagged[0] + counts.adc_flagged[1]);
   words[46] = clamp32(counts.cal_saturation);

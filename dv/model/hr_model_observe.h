@@ -32,6 +32,7 @@ struct FrameCounts {
   uint64_t cube_saturation = 0;
   uint64_t doppler_saturation = 0;
   uint64_t angle_saturation = 0;
+  uint64_t map_clamp = 0;
   std::array<uint64_t, 2> flagged{};
   std::array<uint64_t, 2> adc_flagged{};
   uint64_t detections = 0;

@@ -399,6 +399,147 @@ void test_log2(Random &random) {
   report_group("log2", first_check, first_failure);
 }
 
+// Pack a mantissa and exponent the way the accumulator cell holds them
+uint32_t cell_of(uint32_t mantissa, uint32_t exponent) { return exponent << 28 | mantissa; }
+
+// Log2 of the cell's whole value m 2**e in 64 bits, f taken after the leading one of the product
+int64_t wide_log2(uint32_t cell) {
+  static const int64_t correction[16] = {27, 73, 109, 137, 156, 169, 175, 176, 171, 161, 147, 128, 106, 80, 50, 17};
+  const uint64_t value = uint64_t{cell & 0x0FFFFFFFu} << (cell >> 28);
+  if (value == 0) return 0;
+  int lead = 63;
+  while (((value >> lead) & 1u) == 0) --lead;
+  const int64_t fraction = static_cast<int64_t>(((value << (63 - lead)) >> 52) & 0x7FF);
+  return int64_t{lead} * 2048 + fraction + correction[fraction >> 7];
+}
+
+void test_accumulator(Random &random) {
+  const int first_check = check_count;
+  const int first_failure = failure_count;
+
+  // Keep sums below 2**28 exact at exponent 0
+  check(hr::acc_first(0) == 0, "first power 0");
+  check(hr::acc_first(0x0FFFFFFF) == 0x0FFFFFFFu, "first power 2**28 - 1");
+  check(hr::acc_add(hr::acc_first(0x07FFFFFF), 1) == 0x08000000u, "2**27 - 1 plus 1");
+  check(hr::acc_add(hr::acc_first(0x0FFFFFFE), 1) == 0x0FFFFFFFu, "2**28 - 2 plus 1");
+  for (int run = 0; run < 2000; ++run) {
+    const int count = static_cast<int>(random.range(1, 192));
+    const uint64_t budget = (uint64_t{1} << 28) - 1;
+    uint64_t total = 0;
+    uint32_t cell = 0;
+    for (int v = 0; v < count; ++v) {
+      const uint64_t q = static_cast<uint64_t>(random.range(0, static_cast<int64_t>((budget - total) / (count - v))));
+      cell = v == 0 ? hr::acc_first(q) : hr::acc_add(cell, q);
+      total += q;
+    }
+    check(cell == total, "exact sum " + std::to_string(total) + " gave cell " + hex(cell));
+  }
+
+  // Normalize a first power by 1 to 4 bits
+  check(hr::acc_first(uint64_t{1} << 28) == cell_of(0x08000000, 1), "first power 2**28");
+  check(hr::acc_first(0x1FFFFFFF) == cell_of(0x0FFFFFFF, 1), "first power 2**29 - 1");
+  check(hr::acc_first(uint64_t{1} << 29) == cell_of(0x08000000, 2), "first power 2**29");
+  check(hr::acc_first(uint64_t{1} << 30) == cell_of(0x08000000, 3), "first power 2**30");
+  check(hr::acc_first(uint64_t{1} << 31) == cell_of(0x08000000, 4), "first power 2**31");
+
+  // Normalize a sum by 1 to 4 bits from exponent 0
+  const uint32_t full = cell_of(0x0FFFFFFF, 0);
+  check(hr::acc_add(full, 1) == cell_of(0x08000000, 1), "2**28 - 1 plus 1");
+  check(hr::acc_add(full, 0x20000000) == cell_of(0x0BFFFFFF, 2), "2**28 - 1 plus 2**29");
+  check(hr::acc_add(full, 0x30000001) == cell_of(0x08000000, 3), "2**28 - 1 plus 0x30000001");
+  check(hr::acc_add(full, uint64_t{1} << 31) == cell_of(0x08FFFFFF, 4), "2**28 - 1 plus 2**31");
+
+  // Add at a raised exponent, the power shifted down first
+  check(hr::acc_add(cell_of(0x0FFFFFFF, 4), 0x7FFFFFFF) == cell_of(0x0BFFFFFF, 5), "0x0FFFFFFF e 4 plus 0x7FFFFFFF");
+  check(hr::acc_add(cell_of(0x0000FFFF, 2), 0x10) == cell_of(0x00010003, 2), "small mantissa at exponent 2");
+
+  // Truncate the power shift and the normalization
+  check(hr::acc_add(cell_of(0x08000000, 3), 7) == cell_of(0x08000000, 3), "7 >> 3 adds nothing");
+  check(hr::acc_add(cell_of(0x08000000, 3), 15) == cell_of(0x08000001, 3), "15 >> 3 adds 1");
+  check(hr::acc_first(0x7FFFFFFF) == cell_of(0x0FFFFFFF, 3), "2**31 - 1 truncates to 0x0FFFFFFF e 3");
+  check(hr::acc_add(cell_of(0x0FFFFFFF, 0), 2) == cell_of(0x08000000, 1), "0x10000001 loses its low bit");
+
+  // Hold 192 powers of 2**31 at exponent 11 without overflow
+  uint32_t loud = hr::acc_first(uint64_t{1} << 31);
+  for (int v = 1; v < 192; ++v) loud = hr::acc_add(loud, uint64_t{1} << 31);
+  check(loud == cell_of(0x0C000000, 11), "192 times 2**31 gave " + hex(loud));
+
+  // Follow random sums within the truncation of every step
+  for (int run = 0; run < 2000; ++run) {
+    uint32_t cell = 0;
+    double total = 0.0;
+    int steps = 0;
+    for (int v = 0; v < 192; ++v) {
+      const uint64_t q = static_cast<uint64_t>(random.range(0, int64_t{1} << 31));
+      cell = v == 0 ? hr::acc_first(q) : hr::acc_add(cell, q);
+      total += static_cast<double>(q);
+      steps += 2;
+    }
+    const double value = static_cast<double>(cell & 0x0FFFFFFFu) * std::ldexp(1.0, static_cast<int>(cell >> 28));
+    const double loss = total - value;
+    check(loss >= 0.0 && loss <= steps * std::ldexp(1.0, static_cast<int>(cell >> 28)),
+          "random sum lost " + std::to_string(loss));
+    check((cell & 0x0FFFFFFFu) >= 0x08000000u || (cell >> 28) == 0, "cell " + hex(cell) + " not normalized");
+  }
+  report_group("acc", first_check, first_failure);
+}
+
+void test_map(Random &random) {
+  const int first_check = check_count;
+  const int first_failure = failure_count;
+
+  // Work out lgx by hand at zero, 3 (f 1024, C[8] 171) and a few cells at raised exponents
+  check(hr::log2_cell(0) == 0, "lgx(0)");
+  check(hr::log2_cell(cell_of(0, 7)) == 0, "lgx of a zero mantissa");
+  check(hr::log2_cell(cell_of(3, 0)) == 2048 + 1024 + 171, "lgx(3, 0)");
+  check(hr::log2_cell(cell_of(0x08000000, 3)) == 30 * 2048 + 27, "lgx(2**27, 3)");
+  check(hr::log2_cell(cell_of(0x08000000, 4)) == 31 * 2048 + 27, "lgx(2**27, 4)");
+  check(hr::log2_cell(cell_of(0x09FFD800, 5)) == 32 * 2048 + 511 + 137, "lgx(0x09FFD800, 5)");
+  check(hr::log2_cell(cell_of(0x0FFFFFFF, 15)) == 42 * 2048 + 2047 + 17, "lgx(0x0FFFFFFF, 15) takes 17 bits");
+
+  // Match lg at exponent 0 and shift 0
+  for (uint32_t x = 0; x < (1u << 16); ++x) {
+    check(hr::map_value(hr::acc_first(x), 0) == hr::log2_q(x), "map equals lg at " + std::to_string(x));
+  }
+  for (int i = 0; i < 200000; ++i) {
+    const uint32_t x = static_cast<uint32_t>(random.bits()) & ((uint32_t{1} << random.range(1, 28)) - 1);
+    bool clamped = false;
+    check(hr::map_value(hr::acc_first(x), 0, &clamped) == hr::log2_q(x) && !clamped,
+          "map equals lg at " + std::to_string(x));
+  }
+
+  // Match the log2 of the whole value m 2**e wherever it fits 16 bits
+  for (int i = 0; i < 200000; ++i) {
+    const uint32_t exponent = static_cast<uint32_t>(random.range(0, 15));
+    const uint32_t mantissa = static_cast<uint32_t>(random.bits()) & ((uint32_t{1} << random.range(1, 28)) - 1);
+    const uint32_t cell = cell_of(mantissa, exponent);
+    const uint32_t shift = static_cast<uint32_t>(random.range(0, 31));
+    const int64_t expected = std::min<int64_t>(std::max<int64_t>(wide_log2(cell) - 2048 * int64_t{shift}, 0), 65535);
+    bool clamped = false;
+    const uint16_t got = hr::map_value(cell, shift, &clamped);
+    check(got == expected && clamped == (wide_log2(cell) - 2048 * int64_t{shift} > 65535),
+          "map of " + hex(cell) + " at shift " + std::to_string(shift) + " = " + std::to_string(got));
+  }
+
+  // Clamp at 65535 with an event only above it: f 2030 with C[15] 17 reaches 65535 exactly
+  bool clamped = false;
+  check(hr::map_value(cell_of(0x08000000 | 2030 << 16, 4), 0, &clamped) == 65535 && !clamped, "65535 unclamped");
+  check(hr::map_value(cell_of(0x08000000 | 2031 << 16, 4), 0, &clamped) == 65535 && clamped, "65536 clamps");
+  clamped = false;
+  check(hr::map_value(cell_of(0x08000000, 5), 0, &clamped) == 65535 && clamped, "lgx 65563 clamps");
+  clamped = false;
+  check(hr::map_value(cell_of(0x08000000, 5), 1, &clamped) == 65563 - 2048 && !clamped, "lgx 65563 at shift 1");
+  check(hr::map_value(cell_of(0x0FFFFFFF, 15), 31, &clamped) == 88080 - 63488 && !clamped, "largest cell at shift 31");
+
+  // Clamp at 0 without an event
+  check(hr::map_value(cell_of(1, 0), 1, &clamped) == 0 && !clamped, "lgx 27 at shift 1");
+  check(hr::map_value(cell_of(0x00100000, 0), 20, &clamped) == 27 && !clamped, "2**20 at shift 20");
+  check(hr::map_value(cell_of(0x000FFFFF, 0), 20, &clamped) == 2047 + 17 - 2048 && !clamped, "2**20 - 1 at shift 20");
+  check(hr::map_value(cell_of(0x0007FFFF, 0), 20, &clamped) == 0 && !clamped, "2**19 - 1 at shift 20");
+  check(hr::map_value(0, 31, &clamped) == 0 && !clamped, "empty cell at shift 31");
+  report_group("map", first_check, first_failure);
+}
+
 void test_divider() {
   const int first_check = check_count;
   const int first_failure = failure_count;
@@ -646,6 +787,8 @@ int main() {
     test_twiddle();
     test_crc(random);
     test_log2(random);
+    test_accumulator(random);
+    test_map(random);
     test_divider();
     test_fft_directed();
     test_fft_random(random);

@@ -343,7 +343,7 @@ Descriptor sample_descriptor() {
   desc.range_shift = 3;
   desc.doppler_scale = 0x2A;
   desc.doppler_shift = 5;
-  desc.acc_preshift = 17;
+  desc.map_shift = 17;
   desc.list_address = 0xAB12345660ull;
   desc.list_capacity = 4095;
   desc.raw_address = 0x3CDEADB000ull;
@@ -382,7 +382,7 @@ bool same_descriptor(const Descriptor &a, const Descriptor &b) {
          a.bank_antenna == b.bank_antenna && a.tx_sequence == b.tx_sequence &&
          a.range_scale == b.range_scale && a.range_shift == b.range_shift &&
          a.doppler_scale == b.doppler_scale && a.doppler_shift == b.doppler_shift &&
-         a.acc_preshift == b.acc_preshift && a.list_address == b.list_address &&
+         a.map_shift == b.map_shift && a.list_address == b.list_address &&
          a.list_capacity == b.list_capacity && a.raw_address == b.raw_address &&
          a.raw_first == b.raw_first && a.raw_count == b.raw_count &&
          a.chirp_timeout == b.chirp_timeout && a.frame_timeout == b.frame_timeout &&
@@ -487,8 +487,8 @@ void test_descriptor() {
       {"RANGE_SHIFT 9", [](Descriptor &d) { d.range_shift = 9; }, false},
       {"DOPPLER_SHIFT 8", [](Descriptor &d) { d.doppler_shift = 8; }, true},
       {"DOPPLER_SHIFT 9", [](Descriptor &d) { d.doppler_shift = 9; }, false},
-      {"ACC_PRESHIFT 31", [](Descriptor &d) { d.acc_preshift = 31; }, true},
-      {"ACC_PRESHIFT 32", [](Descriptor &d) { d.acc_preshift = 32; }, false},
+      {"MAP_SHIFT 31", [](Descriptor &d) { d.map_shift = 31; }, true},
+      {"MAP_SHIFT 32", [](Descriptor &d) { d.map_shift = 32; }, false},
       {"C 0", [](Descriptor &d) { d.list_capacity = 0; }, false},
       {"C 4096", [](Descriptor &d) { d.list_capacity = 4096; }, true},
       {"C 4097", [](Descriptor &d) { d.list_capacity = 4097; }, false},
@@ -683,13 +683,17 @@ void test_doppler() {
   check_equal(out.map[3 * 16], 49916, "integrated map value");
   check_equal(out.map[3 * 16 + 1], 0, "empty cell map value");
 
-  // Shift each power right by 4 before the sum (16 times 85,000 is 1,360,000)
-  desc.acc_preshift = 4;
+  // Lower the map by four octaves, which takes 4 * 2048 off the cell
+  desc.map_shift = 4;
   out = hr::doppler_frame(flat, desc, tables, nullptr);
-  check_equal(out.map[3 * 16], 20 * 2048 + 608 + 156, "preshifted map value");
+  check_equal(out.map[3 * 16], 20 * 2048 + 608 + 156, "shifted map value");
+  check_equal(out.map[3 * 16 + 1], 0, "empty cell with a map shift");
 
-  // Saturate the output conversion, then the accumulator on five channels
-  // (5 * 32767**2 is 1.25 times 2**32, so a wrapping sum would map lower)
+  // Saturate the output conversion on five channels. Each power is 32767**2
+  // (0x3FFF0001), and the cell runs (0x0FFFC000, 2), (0x0FFFC000, 3),
+  // (0x0BFFD000, 4), (0x0FFFC000, 4) and (0x09FFD800, 5). The leading one sits
+  // at bit 27, so the octave is 32, f is 511 and C[3] is 137: lgx is
+  // 65536 + 511 + 137 = 66,184, which clamps with one event at shift 0.
   desc = Descriptor{};
   tables = unit_tables();
   hr::Cube loud = empty_cube(desc);
@@ -700,7 +704,33 @@ void test_doppler() {
   out = hr::doppler_frame(loud, desc, tables, &counts);
   check_equal(out.at(0, 0, 0).re, 32767, "saturated Doppler output");
   check_equal(int64_t(counts.doppler_saturation), 5, "one conversion event per channel");
-  check_equal(out.map[0], 65535, "saturated accumulator maps to 65535");
+  check_equal(out.map[0], 65535, "cell above the map clamps to 65535");
+  check_equal(int64_t(counts.map_clamp), 1, "one map clamp event");
+  int64_t quiet_cells = 0;
+  for (size_t i = 1; i < out.map.size(); ++i) quiet_cells += out.map[i] == 0;
+  check_equal(quiet_cells, int64_t(out.map.size()) - 1, "other cells of the loud cube map to 0");
+
+  // Bring the same cell under the clamp with a shift of 1
+  desc.map_shift = 1;
+  counts = hr::ChainCounts{};
+  out = hr::doppler_frame(loud, desc, tables, &counts);
+  check_equal(out.map[0], 66184 - 2048, "loud cell at shift 1");
+  check_equal(int64_t(counts.map_clamp), 0, "no clamp event at shift 1");
+
+  // Clamp a weak cell at 0 without an event. One channel of (1, 1) gives z = (16, 16) and a sum of
+  // 512, so lgx is 9 * 2048 + 27.
+  desc = Descriptor{};
+  hr::Cube weak = empty_cube(desc);
+  for (uint32_t d = 0; d < 16; ++d) weak.at(0, d, 2) = Cplx{1, 1};
+  desc.map_shift = 9;
+  counts = hr::ChainCounts{};
+  out = hr::doppler_frame(weak, desc, tables, &counts);
+  check_equal(out.at(0, 2, 0).re, 16, "weak DC output re");
+  check_equal(out.map[2 * 16], 27, "weak cell at shift 9");
+  desc.map_shift = 10;
+  out = hr::doppler_frame(weak, desc, tables, &counts);
+  check_equal(out.map[2 * 16], 0, "weak cell clamps at 0");
+  check_equal(int64_t(counts.map_clamp), 0, "clamp at 0 raises no event");
 
   // Time a whole frame at K 256, D 64, V 64
   desc = Descriptor{};
@@ -1219,7 +1249,7 @@ Descriptor scene_descriptor() {
   desc.kept_bins = 32;
   desc.range_scale = 0x3F;
   desc.doppler_scale = 0x1F;
-  desc.acc_preshift = 8;
+  desc.map_shift = 8;
   desc.list_capacity = 16;
   desc.guard_range = 1;
   desc.train_range = 4;

@@ -33,6 +33,7 @@ void test_statistics() {
   counts.cube_saturation = 4;
   counts.cal_saturation = 9;
   counts.angle_saturation = 11;
+  counts.map_clamp = 13;
   counts.bad_header[2] = uint64_t{1} << 33;
   counts.frame = 0x1FFFF;
   counts.tag = 0x5A01;
@@ -53,7 +54,8 @@ void test_statistics() {
   check_equal(words[53], 0xFFFF, "frame number");
   check_equal(words[54], 0x5A01, "descriptor tag");
   check_equal(words[59], 11, "angle saturation");
-  for (uint32_t word = 60; word < 64; ++word) check_equal(words[word], 0, "reserved word " + std::to_string(word));
+  check_equal(words[60], 13, "map clamp events");
+  for (uint32_t word = 61; word < 64; ++word) check_equal(words[word], 0, "reserved word " + std::to_string(word));
 
   // Add the angle events of a report to the frame
   hr::FrameCounts added;
@@ -62,6 +64,16 @@ void test_statistics() {
   hr::add_chain_counts(hr::ChainCounts{}, hr::ChainCounts{}, report, &added);
   hr::add_chain_counts(hr::ChainCounts{}, hr::ChainCounts{}, report, &added);
   check_equal(hr::statistics_block(added)[59], 0xFFFFFFFF, "angle saturation saturates");
+
+  // Take the map clamp events from the post chain, apart from the Doppler saturation
+  hr::ChainCounts post;
+  post.map_clamp = 5;
+  post.doppler_saturation = 2;
+  hr::FrameCounts clamped;
+  hr::add_chain_counts(hr::ChainCounts{}, post, hr::ReportResult{}, &clamped);
+  const auto clamped_words = hr::statistics_block(clamped);
+  check_equal(clamped_words[60], 5, "map clamp events of the post chain");
+  check_equal(clamped_words[25], 2, "Doppler saturation without the clamp events");
 }
 
 void test_logs() {

@@ -396,7 +396,8 @@ class ModelDump : public Probe {
     put32(out, static_cast<uint32_t>(plan.ingest_counts.cal_saturation + plan.ingest_counts.range_saturation));
     put32(out, static_cast<uint32_t>(plan.post_counts.doppler_saturation));
     put32(out, static_cast<uint32_t>(plan.report.angle_saturation));
-    for (int i = 13; i < 16; ++i) put32(out, 0);
+    put32(out, static_cast<uint32_t>(plan.post_counts.map_clamp));
+    for (int i = 14; i < 16; ++i) put32(out, 0);
     for (uint32_t word : words) put32(out, word);
 
     // Tables of the bank
@@ -606,7 +607,7 @@ hr::Descriptor accuracy_descriptor() {
   hr::Descriptor desc = make_descriptor(kFullFamily, 8, 128, tx_slots(4), 6, 5, 0);
   desc.range_shift = 3;
   desc.doppler_shift = 5;
-  desc.acc_preshift = 0;
+  desc.map_shift = 0;
   desc.az_shift = 4;
   desc.el_shift = 2;
   desc.second_threshold = 0;

@@ -566,6 +566,7 @@ std::array<uint32_t, 64> ControlRunner::expected_stats(uint32_t index,
   words[53] = plan.number & 0xFFFF;
   words[54] = plan.desc.tag & 0xFFFF;
   words[59] = saturate32(plan.report.angle_saturation);
+  words[60] = saturate32(plan.post_counts.map_clamp);
   return words;
 }
 

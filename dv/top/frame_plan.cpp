@@ -75,7 +75,7 @@ uint32_t FramePlan::expected_irq(bool memory_error) const {
 std::array<uint32_t, 16> FramePlan::expected_header(bool memory_error) const {
   std::array<uint32_t, 16> words{};
   const uint64_t ingest_saturation = ingest_counts.cal_saturation + ingest_counts.range_saturation;
-  const uint64_t post_saturation = post_counts.doppler_saturation + report.angle_saturation;
+  const uint64_t post_saturation = post_counts.doppler_saturation + report.angle_saturation + post_counts.map_clamp;
   const bool overflow = report.not_forwarded > 0 || report.dropped > 0;
   words[0] = kHeaderMagic;
   words[1] = number & 0xFFFF;
@@ -90,6 +90,7 @@ std::array<uint32_t, 16> FramePlan::expected_header(bool memory_error) const {
   words[8] = static_cast<uint32_t>(ingest_saturation);
   words[9] = static_cast<uint32_t>(std::min<uint64_t>(post_saturation, 0xFFFFFFFFu));
   words[10] = report.not_forwarded;
+  words[11] = static_cast<uint32_t>(std::min<uint64_t>(post_counts.map_clamp, 0xFFFFFFFFu));
   return words;
 }
 

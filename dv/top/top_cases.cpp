@@ -305,7 +305,7 @@ hr::Descriptor make_descriptor(const DescriptorFamily &family, uint32_t log2_sam
   desc.range_shift = log2_samples - 4;
   desc.doppler_scale = 0;
   desc.doppler_shift = log2_doppler - 1;
-  desc.acc_preshift = static_cast<uint32_t>(std::ceil(std::log2(16.0 * desc.tx_count)));
+  desc.map_shift = static_cast<uint32_t>(std::ceil(std::log2(16.0 * desc.tx_count)));
 
   // List, capture and timeouts
   desc.list_address = family.list_base + family.list_stride * index;
