@@ -57,15 +57,23 @@ SLANG ?= slang
 YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: ci check lint elab test clean format-check test-runs FORCE
+.PHONY: ci check lint elab test clean format-check test-runs ci-runs check-runs FORCE
 
-# Run the unit tests last so that their summary closes the output
-ci: lint elab test
+# Run lint, elaboration and tests in one parallel make, then count each
+# The longest runs start first, so that no step waits for the last run of the one before it.
+ci:
+	@rm -f $(LINT_STATUS) $(ELAB_STATUS) $(TEST_STATUS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) ci-runs || true
+	@$(MAKE) --no-print-directory -k lint-count elab-count test-count
 
-# Everything that CI runs: lint, elaboration and tests, then the proofs and the mutant table
-# The proofs run one at a time on one core, so the mutant rows run beside them.
-check: ci
-	@$(MAKE) --no-print-directory -k -j2 formal mutants
+# Everything that CI runs: lint, elaboration, tests and the proofs side by side, then the mutant table
+# The proofs run one at a time on one core from the start. The mutant rows take the tests' results
+# as their baseline, so they come last and fill both cores.
+check:
+	@rm -f $(LINT_STATUS) $(ELAB_STATUS) $(TEST_STATUS) $(FORMAL_STATUS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) check-runs || true
+	@$(MAKE) --no-print-directory -k lint-count elab-count test-count formal-count
+	@$(MAKE) --no-print-directory mutants
 
 # ---------------------------------------------------------------------------
 # Lint and elaboration
@@ -122,7 +130,8 @@ $(foreach run,$(CHECK_RUNS),$(eval $(call lint_rule,$(run))))
 $(foreach run,$(CHECK_RUNS),$(eval $(call elab_rule,$(run))))
 
 lint-runs: $(LINT_STATUS)
-elab-runs: $(ELAB_STATUS)
+# Start the two hr_top elaborations first, because each is a long run on one core
+elab-runs: $(LOG_DIR)/elab/hr_top.status $(LOG_DIR)/elab/hr_top_reduced.status $(ELAB_STATUS)
 
 # Count the status files of a target's runs, with a pass or a fail of a listed known issue reported
 # on its own. The name of a run is its status path below the build folder (unit/variant, top/case,
@@ -160,6 +169,14 @@ lint:
 
 elab:
 	$(call check_summary,elab,$(ELAB_STATUS))
+
+.PHONY: lint-count elab-count test-count formal-count
+
+lint-count:
+	$(call count_status,lint,$(LINT_STATUS),20)
+
+elab-count:
+	$(call count_status,elab,$(ELAB_STATUS),20)
 
 # ---------------------------------------------------------------------------
 # Unit tests
@@ -277,6 +294,9 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
 	$(call count_status,test,$(TEST_STATUS),0)
 
+test-count:
+	$(call count_status,test,$(TEST_STATUS),0)
+
 FORCE:
 
 # ---------------------------------------------------------------------------
@@ -302,10 +322,14 @@ FORMAL_FILES := $(wildcard dv/formal/*.sby)
 FORMAL_TIMEOUT ?= 1200
 SBY ?= sby
 
+FORMAL_STATUS := $(FORMAL_DIR)/formal.status
+
 .PHONY: formal
 
-formal:
+# Run every proof in turn and write pass or fail to the status file
+$(FORMAL_STATUS): FORCE
 	@mkdir -p $(FORMAL_DIR)
+	@rm -f $@
 	@failed=0; proofs=0; \
 	for file in $(FORMAL_FILES); do \
 	  name=$$(basename $$file .sby); \
@@ -331,9 +355,23 @@ formal:
 	    echo "formal: $$name$${task:+/$$task}, $${engine:-no engine}, $$reach, $${seconds} s, $$result"; \
 	  done; \
 	done; \
-	if [ $$proofs -eq 0 ]; then echo "formal: no proofs found"; exit 1; fi; \
-	if [ $$failed -ne 0 ]; then echo "formal: $$failed of $$proofs proofs failed, logs in $(FORMAL_DIR)"; exit 1; fi; \
-	echo "formal: all $$proofs proofs passed"
+	if [ $$proofs -eq 0 ]; then echo "formal: no proofs found"; echo fail > $@; exit 1; fi; \
+	if [ $$failed -ne 0 ]; then echo "formal: $$failed of $$proofs proofs failed, logs in $(FORMAL_DIR)"; \
+	  echo fail > $@; exit 1; fi; \
+	echo "formal: all $$proofs proofs passed"; echo pass > $@
+
+formal: $(FORMAL_STATUS)
+
+formal-count:
+	@if [ "$$(cat $(FORMAL_STATUS) 2> /dev/null)" != pass ]; then echo "formal: failed, see above"; exit 1; fi
+
+# ---------------------------------------------------------------------------
+# Run order of make ci and make check
+#
+# The full hr_top elaboration and harness build go first, then the proofs, then everything else.
+
+ci-runs: $(LOG_DIR)/elab/hr_top.status $(TOP_BIN) elab-runs test-runs lint-runs
+check-runs: $(LOG_DIR)/elab/hr_top.status $(TOP_BIN) $(FORMAL_STATUS) elab-runs test-runs lint-runs
 
 # ---------------------------------------------------------------------------
 # Coverage

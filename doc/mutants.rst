@@ -249,8 +249,10 @@ back to the ``status`` column.
 
 The proofs start first, then the rows whose test took longest to build in
 ``make test``, so that no long job is left for the end. ``make check`` runs
-``make formal`` beside ``make mutants``, because each proof uses one core.
-The measured times are given in the README, in the section on building and
+the mutant rows last, after lint, elaboration, the tests and the proofs,
+because the rows take the results of ``make test`` as their baseline. The
+proofs use one core each and run one after the other beside the tests. The
+measured times are given in the README, in the section on building and
 testing.
 
 .. list-table:: Outcomes
