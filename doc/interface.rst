@@ -314,7 +314,8 @@ counters.
    * - CRC mismatch
      - CRC error. The fragment is marked bad and logged with its frame and
        chirp numbers.
-   * - The aligner has already closed the chirp
+   * - Header stamped at or after the cutoff of its chirp, or the chirp
+       already closed by the frame-end timer (see Event building)
      - Late. Counted and dropped by the aligner.
 
 The next expected index of a port starts at 0 for each context and becomes
@@ -361,22 +362,23 @@ A chirp opens when the first accepted header of any of its fragments reaches
 the aligner, or when a later chirp opens while it has not. Chirps open and
 close in sequence order. A chirp is ready to close when:
 
-* all four fragments have ended (good or bad);
-* its deadline has passed and the aligner holds the end of every fragment
-  whose trailer met the deadline (see Chirp deadline);
-* a header of the chirp three places later in the sequence, or of a chirp
-  beyond it, reaches the aligner and needs its slot (the chirp is closed as
-  timed out);
+* all four fragments have ended (good or bad), and every beat stamped up to
+  the latest of their trailers has reached the event builder;
+* its cutoff has passed and the aligner holds the end of every fragment whose
+  trailer was stamped before the cutoff (see Chirp deadline and Close by a
+  later chirp);
 * the frame-end timer of its frame has expired.
 
 A ready chirp closes once every earlier chirp has closed. A fragment that
 needs a slot still being read out waits in its skid FIFO until the slot is
-free. A fragment of a chirp that has already closed is late, and so is a
-second fragment of one (chirp, MMIC): both are dropped and counted as late at
-the aligner, and the first fragment stays. A fragment cut by the close of its
-chirp is taken to its end and dropped. Once a later frame has opened, a chirp
-of an older frame at or beyond that frame's trigger count can never be sent,
-so it closes at once as empty.
+free. A fragment whose header is stamped at or after the cutoff of its chirp
+is late, and so is a second fragment of one (chirp, MMIC) and a fragment that
+reaches the aligner after the frame-end timer has closed its chirp. Late
+fragments are dropped and counted as late at the aligner, and the first
+fragment of the (chirp, MMIC) stays. A fragment cut by the close of its chirp
+is taken to its end and dropped. Once a later frame has opened, a chirp of an
+older frame at or beyond that frame's trigger count can never be sent, so it
+closes at once as empty.
 
 Chirp deadline
 --------------
@@ -415,9 +417,60 @@ FIFOs and the ingress checkers, and until the end of each fragment among them
 has reached the event builder, before it closes the chirp as timed out. The
 close therefore follows the deadline by the ingress and aligner pipeline
 delay, and comes later while a skid FIFO still holds beats stamped before the
-deadline. A fragment whose trailer is accepted at or after the deadline is
-cut by the close, or recorded missing if its end reaches the aligner before
-the close.
+deadline.
+
+Close by a later chirp
+----------------------
+
+The ring holds three chirps, so a header of chirp ``c + 3`` or later needs
+the slot of chirp ``c``. Let ``H(c)`` be the earliest stamp among the header
+beats of chirps ``c + 3`` and later in the sequence, over all ports, counting
+only headers that pass every ingress check. ``H(c)`` is therefore
+``F(c + 3)``. The cutoff of chirp ``c`` is the earlier of its deadline and
+that stamp:
+
+``X(c) = min(D(c), H(c))``
+
+``X(c)`` is ``D(c)`` while no such header has been accepted on any port. Every
+first fragment of a (chirp, MMIC) that passes the ingress checks has exactly
+one of the outcomes below. Bits and counters follow from the stamps alone and
+not from the order in which the aligner sees the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stamps of the fragment of chirp ``c``
+     - Outcome
+   * - Header at or after ``X(c)``
+     - Late at the aligner. Dropped and counted as late, and its header does
+       not join the chirp.
+   * - Header and trailer before ``X(c)``, fragment complete with a good CRC
+     - Good. Its fragment-map bit is set.
+   * - Header before ``X(c)``, trailer at or after ``X(c)`` or fragment
+       marked bad
+     - Missing. The fragment is cut by the close, or recorded missing if its
+       end reaches the aligner first. Its header joins the chirp.
+
+When a header of chirp ``c + 3`` or later reaches the aligner, the header
+waits in its skid FIFO and the aligner lowers the cutoff of the oldest open
+chirp to the header's stamp, and again whenever a further such header with an
+earlier stamp arrives. As for the deadline, the aligner closes the chirp once
+every beat stamped before the cutoff has reached the event builder. A close
+when all four fragments have ended also waits until every beat stamped up to
+and including the latest trailer has reached the event builder, because such
+a beat may be a header that lowers the cutoff. The waiting header never holds
+up the close, because every beat behind it in its skid FIFO is stamped later
+than the header and so at or after the cutoff, and the close needs none of
+them.
+
+For example, take a chirp timeout of 1000 cycles, the first header of chirp 5
+accepted at stamp 4000 on port 2, so that ``D(5) = 5000``, and the header of
+chirp 8 accepted at stamp 4600 on port 3 as the earliest header of chirp 8 or
+later. The cutoff of chirp 5 is 4600. A trailer of chirp 5 accepted at stamp
+4599 on any port can still be good, and one accepted at stamp 4600 is
+missing. A header of chirp 5 accepted at stamp 4650 on port 1 is late at the
+aligner, also when port 3's skid FIFO holds the header of chirp 8 until after
+port 1's header has reached the aligner.
 
 Frame end
 ---------
@@ -438,13 +491,15 @@ Fragment map
 ------------
 
 Each context keeps one bit per (chirp, MMIC). When the chirp closes because
-all fragments have ended or by its deadline, a bit is set exactly when the
-first fragment of that (chirp, MMIC) passed the header checks, arrived
-complete with ``N`` payload beats and a good CRC, and met the chirp deadline.
-When the chirp is closed by a later chirp that needs its slot or by the
-frame-end timer, the bit is set only for such a fragment whose end reached the
-aligner before the close. These two closes are meant for stalled links and
-frames whose triggers stop early, and the stamps alone do not decide them.
+all fragments have ended, by its deadline or by a later chirp, a bit is set
+exactly when the first fragment of that (chirp, MMIC) passed the header
+checks, arrived complete with ``N`` payload beats and a good CRC, and had its
+header and trailer stamped before the chirp's cutoff. When the chirp is
+closed by the frame-end timer, the bit is set only for such a fragment whose
+end reached the aligner before the close, and a header counts as late only
+against the cutoff that the aligner holds at the close. That close is meant
+for frames whose triggers stop early, and it is decided by arrival, not by
+the stamps alone.
 When a chirp closes, every fragment that is not set is counted once as
 missing. The map is written with the detection list of the frame.
 
