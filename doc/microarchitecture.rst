@@ -348,6 +348,58 @@ while the pipeline is empty. ``sat_event_count`` has one 4-bit count per
 context. The range FFT uses the ingest contexts, and the Doppler and angle
 engines use a single context.
 
+Doppler accumulator
+-------------------
+
+``hr_doppler_accumulate`` converts the output of both Doppler FFT paths,
+forms the power of each bin and adds it into that path's accumulator
+cells. Each path keeps its cells in an ``hr_ram_1r1w_packed`` of two
+32-bit cells per word, and each cell is the floating word of the
+specification (``acc_cell_t``: a 4-bit exponent above a 28-bit mantissa).
+
+.. list-table:: Accumulator pipeline
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - 1
+     - Output conversion and the read of the item's cell
+   * - 2
+     - Square of each part
+   * - 3
+     - Sum of the squares, and the cell's read data registered
+   * - 4
+     - Power aligned to the cell's exponent, added to the mantissa and
+       renormalized. The cell is written back, or sent to the map
+   * - 5 to 7
+     - ``hr_log2`` of the mantissa, with the exponent minus ``MAP_SHIFT``
+       carried beside it
+   * - 8
+     - Octave offset added, clamp to 0 to 65,535, map write and clamp event
+
+The aligned add of stage 4 is one 32-bit adder between a right shift of
+the power by the cell's exponent and a right shift of the sum by 0 to 4
+bits, chosen by the four bits above the mantissa. The first channel of a
+group adds into an empty cell. The mantissa is below ``2**28``, where
+``lg`` never clamps, so the extended logarithm of a cell is ``lg`` of its
+mantissa plus 2,048 per unit of exponent. The map therefore reuses
+``hr_log2`` and adds the offset ``2048 (e - MAP_SHIFT)`` in its last stage.
+
+A path reaches each of its cells once per channel, ``8 D`` items apart, so
+the cell read in stage 1 is never one that stages 2 to 4 still have to
+write, and the read-modify-write loop needs no bypass. Two cells that share
+a RAM word belong to pairs ``p`` and ``p + 4``, which are ``4 D`` items
+apart. The Doppler checker asserts that no cycle reads and writes the same
+cell (``a_acc_collision``) and that no exponent carries out of its four
+bits (``a_acc_exponent``), which the largest channel count of 192 rules
+out.
+
+The clamp event of a cell leaves the engine as ``map_clamp_event`` beside
+its map write. The event collector counts it for the frame in post in
+statistics word 60 and adds it to the post saturation count of header word
+9, and the report writer copies word 60 into header word 11.
+
 Lane markers
 ------------
 

@@ -120,7 +120,7 @@
 #define HR_D3_RANGE_SHIFT(x)     (((uint32_t)(x) & 0xFu) << 10)
 #define HR_D3_DOPPLER_SCALE(x)   (((uint32_t)(x) & 0xFFu) << 14)
 #define HR_D3_DOPPLER_SHIFT(x)   (((uint32_t)(x) & 0xFu) << 22)
-#define HR_D3_ACC_PRESHIFT(x)    (((uint32_t)(x) & 0x1Fu) << 26)
+#define HR_D3_MAP_SHIFT(x)       (((uint32_t)(x) & 0x1Fu) << 26)
 
 /* Descriptor word 5 */
 #define HR_D5_LIST_ADDRESS_HI(a) ((uint32_t)((a) >> 32) & 0xFFu)
@@ -193,5 +193,6 @@
 #define HR_STAT_DESC_TAG         54u
 #define HR_STAT_JOINED(m)        (55u + (m))
 #define HR_STAT_ANGLE_SAT        59u
+#define HR_STAT_MAP_CLAMP        60u
 
 #endif

@@ -146,7 +146,7 @@ package hr_pkg;
     logic [3:0] range_shift;
     logic [7:0] doppler_scale;
     logic [3:0] doppler_shift;
-    logic [4:0] acc_preshift;
+    logic [4:0] map_shift;
     logic [AxiAddrWidth-1:5] list_address;
     logic [ListCountWidth-1:0] list_capacity;
     logic [AxiAddrWidth-1:12] raw_address;

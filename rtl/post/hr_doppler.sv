@@ -46,6 +46,7 @@ module hr_doppler
     output logic       [     TagWidth-1:0] tag_close_tag,
     output logic                           map_wr_valid,
     output map_wr_t                        map_wr,
+    output logic                           map_clamp_event,
     output logic                           group_done_valid,
     output logic       [   GroupWidth-1:0] group_done_group,
     output logic       [              5:0] sat_event_count
@@ -106,6 +107,7 @@ module hr_doppler
   logic                                 reader_rd_cmd_valid;
   logic                                 reader_rd_beat_ready;
   logic                                 accumulate_map_wr_valid;
+  logic                                 accumulate_map_clamp_event;
   logic                                 accumulate_group_done_valid;
   logic                                 fence_busy;
   logic                                 run_start;
@@ -121,7 +123,7 @@ module hr_doppler
   logic           [      SlotWidth-1:0] cfg_slot_mask_q;
   logic           [ Log2DopplerMax-1:0] cfg_scale_q;
   logic           [                3:0] cfg_shift_q;
-  logic           [                4:0] cfg_preshift_q;
+  logic           [                4:0] cfg_map_shift_q;
   logic                                 cfg_bank_q;
   logic           [  AxiAddrWidth-1:12] cfg_cube_base_q;
   logic           [  AxiAddrWidth-1:12] cfg_spare_base_q;
@@ -230,6 +232,7 @@ module hr_doppler
   assign rd_cmd_valid = reader_rd_cmd_valid && !abort_active;
   assign rd_beat_ready = reader_rd_beat_ready || abort_active;
   assign map_wr_valid = accumulate_map_wr_valid && !abort_active;
+  assign map_clamp_event = accumulate_map_clamp_event && !abort_active;
   assign group_done_valid = accumulate_group_done_valid && !abort_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -239,7 +242,7 @@ module hr_doppler
       cfg_groups_q       <= '0;
       cfg_scale_q        <= '0;
       cfg_shift_q        <= '0;
-      cfg_preshift_q     <= '0;
+      cfg_map_shift_q    <= '0;
       cfg_bank_q         <= 1'b0;
       cfg_cube_base_q    <= '0;
       cfg_spare_base_q   <= '0;
@@ -256,7 +259,7 @@ module hr_doppler
         cfg_groups_q       <= GroupCountWidth'(desc.kept_bins[KeptWidth-1:4]);
         cfg_scale_q        <= desc.doppler_scale[Log2DopplerMax-1:0];
         cfg_shift_q        <= desc.doppler_shift;
-        cfg_preshift_q     <= desc.acc_preshift;
+        cfg_map_shift_q    <= desc.map_shift;
         cfg_bank_q         <= desc.bank_doppler_window;
         cfg_cube_base_q    <= cube_base;
         cfg_spare_base_q   <= spare_base;
@@ -397,7 +400,7 @@ module hr_doppler
       .enable          (pipe_enable),
       .cfg_log2_doppler(cfg_log2_doppler_q),
       .cfg_shift       (cfg_shift_q),
-      .cfg_preshift    (cfg_preshift_q),
+      .cfg_map_shift   (cfg_map_shift_q),
       .fft_valid       (fft_valid),
       .fft_first       (fft_first),
       .fft_last        (fft_last),
@@ -409,6 +412,7 @@ module hr_doppler
       .convert_data    (convert_data),
       .map_wr_valid    (accumulate_map_wr_valid),
       .map_wr          (map_wr),
+      .map_clamp_event (accumulate_map_clamp_event),
       .group_done_valid(accumulate_group_done_valid),
       .group_done_group(group_done_group),
       .sat_event_count (sat_event_count)

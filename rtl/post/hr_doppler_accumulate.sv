@@ -13,7 +13,7 @@ module hr_doppler_accumulate
     input  logic                                enable,
     input  logic           [  Log2LenWidth-1:0] cfg_log2_doppler,
     input  logic           [               3:0] cfg_shift,
-    input  logic           [               4:0] cfg_preshift,
+    input  logic           [               4:0] cfg_map_shift,
     input  logic                                fft_valid,
     input  logic                                fft_first,
     input  logic                                fft_last,
@@ -25,6 +25,7 @@ module hr_doppler_accumulate
     output convert_t                            convert_data,
     output logic                                map_wr_valid,
     output map_wr_t                             map_wr,
+    output logic                                map_clamp_event,
     output logic                                group_done_valid,
     output logic           [    GroupWidth-1:0] group_done_group,
     output logic           [               5:0] sat_event_count
@@ -35,6 +36,10 @@ module hr_doppler_accumulate
   localparam int unsigned SquareWidth = 2 * SampleWidth;
   localparam int unsigned Log2Latency = 3;
   localparam int unsigned RowWidth = GroupWidth + PairWidth + 1;
+  localparam int unsigned CellWidth = $bits(acc_cell_t);
+  localparam int unsigned RenormWidth = $clog2(PowerWidth - CellMantissaWidth + 1);
+  localparam int unsigned OffsetWidth = CellExponentWidth + 2;
+  localparam int unsigned LevelWidth = Log2Width + 2;
 
   // Flags of an item after conversion
   typedef struct packed {
@@ -63,31 +68,39 @@ module hr_doppler_accumulate
   logic                           valid_s3_q;
   flags_t                         flags_s3_q;
   logic        [  PowerWidth-1:0] power_s3_q         [  PathCount];
-  logic        [  PowerWidth-1:0] stored_s3_q        [  PathCount];
+  acc_cell_t                      stored_s3_q        [  PathCount];
   logic                           valid_s4_q;
   // Stage 4 keeps the whole flag set although the first-channel and drain flags are spent
   /* verilator lint_off UNUSEDSIGNAL */
   flags_t                         flags_s4_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [  PowerWidth-1:0] sum_s4_q           [  PathCount];
-  logic        [  PowerWidth-1:0] map_value_s4_q;
+  acc_cell_t                      sum_s4_q           [  PathCount];
+  acc_cell_t                      map_value_s4_q;
   logic                           map_s4_q;
   logic        [MapAddrWidth-1:0] map_address_s4_q;
   logic        [   PathCount-1:0] read_enable;
   logic        [   PathCount-1:0] write_enable;
-  logic        [  PowerWidth-1:0] read_data          [  PathCount];
-  logic        [    PowerWidth:0] sum_wide           [  PathCount];
-  logic        [  PowerWidth-1:0] sum_next           [  PathCount];
+  acc_cell_t                      read_data          [  PathCount];
+  acc_cell_t                      sum_next           [  PathCount];
+  // Read only by the checker, the channel count keeps the exponent in range
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [   PathCount-1:0] exponent_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [    RowWidth-1:0] map_row;
 
-  // Log2 and the map write
+  // Log2, map shift and the map write
   logic                           log2_valid;
   logic        [   Log2Width-1:0] log2_value;
+  logic signed [ OffsetWidth-1:0] map_offset_q       [Log2Latency];
+  logic signed [  LevelWidth-1:0] map_level;
+  logic                           map_clamp_low;
+  logic                           map_clamp_high;
   logic        [MapAddrWidth-1:0] map_address_q      [Log2Latency];
   logic        [ Log2Latency-1:0] group_last_q;
   logic        [  GroupWidth-1:0] map_group_q        [Log2Latency];
   logic                           map_valid_q;
   map_wr_t                        map_wr_q;
+  logic                           map_clamp_q;
   logic                           group_done_q;
   logic        [  GroupWidth-1:0] group_done_group_q;
   logic        [             5:0] sat_count_q;
@@ -193,26 +206,46 @@ module hr_doppler_accumulate
     end
   end
 
-  // Sum, pre-shift and register the stored cells
+  // Sum the squares and register the stored cells
   always_ff @(posedge clk) begin
     if (enable && valid_s2_q) begin
       flags_s3_q <= flags_s2_q;
       for (int path = 0; path < PathCount; path++) begin
-        power_s3_q[path] <= ($unsigned(
+        power_s3_q[path] <= PowerWidth'($unsigned(
             square_s2_q[path][0]
         ) + $unsigned(
             square_s2_q[path][1]
-        )) >> cfg_preshift;
+        ));
         stored_s3_q[path] <= read_data[path];
       end
     end
   end
 
-  // Accumulate with saturation, the first channel stores its own power
+  // Add the power to the cell at the cell's exponent and renormalize
+  // The first channel starts from an empty cell. The sum stays below 2**32, so at most four
+  // bits are shifted out.
   for (genvar path = 0; path < PathCount; path++) begin : g_sum
-    assign sum_wide[path] = {1'b0, stored_s3_q[path]} + {1'b0, power_s3_q[path]};
-    assign sum_next[path] = flags_s3_q.first_channel ? power_s3_q[path] :
-        sum_wide[path][PowerWidth] ? '1 : sum_wide[path][PowerWidth-1:0];
+    acc_cell_t                   base;
+    logic      [ PowerWidth-1:0] aligned;
+    logic      [ PowerWidth-1:0] total;
+    logic      [RenormWidth-1:0] renorm;
+
+    assign base = flags_s3_q.first_channel ? '0 : stored_s3_q[path];
+    assign aligned = power_s3_q[path] >> base.exponent;
+    assign total = PowerWidth'(base.mantissa) + aligned;
+
+    always_comb begin
+      renorm = '0;
+      for (int bit_index = CellMantissaWidth; bit_index < PowerWidth; bit_index++) begin
+        if (total[bit_index]) begin
+          renorm = RenormWidth'(bit_index - CellMantissaWidth + 1);
+        end
+      end
+    end
+
+    assign sum_next[path].mantissa = CellMantissaWidth'(total >> renorm);
+    assign {exponent_carry[path], sum_next[path].exponent} =
+        {1'b0, base.exponent} + (CellExponentWidth + 1)'(renorm);
   end
 
   // Drained cells are odd bins, the last channel maps the even ones
@@ -241,7 +274,7 @@ module hr_doppler_accumulate
   // stage 4 never share a word.
   for (genvar path = 0; path < PathCount; path++) begin : g_bank
     hr_ram_1r1w_packed #(
-        .WIDTH        (PowerWidth),
+        .WIDTH        (CellWidth),
         .DEPTH        (AccDepth),
         .PACK         (2),
         .HIGH_POSITION(1'b1)
@@ -256,14 +289,14 @@ module hr_doppler_accumulate
     );
   end
 
-  // Convert the finished cells to log2
+  // Take the log2 of the mantissa, the exponent and map shift follow it in whole octaves
   hr_log2 u_log2 (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
       .enable   (enable),
       .in_valid (valid_s4_q && map_s4_q),
-      .in_value (map_value_s4_q),
+      .in_value (PowerWidth'(map_value_s4_q.mantissa)),
       .out_valid(log2_valid),
       .out_value(log2_value)
   );
@@ -284,25 +317,39 @@ module hr_doppler_accumulate
     if (enable) begin
       map_address_q[0] <= map_address_s4_q;
       map_group_q[0]   <= flags_s4_q.map_group;
+      map_offset_q[0]  <= $signed({2'b0, map_value_s4_q.exponent}) - $signed({1'b0, cfg_map_shift});
       for (int stage = 1; stage < Log2Latency; stage++) begin
         map_address_q[stage] <= map_address_q[stage-1];
         map_group_q[stage]   <= map_group_q[stage-1];
+        map_offset_q[stage]  <= map_offset_q[stage-1];
       end
     end
   end
+
+  // Add the octave offset and clamp to the map range
+  assign map_level = $signed(
+      {2'b0, log2_value}
+  ) + $signed(
+      {map_offset_q[Log2Latency-1], Log2FracBits'(0)}
+  );
+  assign map_clamp_low = map_level[LevelWidth-1];
+  assign map_clamp_high = !map_level[LevelWidth-1] && map_level[Log2Width];
 
   // Send one map write per finished cell
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_valid_q  <= 1'b0;
+      map_clamp_q  <= 1'b0;
       group_done_q <= 1'b0;
       sat_count_q  <= '0;
     end else if (clear) begin
       map_valid_q  <= 1'b0;
+      map_clamp_q  <= 1'b0;
       group_done_q <= 1'b0;
       sat_count_q  <= '0;
     end else begin
       map_valid_q <= enable && log2_valid;
+      map_clamp_q <= enable && log2_valid && map_clamp_high;
       group_done_q <= enable && log2_valid && group_last_q[Log2Latency-1];
       sat_count_q  <= (enable ? 6'(fft_sat_count) : 6'd0) +
           (fire_s1 ? 6'(sat_s1_q[0]) + 6'(sat_s1_q[1]) : 6'd0);
@@ -312,13 +359,14 @@ module hr_doppler_accumulate
   always_ff @(posedge clk) begin
     if (enable && log2_valid) begin
       map_wr_q.address   <= map_address_q[Log2Latency-1];
-      map_wr_q.value     <= log2_value;
+      map_wr_q.value     <= map_clamp_low ? '0 : map_clamp_high ? '1 : map_level[Log2Width-1:0];
       group_done_group_q <= map_group_q[Log2Latency-1];
     end
   end
 
   assign map_wr_valid     = map_valid_q;
   assign map_wr           = map_wr_q;
+  assign map_clamp_event  = map_clamp_q;
   assign group_done_valid = group_done_q;
   assign group_done_group = group_done_group_q;
   assign sat_event_count  = sat_count_q;

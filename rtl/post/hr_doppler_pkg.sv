@@ -11,6 +11,15 @@ package hr_doppler_pkg;
   localparam int unsigned OctetWidth = $clog2(2 * TxMax + 1);
   localparam int unsigned LaneWidth = 3;
 
+  // Accumulator cell, a floating power sum
+  localparam int unsigned CellMantissaWidth = 28;
+  localparam int unsigned CellExponentWidth = 4;
+
+  typedef struct packed {
+    logic [CellExponentWidth-1:0] exponent;
+    logic [CellMantissaWidth-1:0] mantissa;
+  } acc_cell_t;
+
   // Tag of one transform, carried through the FFT paths
   typedef struct packed {
     logic [GroupCountWidth-1:0] group;

@@ -45,6 +45,7 @@ module hr_report_source
   localparam int unsigned StatsBeats = 8;
   localparam int unsigned ChirpCountWidth = ChirpWidth + 2;
   localparam int unsigned FragBeatWidth = FragWordWidth - 2;
+  localparam int unsigned StatMapClamp = 60;
 
   typedef enum logic [2:0] {
     SourceIdle    = 3'd0,
@@ -275,6 +276,7 @@ module hr_report_source
     header_words[8]  = ingest_saturation;
     header_words[9]  = post_saturation;
     header_words[10] = cfar_not_forwarded;
+    header_words[11] = stats_block[StatMapClamp*32+:32];
   end
 
   always_ff @(posedge clk) begin

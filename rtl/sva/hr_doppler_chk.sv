@@ -47,7 +47,9 @@ module hr_doppler_chk
     input logic           [      PathCount-1:0] acc_read_enable,
     input logic           [ ACC_ADDR_WIDTH-1:0] acc_read_address,
     input logic           [      PathCount-1:0] acc_write_enable,
-    input logic           [ ACC_ADDR_WIDTH-1:0] acc_write_address
+    input logic           [ ACC_ADDR_WIDTH-1:0] acc_write_address,
+    input logic                                 acc_sum_valid,
+    input logic           [      PathCount-1:0] acc_exponent_carry
 );
 
   localparam int unsigned BeatCountWidth = 16;
@@ -163,6 +165,13 @@ module hr_doppler_chk
   endproperty
   a_acc_collision :
   assert property (p_acc_collision);
+
+  // Keep every cell exponent within its four bits, which the channel count guarantees
+  property p_acc_exponent;
+    @(posedge clk) disable iff (!rst_n) acc_sum_valid |-> acc_exponent_carry == '0;
+  endproperty
+  a_acc_exponent :
+  assert property (p_acc_exponent);
 
   // Write only cells of the frame into the map
   property p_map_range;

@@ -282,7 +282,9 @@ bind hr_doppler hr_doppler_chk #(
     .acc_read_enable   (u_accumulate.read_enable),
     .acc_read_address  (u_accumulate.flags_s1.address),
     .acc_write_enable  (u_accumulate.write_enable),
-    .acc_write_address (u_accumulate.flags_s4_q.address)
+    .acc_write_address (u_accumulate.flags_s4_q.address),
+    .acc_sum_valid     (u_accumulate.valid_s3_q && pipe_enable),
+    .acc_exponent_carry(u_accumulate.exponent_carry)
 );
 
 // CFAR

@@ -72,7 +72,7 @@ module hr_frame_seq_check
     desc.range_shift             = words[3][13:10];
     desc.doppler_scale           = words[3][21:14];
     desc.doppler_shift           = words[3][25:22];
-    desc.acc_preshift            = words[3][30:26];
+    desc.map_shift               = words[3][30:26];
     desc.list_address            = {words[5][7:0], words[4][31:5]};
     desc.list_capacity           = words[5][20:8];
     desc.raw_address             = {words[7][7:0], words[6][31:12]};

@@ -297,6 +297,7 @@ module hr_top
   logic doppler_group_done_valid;
   logic [GroupWidth-1:0] doppler_group_done_group;
   logic [5:0] doppler_sat_event_count;
+  logic doppler_map_clamp_event;
   logic [7:0] angle_sat_event_count;
   logic doppler_done_q;
   logic cfar_angle_valid;
@@ -649,6 +650,7 @@ module hr_top
       .map_wr          (doppler_map_wr),
       .group_done_valid(doppler_group_done_valid),
       .group_done_group(doppler_group_done_group),
+      .map_clamp_event (doppler_map_clamp_event),
       .sat_event_count (doppler_sat_event_count)
   );
 
@@ -957,6 +959,7 @@ module hr_top
       .cube_saturation_ctx     (writer_saturation_ctx),
       .doppler_saturation      (doppler_sat_event_count),
       .angle_saturation        (angle_sat_event_count),
+      .map_clamp               (doppler_map_clamp_event),
       .post_start              (seq_post_start),
       .post_buffer             (seq_post_buffer),
       .records_dropped         (report_records_dropped),

@@ -53,6 +53,7 @@ module hr_top_events
     // Post stage
     input logic [ 5:0] doppler_saturation,
     input logic [ 7:0] angle_saturation,
+    input logic        map_clamp,
     input logic        post_start,
     input logic        post_buffer,
     input logic [31:0] records_dropped,
@@ -127,6 +128,7 @@ module hr_top_events
   localparam int unsigned StatFlaggedAdcLane = 51;
   localparam int unsigned StatJoined = 55;
   localparam int unsigned StatAngleSaturation = 59;
+  localparam int unsigned StatMapClamp = 60;
 
   // Interrupt status bits
   localparam int unsigned IrqFrameDone = 0;
@@ -156,6 +158,7 @@ module hr_top_events
   logic                                                          post_error;
   logic [          31:0]                                         doppler_saturation_q;
   logic [          31:0]                                         angle_saturation_q;
+  logic [          31:0]                                         map_clamp_q;
   logic [          31:0]                                         dropped_q;
   logic [          31:0]                                         not_forwarded_q;
   logic                                                          dropped_step;
@@ -482,6 +485,7 @@ module hr_top_events
     stats_words[StatRangeSaturation] = post_stats.range_saturation;
     stats_words[StatDopplerSaturation] = doppler_saturation_q;
     stats_words[StatAngleSaturation] = angle_saturation_q;
+    stats_words[StatMapClamp] = map_clamp_q;
     stats_words[StatFlagged] = post_stats.flagged;
     stats_words[StatFlaggedAdc] = post_stats.flagged_adc;
     stats_words[StatMemoryErrors] = post_stats.cube_memory_errors;
@@ -497,17 +501,20 @@ module hr_top_events
     end
   end
 
-  // Count post saturation events of the frame in post, Doppler and angle apart
+  // Count post saturation and map clamp events of the frame in post, each apart
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       doppler_saturation_q <= '0;
       angle_saturation_q   <= '0;
+      map_clamp_q          <= '0;
     end else if (post_start) begin
       doppler_saturation_q <= '0;
       angle_saturation_q   <= '0;
+      map_clamp_q          <= '0;
     end else begin
       doppler_saturation_q <= sat_add32(doppler_saturation_q, 32'(doppler_saturation));
       angle_saturation_q   <= sat_add32(angle_saturation_q, 32'(angle_saturation));
+      map_clamp_q          <= sat_add32(map_clamp_q, 32'(map_clamp));
     end
   end
 
@@ -531,9 +538,11 @@ module hr_top_events
   assign missing_fragments = buffer_missing_q[post_buffer];
   assign ingest_saturation = buffer_saturation_q[post_buffer];
   // Sum the post counts, which saturates exactly where a joint count would
-  assign post_saturation = sat_add32(doppler_saturation_q, angle_saturation_q);
+  assign post_saturation = sat_add32(
+      sat_add32(doppler_saturation_q, angle_saturation_q), map_clamp_q
+  );
   assign saturated = ingest_saturation != '0 || doppler_saturation_q != '0 ||
-      angle_saturation_q != '0;
+      angle_saturation_q != '0 || map_clamp_q != '0;
   assign overflow = records_dropped != '0 || detections_not_forwarded != '0;
 
   // The raw capture bit is added beside the cube writer in hr_top

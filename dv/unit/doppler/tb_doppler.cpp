@@ -39,7 +39,7 @@ struct FrameCase {
   uint32_t kept;
   uint32_t scale;
   uint32_t shift;
-  uint32_t preshift;
+  uint32_t map_shift;
   uint32_t bank;
   double missing;          // chance that a fragment is missing
   uint32_t readable_delay;  // cycles from start until the buffer tag is readable
@@ -91,6 +91,12 @@ class Bench {
     write_tables();
     for (const FrameCase &frame : cases) run_frame(frame);
     top_->final();
+    checker_.check(wide_cells_total_ > 0 && clamp_events_total_ > 0 && zero_clamps_total_ > 0,
+                   "the cases reached %llu cells above 2**28, %llu map clamp events and %llu cells "
+                   "clamped at 0, each must be above zero",
+                   static_cast<unsigned long long>(wide_cells_total_),
+                   static_cast<unsigned long long>(clamp_events_total_),
+                   static_cast<unsigned long long>(zero_clamps_total_));
     checker_.progress("%llu read beats with an error response, %llu aborts with reads and %llu with writes "
                       "outstanding",
                       static_cast<unsigned long long>(read_errors_),
@@ -243,7 +249,7 @@ class Bench {
     desc_.kept_bins = frame.kept;
     desc_.doppler_scale = frame.scale;
     desc_.doppler_shift = frame.shift;
-    desc_.acc_preshift = frame.preshift;
+    desc_.map_shift = frame.map_shift;
     desc_.bank_doppler_window = frame.bank != 0;
     channels_ = desc_.channels();
     doppler_ = desc_.doppler();
@@ -251,9 +257,9 @@ class Bench {
     chirps_ = desc_.chirps();
     slot_bytes_ = uint64_t(channels_) * doppler_ * 64;
     checker_.progress("%s: T %u, D %u, K %u, V %u, %u groups, missing %.2f, scale %02x, shift %u, "
-                      "preshift %u, bank %u",
+                      "map shift %u, bank %u",
                       frame.name, frame.tx, doppler_, frame.kept, channels_, groups_, frame.missing,
-                      frame.scale, frame.shift, frame.preshift, frame.bank);
+                      frame.scale, frame.shift, frame.map_shift, frame.bank);
 
     if (frame.flat_window) {
       checker_.progress("%s: flat window in bank %u", frame.name, frame.bank);
@@ -270,7 +276,7 @@ class Bench {
     top_->kept_bins = frame.kept;
     top_->doppler_scale = frame.scale;
     top_->doppler_shift = frame.shift;
-    top_->acc_preshift = frame.preshift;
+    top_->map_shift = frame.map_shift;
     top_->bank_doppler_window = frame.bank;
     top_->desc_fill = uint32_t(random_.bits(32));
     top_->cube_base = cube_.base >> 12;
@@ -407,6 +413,7 @@ class Bench {
     groups_done_ = 0;
     table_reads_ = 0;
     sat_events_ = 0;
+    clamp_events_ = 0;
     first_read_cycle_ = 0;
     read_commands_ = 0;
     write_commands_ = 0;
@@ -460,6 +467,7 @@ class Bench {
       checker_.check(!top_->map_wr_valid && !top_->group_done_valid && !top_->tag_close_valid &&
                          !top_->frame_done,
                      "map, group, tag or frame event during the abort");
+      checker_.check(!top_->map_clamp_event, "map clamp event during the abort");
     }
 
     // Observe every transfer of this cycle
@@ -478,6 +486,10 @@ class Bench {
     if (top_->wr_beat_valid && top_->wr_beat_ready) take_write_beat();
     if (top_->tag_close_valid) take_tag_close();
     if (top_->map_wr_valid) take_map_write();
+    if (top_->map_clamp_event) {
+      checker_.check(top_->map_wr_valid, "map clamp event without a map write");
+      clamp_events_++;
+    }
     if (top_->group_done_valid) take_group_done();
     sat_events_ += top_->sat_event_count;
     if (top_->frag_read_enable) {
@@ -762,6 +774,10 @@ class Bench {
                    "saturation events %llu, model %llu",
                    static_cast<unsigned long long>(sat_events_),
                    static_cast<unsigned long long>(counts_.doppler_saturation));
+    checker_.check(clamp_events_ == counts_.map_clamp, "map clamp events %llu, model %llu",
+                   static_cast<unsigned long long>(clamp_events_),
+                   static_cast<unsigned long long>(counts_.map_clamp));
+    count_ranges();
 
     checker_.progress("%s: done in %llu cycles, %llu values, %zu map cells, %llu saturation events, "
                       "%llu read and %llu write bursts, %llu table reads during the frame",
@@ -773,6 +789,31 @@ class Bench {
                       static_cast<unsigned long long>(table_reads_));
     if (frame_.measure) report_rate(frame_cycles);
     if (frame_.flat_window) write_tables();
+  }
+
+  // Count the cells of the model's map above 2**28 and those clamped at 0
+  // Below 2**28 the exponent and leading-one position sum to at most 27, which bounds the value
+  // before the shift at 27 * 2048 + 2047 + 17. A cell clamped at 0 is counted as neither.
+  void count_ranges() {
+    constexpr int64_t kWideLevel = 27 * 2048 + 2047 + 17;
+    uint64_t wide = 0;
+    uint64_t zero = 0;
+    uint16_t lowest = 65535;
+    uint16_t highest = 0;
+    for (uint16_t value : expected_.map) {
+      lowest = std::min(lowest, value);
+      highest = std::max(highest, value);
+      if (value > 0 && int64_t(value) + 2048 * int64_t(frame_.map_shift) > kWideLevel) wide++;
+      if (value == 0 && frame_.map_shift > 0) zero++;
+    }
+    checker_.progress("%s: map %u to %u, %llu cells above 2**28, %llu map clamp events, %llu cells "
+                      "clamped at 0",
+                      frame_.name, lowest, highest, static_cast<unsigned long long>(wide),
+                      static_cast<unsigned long long>(clamp_events_),
+                      static_cast<unsigned long long>(zero));
+    wide_cells_total_ += wide;
+    clamp_events_total_ += clamp_events_;
+    zero_clamps_total_ += zero;
   }
 
   void report_rate(uint64_t frame_cycles) {
@@ -841,6 +882,10 @@ class Bench {
   std::vector<uint64_t> group_done_cycle_;
   uint32_t groups_done_ = 0;
   uint64_t sat_events_ = 0;
+  uint64_t clamp_events_ = 0;
+  uint64_t wide_cells_total_ = 0;
+  uint64_t clamp_events_total_ = 0;
+  uint64_t zero_clamps_total_ = 0;
   uint64_t read_commands_ = 0;
   uint64_t write_commands_ = 0;
   uint64_t read_errors_ = 0;
@@ -852,7 +897,7 @@ class Bench {
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
-  // name, T, log2 D, K, scale, shift, preshift, bank, missing, readable delay,
+  // name, T, log2 D, K, scale, shift, map shift, bank, missing, readable delay,
   // read grant, write grant, latency, write slots, measure, reset after, phasor, flat window,
   // abort after, read error chance
 #if DOPPLER_LEN_MAX >= 256 && TX_MAX >= 12
@@ -873,6 +918,8 @@ int main(int argc, char **argv) {
       {"d256_v64_rate", 4, 8, 48, 0x33, 5, 3, 1, 0.05, 10, 0.5, 0.5, 144, 18, true, 0, false, false},
       {"d16_v192_sat", 12, 4, 16, 0x00, 0, 0, 0, 0.10, 20, 0.6, 0.6, 60, 18, false, 0, false, false},
       {"d256_phasor_sat", 1, 8, 16, 0x00, 8, 2, 1, 0.00, 20, 0.6, 0.6, 60, 18, false, 0, true, true},
+      {"d64_v48_map_floor", 3, 6, 32, 0x2A, 4, 26, 1, 0.10, 20, 0.6, 0.6, 60, 18, false, 0, false, false},
+      {"d16_v192_wide", 12, 4, 16, 0x00, 0, 8, 1, 0.10, 20, 0.6, 0.6, 60, 18, false, 0, false, false},
   };
 #else
   std::vector<FrameCase> cases = {
@@ -884,6 +931,8 @@ int main(int argc, char **argv) {
       {"small_d32_v48", 3, 5, 48, 0x0A, 4, 4, 0, 0.10, 30, 0.6, 0.6, 60, 18, false, 0, false, false},
       {"small_d64_v16", 1, 6, 32, 0x3F, 1, 10, 1, 0.10, 30, 0.7, 0.7, 30, 18, false, 0, false, false},
       {"small_d16_v64_sat", 4, 4, 16, 0x00, 0, 0, 0, 0.10, 20, 0.6, 0.6, 40, 18, false, 0, false, false},
+      {"small_d32_v48_map_floor", 3, 5, 32, 0x0A, 4, 26, 0, 0.10, 20, 0.6, 0.6, 40, 18, false, 0, false, false},
+      {"small_d16_v64_wide", 4, 4, 16, 0x00, 0, 8, 1, 0.10, 20, 0.6, 0.6, 40, 18, false, 0, false, false},
   };
 #endif
   // Case names on the command line run those cases in that order

@@ -16,7 +16,7 @@ module tb_doppler
     input  logic [    KeptWidth-1:0] kept_bins,
     input  logic [              7:0] doppler_scale,
     input  logic [              3:0] doppler_shift,
-    input  logic [              4:0] acc_preshift,
+    input  logic [              4:0] map_shift,
     input  logic                     bank_doppler_window,
     input  logic [             31:0] desc_fill,
     input  logic [AxiAddrWidth-1:12] cube_base,
@@ -60,6 +60,7 @@ module tb_doppler
     output logic                     map_wr_valid,
     output logic [ MapAddrWidth-1:0] map_wr_address,
     output logic [    Log2Width-1:0] map_wr_value,
+    output logic                     map_clamp_event,
     output logic                     group_done_valid,
     output logic [   GroupWidth-1:0] group_done_group,
     output logic [              5:0] sat_event_count
@@ -81,7 +82,7 @@ module tb_doppler
     desc.kept_bins           = kept_bins;
     desc.doppler_scale       = doppler_scale;
     desc.doppler_shift       = doppler_shift;
-    desc.acc_preshift        = acc_preshift;
+    desc.map_shift           = map_shift;
     desc.bank_doppler_window = bank_doppler_window;
   end
 
@@ -134,6 +135,7 @@ module tb_doppler
       .tag_close_tag   (tag_close_tag),
       .map_wr_valid    (map_wr_valid),
       .map_wr          (map_wr),
+      .map_clamp_event (map_clamp_event),
       .group_done_valid(group_done_valid),
       .group_done_group(group_done_group),
       .sat_event_count (sat_event_count)

@@ -92,7 +92,7 @@ module hr_frame_seq_tb
     output logic [4-1:0] sel_range_shift,
     output logic [8-1:0] sel_doppler_scale,
     output logic [4-1:0] sel_doppler_shift,
-    output logic [5-1:0] sel_acc_preshift,
+    output logic [5-1:0] sel_map_shift,
     output logic [AxiAddrWidth-5-1:0] sel_list_address,
     output logic [ListCountWidth-1:0] sel_list_capacity,
     output logic [AxiAddrWidth-12-1:0] sel_raw_address,
@@ -310,7 +310,7 @@ module hr_frame_seq_tb
   assign sel_range_shift = selected.range_shift;
   assign sel_doppler_scale = selected.doppler_scale;
   assign sel_doppler_shift = selected.doppler_shift;
-  assign sel_acc_preshift = selected.acc_preshift;
+  assign sel_map_shift = selected.map_shift;
   assign sel_list_address = selected.list_address;
   assign sel_list_capacity = selected.list_capacity;
   assign sel_raw_address = selected.raw_address;

@@ -610,7 +610,7 @@ class Bench {
         top_.sel_bank_antenna == (d.bank_antenna ? 1u : 0u) && top_.sel_tx_sequence == sequence &&
         top_.sel_range_scale == d.range_scale && top_.sel_range_shift == d.range_shift &&
         top_.sel_doppler_scale == d.doppler_scale && top_.sel_doppler_shift == d.doppler_shift &&
-        top_.sel_acc_preshift == d.acc_preshift && top_.sel_list_address == (d.list_address >> 5) &&
+        top_.sel_map_shift == d.acc_preshift && top_.sel_list_address == (d.list_address >> 5) &&
         top_.sel_list_capacity == d.list_capacity && top_.sel_raw_address == (d.raw_address >> 12) &&
         top_.sel_raw_first == d.raw_first && top_.sel_raw_count == d.raw_count &&
         top_.sel_chirp_timeout == d.chirp_timeout && top_.sel_frame_timeout == d.frame_timeout &&

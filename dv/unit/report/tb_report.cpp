@@ -20,6 +20,8 @@ constexpr uint32_t kMagic = 0x48524448;
 constexpr uint8_t kFill = 0xA5;
 constexpr uint32_t kTagReport = 4;
 constexpr int kFragWords = 128;
+// Header word 11 repeats this statistics word, the map clamp count
+constexpr int kStatMapClamp = 60;
 constexpr uint64_t kNever = ~uint64_t{0};
 // Cycles from the abort, or from the last write beat it still owed, until busy falls
 constexpr uint64_t kAbortIdleCycles = 2;
@@ -360,7 +362,8 @@ class Bench {
                                  ingest_sat,
                                  post_sat,
                                  test.cfar_extra,
-                                 0, 0, 0, 0, 0};
+                                 stats_in[kStatMapClamp],
+                                 0, 0, 0, 0};
     for (int w = 0; w < 16; ++w) put_word(test.list_address + 4 * w, header[w]);
     for (uint32_t i = 0; i < written; ++i) {
       uint8_t bytes[16];
