@@ -241,7 +241,7 @@ class Bench {
     desc.range_shift = static_cast<uint32_t>(random_.below(9));
     desc.doppler_scale = static_cast<uint32_t>(random_.bits(8));
     desc.doppler_shift = static_cast<uint32_t>(random_.below(9));
-    desc.acc_preshift = static_cast<uint32_t>(random_.bits(5));
+    desc.map_shift = static_cast<uint32_t>(random_.bits(5));
     desc.list_address = random_.bits(40) & ~uint64_t{0x1F};
     desc.list_capacity = 1 + static_cast<uint32_t>(random_.below(limits_.list_records_max));
     desc.raw_address = random_.bits(40) & ~uint64_t{0xFFF};
@@ -610,7 +610,7 @@ class Bench {
         top_.sel_bank_antenna == (d.bank_antenna ? 1u : 0u) && top_.sel_tx_sequence == sequence &&
         top_.sel_range_scale == d.range_scale && top_.sel_range_shift == d.range_shift &&
         top_.sel_doppler_scale == d.doppler_scale && top_.sel_doppler_shift == d.doppler_shift &&
-        top_.sel_map_shift == d.acc_preshift && top_.sel_list_address == (d.list_address >> 5) &&
+        top_.sel_map_shift == d.map_shift && top_.sel_list_address == (d.list_address >> 5) &&
         top_.sel_list_capacity == d.list_capacity && top_.sel_raw_address == (d.raw_address >> 12) &&
         top_.sel_raw_first == d.raw_first && top_.sel_raw_count == d.raw_count &&
         top_.sel_chirp_timeout == d.chirp_timeout && top_.sel_frame_timeout == d.frame_timeout &&
@@ -772,7 +772,7 @@ hr::Descriptor base_descriptor() {
   d.tx_sequence = {3, 7, 15, 15, 15, 15, 15, 15, 15, 15, 15, 15};
   d.range_shift = 8;
   d.doppler_shift = 8;
-  d.acc_preshift = 31;
+  d.map_shift = 31;
   d.list_capacity = 100;
   d.raw_first = 60;
   d.raw_count = 4;
