@@ -86,12 +86,14 @@ class Bench {
  public:
   Bench() : top_(new Vtb), checker_("doppler", kCycleLimit), random_(20261) {}
 
-  int run(const std::vector<FrameCase> &cases) {
+  int run(const std::vector<FrameCase> &cases, bool whole_list) {
     reset(8);
     write_tables();
     for (const FrameCase &frame : cases) run_frame(frame);
     top_->final();
-    checker_.check(wide_cells_total_ > 0 && clamp_events_total_ > 0 && zero_clamps_total_ > 0,
+    // Require both ends of the map range from the whole case list, not from a chosen case
+    checker_.check(!whole_list ||
+                       (wide_cells_total_ > 0 && clamp_events_total_ > 0 && zero_clamps_total_ > 0),
                    "the cases reached %llu cells above 2**28, %llu map clamp events and %llu cells "
                    "clamped at 0, each must be above zero",
                    static_cast<unsigned long long>(wide_cells_total_),
@@ -943,7 +945,8 @@ int main(int argc, char **argv) {
       if (std::string(frame.name) == argv[arg]) chosen.push_back(frame);
     }
   }
-  if (!chosen.empty()) cases = chosen;
+  const bool whole_list = chosen.empty();
+  if (!whole_list) cases = chosen;
   Bench bench;
-  return bench.run(cases);
+  return bench.run(cases, whole_list);
 }
