@@ -24,6 +24,8 @@ UNIT_TOPS := \
 	hr_crc32_128 \
 	hr_log2 \
 	hr_div_pipe \
+	hr_mul_tree \
+	hr_cmul3 \
 	hr_fft_sdf \
 	hr_ingress \
 	hr_aligner \

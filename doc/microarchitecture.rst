@@ -333,10 +333,10 @@ read multiplexer. Shorter lines are flop FIFOs.
      - 16, 8, 4, 2, 1
      - Flops, 31 words in all
 
-The complex multiplier (``hr_cmul3``) registers its operands, forms the four
-partial products in the second stage and sums them in the third. Each
-product is an ``hr_mul_tree``, a Baugh-Wooley array of partial products
-reduced by levels of 3:2 compressors to two rows and a single adder.
+The complex multiplier (``hr_cmul3``) registers its operands, reduces the
+partial products of each output to a carry-save pair in the second stage and
+adds the pair in the third. Its structure is described in the common library
+document, section Complex multiplier.
 
 Every saturation event of a core is charged to the context of the transform
 that raised it. The core keeps the context of each transform in flight next
