@@ -15,8 +15,8 @@ module hr_fft_delay #(
     output logic [WIDTH-1:0] head_data
 );
 
-  // Lines of 32 words and more sit in RAM behind a short prefetch queue
-  localparam int unsigned RamMinDepth = 32;
+  // Lines of 8 words and more sit in RAM behind a short prefetch queue
+  localparam int unsigned RamMinDepth = 8;
 
   if (DEPTH < RamMinDepth) begin : g_flops
     // The head register counts toward the capacity, so the store holds DEPTH
@@ -101,12 +101,12 @@ module hr_fft_delay #(
     assign head_data  = head_data_q;
 
   end else begin : g_ram
-    // A word reaches the head four cycles after its push at the earliest, far
-    // below the shortest line placed here. Four prefetch entries cover the
-    // read in flight and keep one pop per cycle.
+    // A word reaches the head four cycles after its push at the earliest,
+    // half the shortest line placed here. The read is issued against the fill
+    // after this cycle's pop, so two prefetch entries keep one pop per cycle.
     localparam int unsigned PointerWidth = $clog2(DEPTH);
     localparam int unsigned CountWidth = $clog2(DEPTH + 1);
-    localparam int unsigned PrefetchDepth = 4;
+    localparam int unsigned PrefetchDepth = 2;
     localparam int unsigned PrefetchPointerWidth = $clog2(PrefetchDepth);
 
     logic                            push_q;
@@ -117,12 +117,13 @@ module hr_fft_delay #(
     logic                            read_issue;
     logic                            read_pending_q;
     logic [               WIDTH-1:0] ram_read_data;
-    logic [               WIDTH-1:0] prefetch_q       [PrefetchDepth];
+    logic [               WIDTH-1:0] prefetch_q         [PrefetchDepth];
     logic [PrefetchPointerWidth-1:0] prefetch_write_q;
     logic [PrefetchPointerWidth-1:0] prefetch_read_q;
     logic [  PrefetchPointerWidth:0] prefetch_count_q;
     logic                            prefetch_push;
     logic                            prefetch_pop;
+    logic [  PrefetchPointerWidth:0] prefetch_after_pop;
 
     // Register the push ahead of the RAM to keep the butterfly off the write port
     always_ff @(posedge clk or negedge rst_n) begin
@@ -142,11 +143,12 @@ module hr_fft_delay #(
     end
 
     // Read when the prefetch queue has room for the word
-    assign read_issue = enable && (stored_q != '0) &&
-        ((prefetch_count_q + (PrefetchPointerWidth + 1)'(read_pending_q)) <
-         (PrefetchPointerWidth + 1)'(PrefetchDepth));
     assign prefetch_push = enable && read_pending_q;
     assign prefetch_pop = enable && pop;
+    assign prefetch_after_pop = prefetch_count_q - (PrefetchPointerWidth + 1)'(prefetch_pop) +
+        (PrefetchPointerWidth + 1)'(read_pending_q);
+    assign read_issue = enable && (stored_q != '0) &&
+        (prefetch_after_pop < (PrefetchPointerWidth + 1)'(PrefetchDepth));
 
     // Move RAM pointers and counts
     always_ff @(posedge clk or negedge rst_n) begin
@@ -179,8 +181,8 @@ module hr_fft_delay #(
     // Store the line
     // A word is read only once it counts as stored, one cycle after its write,
     // so a read never addresses the word being written. Every line here goes
-    // into macros, even below the usual flop limit, because a 32 x 48 line in
-    // one register file is far smaller than in flops with its read multiplexer.
+    // into macros, even below the usual flop limit, because an 8 x 48 line in
+    // one register file is smaller than in flops with its read multiplexer.
     hr_ram_1r1w #(
         .WIDTH        (WIDTH),
         .DEPTH        (DEPTH),

@@ -72,7 +72,6 @@ module hr_fft_sdf #(
 
   // Tag queue
   logic            [      TAG_WIDTH-1:0]                       tag_store_q           [  TagDepth];
-  logic            [    ContextBits-1:0]                       context_store_q       [  TagDepth];
   logic            [TagPointerWidth-1:0]                       tag_write_pointer_q;
   logic            [TagPointerWidth-1:0]                       tag_read_pointer_q;
   logic            [  TagPointerWidth:0]                       tag_count_q;
@@ -241,8 +240,22 @@ module hr_fft_sdf #(
   always_ff @(posedge clk) begin
     if (enable && tag_push) begin
       tag_store_q[tag_write_pointer_q] <= in_tag;
-      context_store_q[tag_write_pointer_q] <= in_context;
     end
+  end
+
+  // Keep the context of each transform when there are several
+  if (CONTEXTS > 1) begin : g_context_queue
+    logic [ContextBits-1:0] context_store_q[TagDepth];
+
+    always_ff @(posedge clk) begin
+      if (enable && tag_push) begin
+        context_store_q[tag_write_pointer_q] <= in_context;
+      end
+    end
+  end else begin : g_context_unused
+    // A single context needs no queue
+    logic unused_context;
+    assign unused_context = ^in_context;
   end
 
   // Build the stage chain
@@ -257,11 +270,10 @@ module hr_fft_sdf #(
     localparam bit PairFirst = !LoneStage && (((stage - LoneFirst) % 2) == 1);
     localparam bit HasTwiddle = !PairFirst && (stage < LOG2_MAX);
 
-    logic                                  stage_in_valid;
-    hr_pkg::cplx24_t                       stage_in_data;
-    logic                                  stage_out_valid;
-    hr_pkg::cplx24_t                       stage_out_data;
-    logic            [TagPointerWidth-1:0] stage_transform;
+    logic            stage_in_valid;
+    hr_pkg::cplx24_t stage_in_data;
+    logic            stage_out_valid;
+    hr_pkg::cplx24_t stage_out_data;
 
     // Inject samples at the first stage in use
     assign stage_in_valid = (stage_first_q[stage-1] && input_valid_q) || link_valid[stage-1];
@@ -284,55 +296,51 @@ module hr_fft_sdf #(
         .out_sat_count(stage_sat_count[stage-1])
     );
 
-    hr_fft_transform_count #(
-        .LOG2_MAX     (LOG2_MAX),
-        .POINTER_WIDTH(TagPointerWidth)
-    ) u_stage_count (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .clear        (clear),
-        .enable       (enable),
-        .position_step(position_step_q),
-        .position_last(position_last_q),
-        .out_valid    (stage_out_valid),
-        .transform    (stage_transform)
-    );
-
-    assign stage_context[stage-1] = context_store_q[stage_transform];
-
-    if (HasTwiddle) begin : g_twiddle
-      logic [TagPointerWidth-1:0] twiddle_transform;
-
-      hr_fft_twiddle #(
-          .QUARTER_LOG2(LOG2_MAX - stage)
-      ) u_twiddle (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (clear),
-          .enable   (enable),
-          .cfg_lone (LoneStage || stage_first_q[stage-1]),
-          .in_valid (stage_out_valid),
-          .in_data  (stage_out_data),
-          .out_valid(link_valid[stage]),
-          .out_data (link_data[stage]),
-          .out_sat  (twiddle_sat[stage-1])
-      );
+    // Follow the transform at the stage output when events go to several contexts
+    if (CONTEXTS > 1) begin : g_stage_context
+      logic [TagPointerWidth-1:0] stage_transform;
 
       hr_fft_transform_count #(
           .LOG2_MAX     (LOG2_MAX),
           .POINTER_WIDTH(TagPointerWidth)
-      ) u_twiddle_count (
+      ) u_stage_count (
           .clk          (clk),
           .rst_n        (rst_n),
           .clear        (clear),
           .enable       (enable),
           .position_step(position_step_q),
           .position_last(position_last_q),
-          .out_valid    (link_valid[stage]),
-          .transform    (twiddle_transform)
+          .out_valid    (stage_out_valid),
+          .transform    (stage_transform)
       );
 
-      assign twiddle_context[stage-1] = context_store_q[twiddle_transform];
+      assign stage_context[stage-1] = g_context_queue.context_store_q[stage_transform];
+    end else begin : g_one_context
+      assign stage_context[stage-1] = '0;
+    end
+
+    if (HasTwiddle) begin : g_twiddle
+      logic [ContextBits-1:0] twiddle_out_context;
+
+      hr_fft_twiddle #(
+          .QUARTER_LOG2 (LOG2_MAX - stage),
+          .CONTEXT_WIDTH(ContextBits)
+      ) u_twiddle (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .clear      (clear),
+          .enable     (enable),
+          .cfg_lone   (LoneStage || stage_first_q[stage-1]),
+          .in_valid   (stage_out_valid),
+          .in_data    (stage_out_data),
+          .in_context (stage_context[stage-1]),
+          .out_valid  (link_valid[stage]),
+          .out_data   (link_data[stage]),
+          .out_context(twiddle_out_context),
+          .out_sat    (twiddle_sat[stage-1])
+      );
+
+      assign twiddle_context[stage-1] = (CONTEXTS > 1) ? twiddle_out_context : '0;
     end else begin : g_direct
       assign link_valid[stage]        = stage_out_valid;
       assign link_data[stage]         = stage_out_data;

@@ -1,18 +1,21 @@
 // FFT twiddle multiplier stage
 
 module hr_fft_twiddle #(
-    parameter int unsigned QUARTER_LOG2 = 1
+    parameter int unsigned QUARTER_LOG2  = 1,
+    parameter int unsigned CONTEXT_WIDTH = 1
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            clear,
-    input  logic            enable,
-    input  logic            cfg_lone,
-    input  logic            in_valid,
-    input  hr_pkg::cplx24_t in_data,
-    output logic            out_valid,
-    output hr_pkg::cplx24_t out_data,
-    output logic            out_sat
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                clear,
+    input  logic                                enable,
+    input  logic                                cfg_lone,
+    input  logic                                in_valid,
+    input  hr_pkg::cplx24_t                     in_data,
+    input  logic            [CONTEXT_WIDTH-1:0] in_context,
+    output logic                                out_valid,
+    output hr_pkg::cplx24_t                     out_data,
+    output logic            [CONTEXT_WIDTH-1:0] out_context,
+    output logic                                out_sat
 );
 
   localparam int unsigned Width = hr_pkg::FftDataWidth;
@@ -38,6 +41,7 @@ module hr_fft_twiddle #(
   logic                                  fold_swap;
   logic             [               7:0] fold_address;
   logic             [               4:0] valid_q;
+  logic             [ CONTEXT_WIDTH-1:0] context_q       [6];
   hr_pkg::cplx24_t                       data_s1;
   hr_pkg::cplx24_t                       data_s2;
   logic             [               1:0] quadrant_s1;
@@ -70,11 +74,9 @@ module hr_fft_twiddle #(
     remainder = value[FracBits-1:0];
     round_up  = remainder[FracBits-1] && ((remainder[FracBits-2:0] != '0) || quotient[0]);
     rounded   = quotient + QuotientWidth'(round_up);
-    if (rounded > QuotientWidth'(DataMax)) begin
-      return {1'b1, DataMax};
-    end
-    if (rounded < QuotientWidth'(DataMin)) begin
-      return {1'b1, DataMin};
+    // Clamp when the bits above the data width are not all copies of its sign
+    if (rounded[QuotientWidth-1:Width-1] != '0 && rounded[QuotientWidth-1:Width-1] != '1) begin
+      return {1'b1, rounded[QuotientWidth-1] ? DataMin : DataMax};
     end
     return {1'b0, rounded[Width-1:0]};
   endfunction
@@ -128,6 +130,18 @@ module hr_fft_twiddle #(
       out_sat_q <= valid_q[4] && (rounded_re_sat || rounded_im_sat);
     end
   end
+
+  // Carry the context alongside the samples
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      context_q[0] <= in_context;
+      for (int index = 1; index < 6; index++) begin
+        context_q[index] <= context_q[index-1];
+      end
+    end
+  end
+
+  assign out_context = context_q[5];
 
   // Register data and fold controls ahead of the table
   always_ff @(posedge clk) begin
