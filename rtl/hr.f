@@ -15,6 +15,7 @@ rtl/common/hr_div_pipe.sv
 rtl/common/hr_mul_tree.sv
 rtl/common/hr_cmul3.sv
 rtl/common/hr_twiddle_rom.sv
+rtl/common/hr_twiddle_terms_rom.sv
 rtl/common/hr_fft_twiddle.sv
 rtl/common/hr_fft_delay.sv
 rtl/common/hr_fft_transform_count.sv
