@@ -4,30 +4,31 @@ module hr_fft_sdf #(
     parameter int unsigned LOG2_MAX = 10,
     parameter int unsigned TAG_WIDTH = 8,
     parameter int unsigned CONTEXTS = 1,
+    parameter int unsigned LANES = 1,
     localparam int unsigned ContextBits = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   clear,
-    input  logic                                   enable,
-    input  logic            [            3:0]      cfg_log2_len,
-    input  logic            [   LOG2_MAX-1:0]      cfg_scale,
-    input  logic                                   in_valid,
-    output logic                                   in_ready,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 clear,
+    input  logic                                                 enable,
+    input  logic            [            3:0]                    cfg_log2_len,
+    input  logic            [   LOG2_MAX-1:0]                    cfg_scale,
+    input  logic                                                 in_valid,
+    output logic                                                 in_ready,
     // The core finds transform starts by counting, and the bound checker holds in_first to them
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                   in_first,
+    input  logic                                                 in_first,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  hr_pkg::cplx24_t                        in_data,
-    input  logic            [  TAG_WIDTH-1:0]      in_tag,
-    input  logic            [ContextBits-1:0]      in_context,
-    output logic                                   out_valid,
-    output logic                                   out_first,
-    output logic                                   out_last,
-    output logic            [   LOG2_MAX-1:0]      out_bin,
-    output hr_pkg::cplx24_t                        out_data,
-    output logic            [  TAG_WIDTH-1:0]      out_tag,
-    output logic            [   CONTEXTS-1:0][3:0] sat_event_count
+    input  hr_pkg::cplx24_t [      LANES-1:0]                    in_data,
+    input  logic            [  TAG_WIDTH-1:0]                    in_tag,
+    input  logic            [ContextBits-1:0]                    in_context,
+    output logic                                                 out_valid,
+    output logic                                                 out_first,
+    output logic                                                 out_last,
+    output logic            [   LOG2_MAX-1:0]                    out_bin,
+    output hr_pkg::cplx24_t [      LANES-1:0]                    out_data,
+    output logic            [  TAG_WIDTH-1:0]                    out_tag,
+    output logic            [      LANES-1:0][CONTEXTS-1:0][3:0] sat_event_count
 );
 
   localparam int unsigned Log2Min = 4;
@@ -40,67 +41,64 @@ module hr_fft_sdf #(
   localparam logic [3:0] SatCountMax = 4'd15;
 
   // Active configuration
-  logic                                                        ready_q;
-  logic            [                3:0]                       length_log2_q;
-  logic            [       LOG2_MAX-1:0]                       stage_scale_q;
-  logic            [       LOG2_MAX-1:0]                       scale_q;
-  logic            [       LOG2_MAX-1:0]                       scale_mask_q;
-  logic            [       LOG2_MAX-1:0]                       stage_active_q;
-  logic            [       LOG2_MAX-1:0]                       stage_first_q;
-  logic            [       LOG2_MAX-1:0]                       position_step_q;
-  logic            [       LOG2_MAX-1:0]                       position_last_q;
+  logic ready_q;
+  logic [3:0] length_log2_q;
+  logic [LOG2_MAX-1:0] stage_scale_q;
+  logic [LOG2_MAX-1:0] scale_q;
+  logic [LOG2_MAX-1:0] scale_mask_q;
+  logic [LOG2_MAX-1:0] stage_active_q;
+  logic [LOG2_MAX-1:0] stage_first_q;
+  logic [LOG2_MAX-1:0] position_step_q;
+  logic [LOG2_MAX-1:0] position_last_q;
 
   // Requested configuration
-  logic            [                3:0]                       length_log2_request;
-  logic            [                3:0]                       unused_stages_request;
-  logic            [       LOG2_MAX-1:0]                       stage_scale_request;
-  logic            [       LOG2_MAX-1:0]                       scale_mask_request;
-  logic            [       LOG2_MAX-1:0]                       stage_active_request;
-  logic            [       LOG2_MAX-1:0]                       stage_first_request;
-  logic            [       LOG2_MAX-1:0]                       position_step_request;
-  logic                                                        config_differs;
+  logic [3:0] length_log2_request;
+  logic [3:0] unused_stages_request;
+  logic [LOG2_MAX-1:0] stage_scale_request;
+  logic [LOG2_MAX-1:0] scale_mask_request;
+  logic [LOG2_MAX-1:0] stage_active_request;
+  logic [LOG2_MAX-1:0] stage_first_request;
+  logic [LOG2_MAX-1:0] position_step_request;
+  logic config_differs;
 
   // Input side
-  logic            [       LOG2_MAX-1:0]                       in_position_q;
-  logic                                                        in_at_first;
-  logic                                                        input_accept;
-  logic                                                        config_load;
-  logic                                                        input_valid_q;
-  hr_pkg::cplx24_t                                             input_data_q;
-  logic            [  InFlightWidth-1:0]                       in_flight_q;
-  logic                                                        pipeline_busy;
+  logic [LOG2_MAX-1:0] in_position_q;
+  logic in_at_first;
+  logic input_accept;
+  logic config_load;
+  logic input_valid_q;
+  hr_pkg::cplx24_t [LANES-1:0] input_data_q;
+  logic [InFlightWidth-1:0] in_flight_q;
+  logic pipeline_busy;
 
   // Tag queue
-  logic            [      TAG_WIDTH-1:0]                       tag_store_q           [  TagDepth];
-  logic            [TagPointerWidth-1:0]                       tag_write_pointer_q;
-  logic            [TagPointerWidth-1:0]                       tag_read_pointer_q;
-  logic            [  TagPointerWidth:0]                       tag_count_q;
-  logic                                                        tag_full;
-  logic                                                        tag_push;
-  logic                                                        tag_pop;
+  logic [TAG_WIDTH-1:0] tag_store_q[TagDepth];
+  logic [TagPointerWidth-1:0] tag_write_pointer_q;
+  logic [TagPointerWidth-1:0] tag_read_pointer_q;
+  logic [TagPointerWidth:0] tag_count_q;
+  logic tag_full;
+  logic tag_push;
+  logic tag_pop;
 
   // Stage chain, entry p feeds stage p + 1
-  logic            [         LOG2_MAX:0]                       link_valid;
-  hr_pkg::cplx24_t                                             link_data             [LOG2_MAX+1];
-  logic            [       LOG2_MAX-1:0]                       twiddle_sat;
-  logic            [                1:0]                       stage_sat_count       [  LOG2_MAX];
-  logic            [    ContextBits-1:0]                       stage_context         [  LOG2_MAX];
-  logic            [    ContextBits-1:0]                       twiddle_context       [  LOG2_MAX];
+  logic [LOG2_MAX:0] link_valid;
+  hr_pkg::cplx24_t [LANES-1:0] link_data[LOG2_MAX+1];
+  logic [LANES-1:0] twiddle_sat[LOG2_MAX];
+  logic [LANES-1:0][1:0] stage_sat_count[LOG2_MAX];
+  logic [ContextBits-1:0] stage_context[LOG2_MAX];
+  logic [ContextBits-1:0] twiddle_context[LOG2_MAX];
 
   // Output side
-  logic                                                        final_valid;
-  logic            [       LOG2_MAX-1:0]                       out_position_q;
-  logic                                                        out_valid_q;
-  logic                                                        out_first_q;
-  logic                                                        out_last_q;
-  logic            [       LOG2_MAX-1:0]                       out_bin_q;
-  hr_pkg::cplx24_t                                             out_data_q;
-  logic            [      TAG_WIDTH-1:0]                       out_tag_q;
-  logic            [       CONTEXTS-1:0][     SatSumWidth-1:0] sat_sum;
-  logic            [       CONTEXTS-1:0][     SatSumWidth-1:0] sat_sum_q;
-  logic            [       CONTEXTS-1:0][SatResidualWidth-1:0] sat_pending;
-  logic            [       CONTEXTS-1:0][SatResidualWidth-1:0] sat_residual_q;
-  logic            [       CONTEXTS-1:0][                 3:0] sat_event_count_q;
+  logic final_valid;
+  logic [LOG2_MAX-1:0] out_position_q;
+  logic out_valid_q;
+  logic out_first_q;
+  logic out_last_q;
+  logic [LOG2_MAX-1:0] out_bin_q;
+  hr_pkg::cplx24_t [LANES-1:0] out_data_q;
+  logic [TAG_WIDTH-1:0] out_tag_q;
+  logic [LANES-1:0][CONTEXTS-1:0][SatResidualWidth-1:0] sat_residual_q;
+  logic [LANES-1:0][CONTEXTS-1:0][3:0] sat_event_count_q;
 
   // Clamp the requested length and align the schedule to the chain end
   always_comb begin
@@ -270,17 +268,18 @@ module hr_fft_sdf #(
     localparam bit PairFirst = !LoneStage && (((stage - LoneFirst) % 2) == 1);
     localparam bit HasTwiddle = !PairFirst && (stage < LOG2_MAX);
 
-    logic            stage_in_valid;
-    hr_pkg::cplx24_t stage_in_data;
-    logic            stage_out_valid;
-    hr_pkg::cplx24_t stage_out_data;
+    logic                        stage_in_valid;
+    hr_pkg::cplx24_t [LANES-1:0] stage_in_data;
+    logic                        stage_out_valid;
+    hr_pkg::cplx24_t [LANES-1:0] stage_out_data;
 
     // Inject samples at the first stage in use
     assign stage_in_valid = (stage_first_q[stage-1] && input_valid_q) || link_valid[stage-1];
     assign stage_in_data  = stage_first_q[stage-1] ? input_data_q : link_data[stage-1];
 
     hr_fft_stage #(
-        .DELAY(1 << (LOG2_MAX - stage))
+        .DELAY(1 << (LOG2_MAX - stage)),
+        .LANES(LANES)
     ) u_stage (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -324,6 +323,7 @@ module hr_fft_sdf #(
 
       hr_fft_twiddle #(
           .QUARTER_LOG2 (LOG2_MAX - stage),
+          .LANES        (LANES),
           .CONTEXT_WIDTH(ContextBits)
       ) u_twiddle (
           .clk        (clk),
@@ -344,7 +344,7 @@ module hr_fft_sdf #(
     end else begin : g_direct
       assign link_valid[stage]        = stage_out_valid;
       assign link_data[stage]         = stage_out_data;
-      assign twiddle_sat[stage-1]     = 1'b0;
+      assign twiddle_sat[stage-1]     = '0;
       assign twiddle_context[stage-1] = '0;
     end
   end
@@ -383,47 +383,55 @@ module hr_fft_sdf #(
     end
   end
 
-  // Sum saturation events per context
+  // Sum saturation events per lane and context
   // Each event goes to the context of the transform that raised it. A
   // butterfly stage can raise two events in one cycle and a twiddle stage
   // one. Any excess over 15 is carried to later cycles, so the total per
   // transform stays exact.
-  always_comb begin
-    sat_sum = '0;
-    for (int context_index = 0; context_index < CONTEXTS; context_index++) begin
-      for (int index = 0; index < LOG2_MAX; index++) begin
-        if (stage_context[index] == ContextBits'(context_index)) begin
-          sat_sum[context_index] = sat_sum[context_index] + SatSumWidth'(stage_sat_count[index]);
-        end
-        if (twiddle_context[index] == ContextBits'(context_index)) begin
-          sat_sum[context_index] = sat_sum[context_index] + SatSumWidth'(twiddle_sat[index]);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sat_lane
+    logic [CONTEXTS-1:0][     SatSumWidth-1:0] sat_sum;
+    logic [CONTEXTS-1:0][     SatSumWidth-1:0] sat_sum_q;
+    logic [CONTEXTS-1:0][SatResidualWidth-1:0] sat_pending;
+
+    always_comb begin
+      sat_sum = '0;
+      for (int context_index = 0; context_index < CONTEXTS; context_index++) begin
+        for (int index = 0; index < LOG2_MAX; index++) begin
+          if (stage_context[index] == ContextBits'(context_index)) begin
+            sat_sum[context_index] = sat_sum[context_index] +
+                SatSumWidth'(stage_sat_count[index][lane]);
+          end
+          if (twiddle_context[index] == ContextBits'(context_index)) begin
+            sat_sum[context_index] = sat_sum[context_index] +
+                SatSumWidth'(twiddle_sat[index][lane]);
+          end
         end
       end
     end
-  end
 
-  for (genvar context_index = 0; context_index < CONTEXTS; context_index++) begin : g_sat
-    assign sat_pending[context_index] = sat_residual_q[context_index] +
-        SatResidualWidth'(sat_sum_q[context_index]);
+    for (genvar context_index = 0; context_index < CONTEXTS; context_index++) begin : g_context
+      assign sat_pending[context_index] = sat_residual_q[lane][context_index] +
+          SatResidualWidth'(sat_sum_q[context_index]);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sat_sum_q[context_index] <= '0;
-        sat_residual_q[context_index] <= '0;
-        sat_event_count_q[context_index] <= '0;
-      end else if (clear) begin
-        sat_sum_q[context_index] <= '0;
-        sat_residual_q[context_index] <= '0;
-        sat_event_count_q[context_index] <= '0;
-      end else if (enable) begin
-        sat_sum_q[context_index] <= sat_sum[context_index];
-        if (sat_pending[context_index] > SatResidualWidth'(SatCountMax)) begin
-          sat_event_count_q[context_index] <= SatCountMax;
-          sat_residual_q[context_index] <= sat_pending[context_index] -
-              SatResidualWidth'(SatCountMax);
-        end else begin
-          sat_event_count_q[context_index] <= sat_pending[context_index][3:0];
-          sat_residual_q[context_index] <= '0;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sat_sum_q[context_index] <= '0;
+          sat_residual_q[lane][context_index] <= '0;
+          sat_event_count_q[lane][context_index] <= '0;
+        end else if (clear) begin
+          sat_sum_q[context_index] <= '0;
+          sat_residual_q[lane][context_index] <= '0;
+          sat_event_count_q[lane][context_index] <= '0;
+        end else if (enable) begin
+          sat_sum_q[context_index] <= sat_sum[context_index];
+          if (sat_pending[context_index] > SatResidualWidth'(SatCountMax)) begin
+            sat_event_count_q[lane][context_index] <= SatCountMax;
+            sat_residual_q[lane][context_index] <= sat_pending[context_index] -
+                SatResidualWidth'(SatCountMax);
+          end else begin
+            sat_event_count_q[lane][context_index] <= sat_pending[context_index][3:0];
+            sat_residual_q[lane][context_index] <= '0;
+          end
         end
       end
     end

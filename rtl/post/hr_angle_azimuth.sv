@@ -65,10 +65,19 @@ module hr_angle_azimuth
   iq16_t                                   data_f2_q           [    GridLanes];
 
   // Transform bank
+  logic                                    bank_in_ready;
+  cplx24_t           [      GridLanes-1:0] bank_in_data;
+  logic                                    bank_out_valid;
+  logic                                    bank_out_first;
+  logic                                    bank_out_last;
+  logic              [ Log2AzimuthMax-1:0] bank_out_bin;
+  logic              [   PathTagWidth-1:0] bank_out_tag;
+  cplx24_t           [      GridLanes-1:0] bank_out_data;
+  logic              [    4*GridLanes-1:0] bank_sat_count;
   logic              [      GridLanes-1:0] path_in_ready;
   cplx24_t                                 path_out_data       [    GridLanes];
 
-  // Paths 1 to 7 repeat the framing of path 0, and only the bound checker compares them
+  // The paths share the framing of one core, shown per path to the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic              [      GridLanes-1:0] path_out_valid;
   logic              [      GridLanes-1:0] path_out_first;
@@ -186,38 +195,46 @@ module hr_angle_azimuth
 
   // Transform every row, occupied or not
   // A row with no channel holds zeros and transforms to zeros, which is what an unoccupied row
-  // contributes to the profile and the elevation columns.
+  // contributes to the profile and the elevation columns. The eight paths run in lockstep in one
+  // core, with one control and one twiddle generator.
   for (genvar lane = 0; lane < GridLanes; lane++) begin : g_path
-    cplx24_t path_in_data;
-
-    assign path_in_data.re = FftDataWidth'(data_f2_q[lane].i);
-    assign path_in_data.im = FftDataWidth'(data_f2_q[lane].q);
-
-    hr_fft_sdf #(
-        .LOG2_MAX (Log2AzimuthMax),
-        .TAG_WIDTH(PathTagWidth)
-    ) u_fft (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .clear          (clear),
-        .enable         (1'b1),
-        .cfg_log2_len   (cfg_log2_azimuth),
-        .cfg_scale      (cfg_az_scale),
-        .in_valid       (valid_f2_q),
-        .in_ready       (path_in_ready[lane]),
-        .in_first       (first_f2_q),
-        .in_data        (path_in_data),
-        .in_tag         (tag_f2_q),
-        .in_context     (1'b0),
-        .out_valid      (path_out_valid[lane]),
-        .out_first      (path_out_first[lane]),
-        .out_last       (path_out_last[lane]),
-        .out_bin        (path_out_bin[lane]),
-        .out_data       (path_out_data[lane]),
-        .out_tag        (path_out_tag[lane]),
-        .sat_event_count(path_sat_count[lane])
-    );
+    assign bank_in_data[lane].re = FftDataWidth'(data_f2_q[lane].i);
+    assign bank_in_data[lane].im = FftDataWidth'(data_f2_q[lane].q);
+    assign path_in_ready[lane] = bank_in_ready;
+    assign path_out_valid[lane] = bank_out_valid;
+    assign path_out_first[lane] = bank_out_first;
+    assign path_out_last[lane] = bank_out_last;
+    assign path_out_bin[lane] = bank_out_bin;
+    assign path_out_tag[lane] = bank_out_tag;
+    assign path_out_data[lane] = bank_out_data[lane];
+    assign path_sat_count[lane] = bank_sat_count[4*lane+:4];
   end
+
+  hr_fft_sdf #(
+      .LOG2_MAX (Log2AzimuthMax),
+      .TAG_WIDTH(PathTagWidth),
+      .LANES    (GridLanes)
+  ) u_fft (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .enable         (1'b1),
+      .cfg_log2_len   (cfg_log2_azimuth),
+      .cfg_scale      (cfg_az_scale),
+      .in_valid       (valid_f2_q),
+      .in_ready       (bank_in_ready),
+      .in_first       (first_f2_q),
+      .in_data        (bank_in_data),
+      .in_tag         (tag_f2_q),
+      .in_context     (1'b0),
+      .out_valid      (bank_out_valid),
+      .out_first      (bank_out_first),
+      .out_last       (bank_out_last),
+      .out_bin        (bank_out_bin),
+      .out_data       (bank_out_data),
+      .out_tag        (bank_out_tag),
+      .sat_event_count(bank_sat_count)
+  );
 
   // Round the outputs to 16 bits
   // The paths run in lockstep, so path 0 gives the framing of all eight.

@@ -3,7 +3,8 @@
 bind hr_fft_sdf hr_fft_sdf_chk #(
     .LOG2_MAX (LOG2_MAX),
     .TAG_WIDTH(TAG_WIDTH),
-    .CONTEXTS (CONTEXTS)
+    .CONTEXTS (CONTEXTS),
+    .LANES    (LANES)
 ) u_fft_sdf_chk (
     .clk            (clk),
     .rst_n          (rst_n && !clear),

@@ -4,35 +4,36 @@ module hr_fft_sdf_chk #(
     parameter int unsigned LOG2_MAX = 10,
     parameter int unsigned TAG_WIDTH = 8,
     parameter int unsigned CONTEXTS = 1,
+    parameter int unsigned LANES = 1,
     localparam int unsigned ContextBits = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    enable,
-    input logic            [            3:0]       cfg_log2_len,
-    input logic            [   LOG2_MAX-1:0]       cfg_scale,
-    input logic                                    in_valid,
-    input logic                                    in_ready,
-    input logic                                    in_first,
-    input hr_pkg::cplx24_t                         in_data,
-    input logic            [  TAG_WIDTH-1:0]       in_tag,
-    input logic            [ContextBits-1:0]       in_context,
-    input logic                                    out_valid,
-    input logic                                    out_first,
-    input logic                                    out_last,
-    input logic            [   LOG2_MAX-1:0]       out_bin,
-    input hr_pkg::cplx24_t                         out_data,
-    input logic            [  TAG_WIDTH-1:0]       out_tag,
-    input logic            [   CONTEXTS-1:0][ 3:0] sat_event_count,
-    input logic                                    in_at_first,
-    input logic                                    input_valid_q,
-    input logic            [   LOG2_MAX-1:0]       in_position_q,
-    input logic            [   LOG2_MAX+1:0]       in_flight_q,
-    input logic                                    final_valid,
-    input logic            [            3:0]       length_log2_q,
-    input logic            [   LOG2_MAX-1:0]       stage_scale_q,
-    input logic            [            2:0]       tag_count_q,
-    input logic            [   CONTEXTS-1:0][19:0] sat_residual
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  enable,
+    input logic            [            3:0]                     cfg_log2_len,
+    input logic            [   LOG2_MAX-1:0]                     cfg_scale,
+    input logic                                                  in_valid,
+    input logic                                                  in_ready,
+    input logic                                                  in_first,
+    input hr_pkg::cplx24_t [      LANES-1:0]                     in_data,
+    input logic            [  TAG_WIDTH-1:0]                     in_tag,
+    input logic            [ContextBits-1:0]                     in_context,
+    input logic                                                  out_valid,
+    input logic                                                  out_first,
+    input logic                                                  out_last,
+    input logic            [   LOG2_MAX-1:0]                     out_bin,
+    input hr_pkg::cplx24_t [      LANES-1:0]                     out_data,
+    input logic            [  TAG_WIDTH-1:0]                     out_tag,
+    input logic            [      LANES-1:0][CONTEXTS-1:0][ 3:0] sat_event_count,
+    input logic                                                  in_at_first,
+    input logic                                                  input_valid_q,
+    input logic            [   LOG2_MAX-1:0]                     in_position_q,
+    input logic            [   LOG2_MAX+1:0]                     in_flight_q,
+    input logic                                                  final_valid,
+    input logic            [            3:0]                     length_log2_q,
+    input logic            [   LOG2_MAX-1:0]                     stage_scale_q,
+    input logic            [            2:0]                     tag_count_q,
+    input logic            [      LANES-1:0][CONTEXTS-1:0][19:0] sat_residual
 );
 
   localparam int unsigned QueueDepth = 8;
@@ -41,18 +42,18 @@ module hr_fft_sdf_chk #(
   localparam int unsigned TagDepth = 4;
   localparam int unsigned InFlightLimit = (1 << (LOG2_MAX + 1)) + 64;
 
-  logic                         handshake;
-  logic                         emit;
-  logic [                  3:0] accepted_log2;
-  logic [         LOG2_MAX : 0] expected_length;
-  logic [        TAG_WIDTH-1:0] expected_tag;
-  logic [         LOG2_MAX : 0] out_count_q;
-  logic [                  3:0] length_queue_q    [QueueDepth];
-  logic [        TAG_WIDTH-1:0] tag_queue_q       [QueueDepth];
-  logic [QueuePointerWidth-1:0] queue_write_q;
-  logic [QueuePointerWidth-1:0] queue_read_q;
-  logic [  QueuePointerWidth:0] queue_count_q;
-  logic [         CONTEXTS-1:0] sat_residual_high;
+  logic                                       handshake;
+  logic                                       emit;
+  logic [                  3:0]               accepted_log2;
+  logic [         LOG2_MAX : 0]               expected_length;
+  logic [        TAG_WIDTH-1:0]               expected_tag;
+  logic [         LOG2_MAX : 0]               out_count_q;
+  logic [                  3:0]               length_queue_q    [QueueDepth];
+  logic [        TAG_WIDTH-1:0]               tag_queue_q       [QueueDepth];
+  logic [QueuePointerWidth-1:0]               queue_write_q;
+  logic [QueuePointerWidth-1:0]               queue_read_q;
+  logic [  QueuePointerWidth:0]               queue_count_q;
+  logic [            LANES-1:0][CONTEXTS-1:0] sat_residual_high;
 
   assign handshake = in_valid && in_ready && enable;
   assign emit = out_valid && enable;
@@ -242,8 +243,10 @@ module hr_fft_sdf_chk #(
   assert property (p_tag_headroom);
 
   // Keep the saturation backlog far from its limit
-  for (genvar context_index = 0; context_index < CONTEXTS; context_index++) begin : g_residual
-    assign sat_residual_high[context_index] = sat_residual[context_index][19:16] != '0;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_residual_lane
+    for (genvar context_index = 0; context_index < CONTEXTS; context_index++) begin : g_residual
+      assign sat_residual_high[lane][context_index] = sat_residual[lane][context_index][19:16] != '0;
+    end
   end
 
   property p_sat_residual_headroom;
