@@ -5,18 +5,18 @@ module hr_fft_twiddle #(
     parameter int unsigned LANES         = 1,
     parameter int unsigned CONTEXT_WIDTH = 1
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    clear,
-    input  logic                                    enable,
-    input  logic                                    cfg_lone,
-    input  logic                                    in_valid,
-    input  hr_pkg::cplx24_t [        LANES-1:0]     in_data,
-    input  logic            [CONTEXT_WIDTH-1:0]     in_context,
-    output logic                                    out_valid,
-    output hr_pkg::cplx24_t [        LANES-1:0]     out_data,
-    output logic            [CONTEXT_WIDTH-1:0]     out_context,
-    output logic            [        LANES-1:0]     out_sat
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                clear,
+    input  logic                                enable,
+    input  logic                                cfg_lone,
+    input  logic                                in_valid,
+    input  hr_pkg::cplx24_t [        LANES-1:0] in_data,
+    input  logic            [CONTEXT_WIDTH-1:0] in_context,
+    output logic                                out_valid,
+    output hr_pkg::cplx24_t [        LANES-1:0] out_data,
+    output logic            [CONTEXT_WIDTH-1:0] out_context,
+    output logic            [        LANES-1:0] out_sat
 );
 
   localparam int unsigned Width = hr_pkg::FftDataWidth;
@@ -41,43 +41,43 @@ module hr_fft_twiddle #(
     logic signed [TwiddleWidth-1:0] real_plus_imag;
   } terms_t;
 
-  logic            [ PositionWidth-1:0]                         position_q;
-  logic            [ PositionWidth-1:0]                         position_next;
-  logic            [  QUARTER_LOG2-1:0]                         position_offset;
-  logic            [               1:0]                         exponent_factor;
-  logic            [ PositionWidth-1:0]                         exponent;
-  logic            [     TableLog2-1:0]                         table_index;
-  logic            [               7:0]                         table_offset;
-  logic                                                         fold_swap;
-  logic            [               7:0]                         fold_address;
-  logic            [       Latency-2:0]                         valid_q;
-  logic            [ CONTEXT_WIDTH-1:0]                         context_q       [Latency];
-  logic            [               1:0]                         quadrant_s1;
-  logic            [               1:0]                         quadrant_s2;
-  logic                                                         swap_s1;
-  logic                                                         swap_s2;
-  logic            [               7:0]                         rom_address_s1;
-  logic            [MagnitudeWidth-1:0]                         rom_cosine_s2;
-  logic            [MagnitudeWidth-1:0]                         rom_sine_s2;
-  logic            [MagnitudeWidth-1:0]                         rom_sum_s2;
-  logic            [MagnitudeWidth-1:0]                         rom_difference_s2;
-  logic            [MagnitudeWidth-1:0]                         real_magnitude;
-  logic            [MagnitudeWidth-1:0]                         imag_magnitude;
-  logic signed     [  TwiddleWidth-1:0]                         pair_sum;
-  logic signed     [  TwiddleWidth-1:0]                         pair_difference;
-  terms_t                                                       terms;
-  terms_t                                                       terms_s3;
-  hr_pkg::cplx24_t [         LANES-1:0]                         data_s1;
-  hr_pkg::cplx24_t [         LANES-1:0]                         data_s2;
-  hr_pkg::cplx24_t [         LANES-1:0]                         data_s3;
-  logic signed     [         LANES-1:0][     SumWidth-1:0]      data_sum_s2;
-  logic signed     [         LANES-1:0][     SumWidth-1:0]      data_sum_s3;
-  logic signed     [         LANES-1:0][ ProductWidth-1:0]      product_re_s5;
-  logic signed     [         LANES-1:0][ ProductWidth-1:0]      product_im_s5;
-  logic            [         LANES-1:0]                         rounded_sat;
-  logic                                                         out_valid_q;
-  hr_pkg::cplx24_t [         LANES-1:0]                         out_data_q;
-  logic            [         LANES-1:0]                         out_sat_q;
+  logic            [ PositionWidth-1:0]                   position_q;
+  logic            [ PositionWidth-1:0]                   position_next;
+  logic            [  QUARTER_LOG2-1:0]                   position_offset;
+  logic            [               1:0]                   exponent_factor;
+  logic            [ PositionWidth-1:0]                   exponent;
+  logic            [     TableLog2-1:0]                   table_index;
+  logic            [               7:0]                   table_offset;
+  logic                                                   fold_swap;
+  logic            [               7:0]                   fold_address;
+  logic            [       Latency-2:0]                   valid_q;
+  logic            [ CONTEXT_WIDTH-1:0]                   context_q         [Latency];
+  logic            [               1:0]                   quadrant_s1;
+  logic            [               1:0]                   quadrant_s2;
+  logic                                                   swap_s1;
+  logic                                                   swap_s2;
+  logic            [               7:0]                   rom_address_s1;
+  logic            [MagnitudeWidth-1:0]                   rom_cosine_s2;
+  logic            [MagnitudeWidth-1:0]                   rom_sine_s2;
+  logic            [MagnitudeWidth-1:0]                   rom_sum_s2;
+  logic            [MagnitudeWidth-1:0]                   rom_difference_s2;
+  logic            [MagnitudeWidth-1:0]                   real_magnitude;
+  logic            [MagnitudeWidth-1:0]                   imag_magnitude;
+  logic signed     [  TwiddleWidth-1:0]                   pair_sum;
+  logic signed     [  TwiddleWidth-1:0]                   pair_difference;
+  terms_t                                                 terms;
+  terms_t                                                 terms_s3;
+  hr_pkg::cplx24_t [         LANES-1:0]                   data_s1;
+  hr_pkg::cplx24_t [         LANES-1:0]                   data_s2;
+  hr_pkg::cplx24_t [         LANES-1:0]                   data_s3;
+  logic signed     [         LANES-1:0][    SumWidth-1:0] data_sum_s2;
+  logic signed     [         LANES-1:0][    SumWidth-1:0] data_sum_s3;
+  logic signed     [         LANES-1:0][ProductWidth-1:0] product_re_s5;
+  logic signed     [         LANES-1:0][ProductWidth-1:0] product_im_s5;
+  logic            [         LANES-1:0]                   rounded_sat;
+  logic                                                   out_valid_q;
+  hr_pkg::cplx24_t [         LANES-1:0]                   out_data_q;
+  logic            [         LANES-1:0]                   out_sat_q;
 
   // Round to nearest with ties to even, then clamp to the data width
   function automatic logic [Width:0] round_saturate(input logic signed [ProductWidth-1:0] value);
@@ -281,7 +281,7 @@ module hr_fft_twiddle #(
 
     always_ff @(posedge clk) begin
       if (enable) begin
-        sum_product_s4 <= sum_product;
+        sum_product_s4  <= sum_product;
         real_product_s4 <= real_product;
         imag_product_s4 <= imag_product;
       end
