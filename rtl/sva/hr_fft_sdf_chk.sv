@@ -99,31 +99,44 @@ module hr_fft_sdf_chk #(
   assign expected_length = (LOG2_MAX + 1)'(1) << length_queue_q[queue_read_q];
   assign expected_tag = tag_queue_q[queue_read_q];
 
-  // Hold a refused sample until it is taken
-  property p_in_hold;
-    @(posedge clk) disable iff (!rst_n) in_valid && !(in_ready && enable) |=> in_valid && $stable(
-        in_data
-    ) && $stable(
-        in_first
-    );
-  endproperty
-  a_in_hold :
-  assert property (p_in_hold);
+  // Check the input and output handshakes with the shared stream checker
+  // A first sample also holds its configuration, tag and context while it is refused.
+  hr_stream_chk #(
+      .WIDTH        ($bits({in_first, in_data})),
+      .RESET_READY  (1'b1),
+      .RESET_AT_EDGE(1'b1)
+  ) u_in_stream_chk (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid   (in_valid),
+      .ready   (in_ready && enable),
+      .data    ({in_first, in_data}),
+      .withdraw(1'b0)
+  );
 
-  // Hold tag and configuration with a refused first sample
-  property p_first_hold;
-    @(posedge clk) disable iff (!rst_n) in_valid && in_first && !(in_ready && enable) |=> $stable(
-        cfg_log2_len
-    ) && $stable(
-        cfg_scale
-    ) && $stable(
-        in_tag
-    ) && $stable(
-        in_context
-    );
-  endproperty
-  a_first_hold :
-  assert property (p_first_hold);
+  hr_stream_chk #(
+      .WIDTH($bits({cfg_log2_len, cfg_scale, in_tag, in_context}))
+  ) u_first_stream_chk (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid   (in_valid && in_first),
+      .ready   (in_ready && enable),
+      .data    ({cfg_log2_len, cfg_scale, in_tag, in_context}),
+      .withdraw(1'b0)
+  );
+
+  hr_stream_chk #(
+      .WIDTH        ($bits({out_first, out_last, out_bin, out_data, out_tag, sat_event_count})),
+      .RESET_VALID  (1'b1),
+      .RESET_AT_EDGE(1'b1)
+  ) u_out_stream_chk (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid   (out_valid),
+      .ready   (enable),
+      .data    ({out_first, out_last, out_bin, out_data, out_tag, sat_event_count}),
+      .withdraw(1'b0)
+  );
 
   // Mark exactly the first sample of each transform
   property p_in_first_marks_start;
@@ -149,29 +162,10 @@ module hr_fft_sdf_chk #(
   a_position_on_handshake :
   assert property (p_position_on_handshake);
 
-  // Refuse input from the second cycle of a reset or a clear, which takes effect at a clock edge
-  property p_reset_closed;
-    @(posedge clk) !rst_n && $past(
-        !rst_n
-    ) |-> !in_ready && !out_valid;
-  endproperty
-  a_reset_closed :
-  assert property (p_reset_closed);
-
-  // Keep outputs while the pipeline is stalled
+  // Keep the output idle and the event counts while the pipeline is stalled
   property p_out_hold;
     @(posedge clk) disable iff (!rst_n) !enable |=> $stable(
         out_valid
-    ) && $stable(
-        out_data
-    ) && $stable(
-        out_first
-    ) && $stable(
-        out_last
-    ) && $stable(
-        out_bin
-    ) && $stable(
-        out_tag
     ) && $stable(
         sat_event_count
     );

@@ -46,19 +46,32 @@ module hr_range_fft_chk #(
     end
   end
 
-  // Hold an offered input until it is taken
-  a_in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_in_valid && !lane_in_ready |=> lane_in_valid && $stable(
-      lane_in
-  ));
+  // Check both handshakes with the shared stream checker
+  // The checker stays on through a flush, which empties the output and so withdraws its offer.
+  // Outside a flush, its reset is the path reset.
+  hr_stream_chk #(
+      .WIDTH      ($bits(lane_in)),
+      .RESET_READY(1'b1)
+  ) u_in_stream_chk (
+      .clk     (clk),
+      .rst_n   (rst_n || flush),
+      .valid   (lane_in_valid),
+      .ready   (lane_in_ready),
+      .data    (lane_in),
+      .withdraw(flush)
+  );
 
-  // Hold an offered output until it is taken
-  a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      range_out_valid && !range_out_ready |=> range_out_valid && $stable(
-      range_out
-  ));
+  hr_stream_chk #(
+      .WIDTH      ($bits(range_out)),
+      .RESET_VALID(1'b1)
+  ) u_out_stream_chk (
+      .clk     (clk),
+      .rst_n   (rst_n || flush),
+      .valid   (range_out_valid),
+      .ready   (range_out_ready),
+      .data    (range_out),
+      .withdraw(flush)
+  );
 
   // Start channels with a first sample and send markers only between channels
   a_in_first :
@@ -78,10 +91,6 @@ module hr_range_fft_chk #(
   a_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
       COUNT_WIDTH'(started_q - finished_q) <= COUNT_WIDTH'(InFlightLimit));
-
-  // Stay closed in reset, while a flush takes and drops every input
-  a_reset_closed :
-  assert property (@(posedge clk) !rst_n && !flush |-> !lane_in_ready && !range_out_valid);
 
   // Pass nothing on during a flush
   a_flush_quiet :
