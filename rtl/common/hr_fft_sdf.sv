@@ -278,8 +278,9 @@ module hr_fft_sdf #(
     assign stage_in_data  = stage_first_q[stage-1] ? input_data_q : link_data[stage-1];
 
     hr_fft_stage #(
-        .DELAY(1 << (LOG2_MAX - stage)),
-        .LANES(LANES)
+        .DELAY (1 << (LOG2_MAX - stage)),
+        .LANES (LANES),
+        .ROTATE(PairFirst)
     ) u_stage (
         .clk          (clk),
         .rst_n        (rst_n),

@@ -1,8 +1,9 @@
 // Radix-2 SDF butterfly stage
 
 module hr_fft_stage #(
-    parameter int unsigned DELAY = 1,
-    parameter int unsigned LANES = 1
+    parameter int unsigned DELAY  = 1,
+    parameter int unsigned LANES  = 1,
+    parameter bit          ROTATE = 1'b1
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -66,7 +67,7 @@ module hr_fft_stage #(
   // input. The line is a FIFO rather than a fixed delay, so a stage flushes
   // itself when its input pauses and picks up the next block where it left off.
   assign difference_pop = !butterfly_phase && (pending_q != '0) && delay_head_valid;
-  assign rotate_now = cfg_rotate && (pending_q <= RotateLimit);
+  assign rotate_now = ROTATE && cfg_rotate && (pending_q <= RotateLimit);
 
   // Count inputs and pending differences
   always_ff @(posedge clk or negedge rst_n) begin
