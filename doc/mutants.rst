@@ -190,18 +190,25 @@ group 0, which reads no cell.
 row. Its wrapper ``cells.sv`` assumes the feeder's order: an item reads only
 cells that a first-channel item has written since the last abort and since
 the last flush item at that cell, and never a cell whose write is still in
-stages 2 to 4. It also drives each sample part with 0 or 1 and both shifts
-with zero. Without the assumption, ``abc bmc3`` finds a difference at step 12,
-where an item reads a cell that no first channel has written. With the
+stages 2 to 4. It also drives each sample part with 0 or 1 and the output
+and map shifts with zero. Without the assumption, ``abc bmc3`` finds a
+difference at step 12, where an item reads a cell that no first channel has
+written. With the
 assumption, ``abc pdr`` was stopped undecided after 6 minutes at
 ``DOPPLER_LEN_MAX`` 2, and so were trial runs of up to 10 minutes with the bin
 pair limited to two values or to one. A bounded run with the assumption
 (``abc bmc3``) found no difference in its first 16 steps, which is too short
 to rule one out. With ABC's signal correspondence ahead of PDR, the engine
 that every miter now uses, the proof was stopped undecided after 15 minutes
-in frame 21 of PDR on a loaded machine. No k-induction invariant was
-written. The row therefore has no proof and its status stays
-``survived``. It is listed as ``mutant/M36`` in ``dv/known_issues.txt``, so
+in frame 21 of PDR on a loaded machine. The floating accumulator cell left
+the faulty line unchanged. A strengthened wrapper was then tried, which
+showed each copy's written cells and pipeline registers with the parts that
+may differ cleared, and which checked that its own record of the items
+matched the accumulator's flags. Its base case passed, but the induction step
+of ``smtbmc`` at depth 2 still failed, and PDR on two earlier versions of it
+was stopped undecided after 10 and 14 minutes, so it is not part of the
+wrapper. The row therefore has no proof and its status stays ``survived``.
+It is listed as ``mutant/M36`` in ``dv/known_issues.txt``, so
 ``make mutants`` prints it as a known issue without failing, in the same way
 as ``make test`` treats a listed test. The table does not meet its rule while
 the row stays there, because M36 is neither killed, proved nor one of the

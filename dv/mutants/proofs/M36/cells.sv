@@ -22,6 +22,7 @@ module hr_doppler_accumulate_cells
     output convert_t                                 convert_data,
     output logic                                     map_wr_valid,
     output map_wr_t                                  map_wr,
+    output logic                                     map_clamp_event,
     output logic                                     group_done_valid,
     output logic           [    GroupWidth-1:0]      group_done_group,
     output logic           [               5:0]      sat_event_count
@@ -56,7 +57,7 @@ module hr_doppler_accumulate_cells
       .enable          (enable),
       .cfg_log2_doppler(Log2LenWidth'(Log2DopplerMax)),
       .cfg_shift       (4'd0),
-      .cfg_preshift    (5'd0),
+      .cfg_map_shift   (5'd0),
       .fft_valid       (fft_valid),
       .fft_first       (fft_first),
       .fft_last        (fft_last),
@@ -68,12 +69,13 @@ module hr_doppler_accumulate_cells
       .convert_data    (convert_data),
       .map_wr_valid    (map_wr_valid),
       .map_wr          (map_wr),
+      .map_clamp_event (map_clamp_event),
       .group_done_valid(group_done_valid),
       .group_done_group(group_done_group),
       .sat_event_count (sat_event_count)
   );
 
-  // Drive each part with 0 or 1 and leave the output shifts at zero
+  // Drive each part with 0 or 1 and leave the output and map shifts at zero
   // Small powers keep the multipliers out of the proof, and the fault does not depend on values.
   always_comb begin
     for (int path = 0; path < PathCount; path++) begin
