@@ -1833,10 +1833,11 @@ is refused at load. The sequencer does not check ``RECIPROCAL``.
 
 Choose ``DOPPLER_SHIFT`` as small as the strongest target you expect allows
 without saturating ``z``. The accumulator holds any sum of ``V`` powers, and
-``MAP_SHIFT`` places the map's 32 octaves over the sums you expect: a cell
+``MAP_SHIFT`` places the map's 32 octaves over the sums you expect. A cell
 clamps at 65,535 when its sum reaches about ``2**(32 + MAP_SHIFT)``, and a
-sum below ``2**MAP_SHIFT`` maps to less than one octave, 0 to 2,047. The map keeps 11 fraction bits of every cell whatever
-the shift, so a larger shift costs nothing for cells above ``2**MAP_SHIFT``. Because the angle engine scales every detection itself,
+sum below ``2**MAP_SHIFT`` maps to 16 or less. The map keeps 11 fraction bits
+of every cell whatever the shift, so a larger shift costs nothing for cells
+above ``2**MAP_SHIFT``. Because the angle engine scales every detection itself,
 ``AZ_SCALE``, ``AZ_SHIFT``, ``EL_SCALE`` and ``EL_SHIFT`` depend on the
 antenna table and the calibration, not on the scene. With calibration gains
 of at most 1, a grid point that holds one channel has a magnitude of at most
