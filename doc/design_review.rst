@@ -202,3 +202,101 @@ Second review
        restarts at each of its triggers, so a frame whose triggers stop
        early ends and is processed with its missing chirps reported.
      - ``aligner`` unit test (triggers stopping early).
+
+Third review
+------------
+
+The third review took the four later changes to the specification: raw
+capture tags per cube buffer, the chirp deadline on ingress stamps, the
+close by a later chirp decided by the stamps, and the floating Doppler
+accumulator with its map shift and clamp count. It found no fault in the
+accumulator. The cell never carries out of 32 bits before its shift (at most
+``2**28 - 1 + 2**31``), its exponent stays at 11 or less for 192 channels of
+full-scale power, the extended logarithm fits 17 bits (at most 80,047), it
+equals ``lg`` of the mantissa plus 2,048 per unit of exponent, both clamp
+edges agree between the specification and the microarchitecture, and word 60
+is complete before the statistics block is assembled. Stamps compared modulo
+``2**32`` stay within ``2**31`` of each other because the chirp timeout has
+20 bits and the frame-end timeout 24. A raw tag always has a zero count when
+the sequencer opens it again, because its buffer is released only after the
+header, which waits for that tag. The rows below are the faults that could
+be shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - The worked example of the specification: chirp 5 opens at stamp 4000
+       on port 2 and the header of chirp 8 is taken at stamp 4600 on port 3,
+       whose skid holds 40 beats. Port 0 sends its trailer of chirp 5 at
+       stamp 4620 and it reaches the builder before the header of chirp 8.
+       The specification makes that fragment missing, because its trailer is
+       at or after the cutoff of 4600. The microarchitecture still closes a
+       chirp that a later chirp needs by arrival, so the aligner keeps the
+       fragment as good and writes its rows. The fragment map, statistics
+       words 0, 1 and 34, the missing counter and the cube all differ from
+       the model. The ``random`` cases accept either outcome, so no test
+       shows it.
+     - Medium
+     - Describe the stamp rule in the microarchitecture and build it in the
+       aligner. A waiting header of chirp ``c + 3`` or later lowers the
+       cutoff of chirp ``c`` to its stamp, the chirp closes once every
+       port's stamp bound has passed the cutoff, and a fragment is kept only
+       with its header and trailer stamped before the cutoff. Then remove the
+       "good or cut" tolerance from the random cases, so that the model's
+       stamp rule decides each fragment.
+     - Not yet covered. It needs an ``aligner`` unit case and a top-level
+       case built on the specification's example, with the later header
+       held in a skid behind 40 beats, trailers of chirp 5 at 4599 and 4620
+       on other ports and a header of chirp 5 at 4650, each checked against
+       the fragment map and late counts that the model gives.
+   * - 15
+     - Frames N and N+1 use the same ``RAW_ADDRESS``. Frame N captures only
+       its last chirp, in which the MMIC 0 fragment is missing, and frame N+1
+       captures only chirp 0 complete, so both are capture 0 at the same
+       addresses. The memory model holds W off across the frame boundary, so
+       lane 0 has queued N's zero rows when N+1's samples arrive. The rule
+       that queued samples go ahead of zero rows lets N+1's samples of RX 0
+       to 3 be written first, and N's zero rows then overwrite them. N+1
+       reports its capture complete while the raw region holds zeros. The
+       write-tag section and the request table instead say that the raw
+       writes of two frames are issued in order, which leaves the samples
+       in place. The two readings differ in the AW order on ID 1, in the
+       raw region and in ``RAW_STATUS``.
+     - Medium
+     - State that every raw write of a frame, zero rows included, is issued
+       before any raw write of the next frame, and that samples go ahead of
+       zero rows only within one frame. The next frame's samples queue in
+       the FIFO meanwhile, and its capture ends early and is flagged if the
+       FIFO fills.
+     - Not yet covered. ``raw-frames`` and ``raw-back-to-back`` capture
+       complete chirps at different addresses. The new top-level case needs
+       the setup above and checks the order of the raw AWs on ID 1 and that
+       the raw region after N+1's frame-done holds N+1's samples.
+   * - 16
+     - The header of a chirp 5 fragment on port 1 is stamped at 4650, after
+       the cutoff of 4600, and its payload fails the CRC. The checks table
+       lets the first failing check decide the outcome and places the CRC
+       check ahead of the late row, so the fragment counts only as a CRC
+       error of port 1. The aligner decides lateness at the header, before
+       the port knows the CRC, and the outcome table of the close by a later
+       chirp counts every first fragment whose header is late as late,
+       marked bad or not. Read that way the fragment counts both as a CRC
+       error and as late at the aligner. Statistics words 23 and 39 and the
+       counter at 0x0150 differ between the readings, and so does a length
+       error in place of the CRC error.
+     - Low
+     - Take the late row out of the first-failing-check order. The aligner
+       decides lateness at the header, whatever the port finds later, and a
+       late fragment whose CRC or length also fails is counted and logged at
+       its port as that error and counted at the aligner as late.
+     - Not yet covered. The ``ingress-faults`` case needs a fragment stamped
+       after its chirp's cutoff with a CRC fault and one with a length
+       fault, with the port and aligner counters, the CRC-error log and the
+       statistics block compared with the model.
