@@ -212,7 +212,7 @@ close by a later chirp decided by the stamps, and the floating Doppler
 accumulator with its map shift and clamp count. It found no fault in the
 accumulator. The cell never carries out of 32 bits before its shift (at most
 ``2**28 - 1 + 2**31``), its exponent stays at 11 or less for 192 channels of
-full-scale power, the extended logarithm fits 17 bits (at most 80,047), it
+full-scale power, the extended logarithm fits 17 bits (at most 79,888), it
 equals ``lg`` of the mantissa plus 2,048 per unit of exponent, both clamp
 edges agree between the specification and the microarchitecture, and word 60
 is complete before the statistics block is assembled. Stamps compared modulo

@@ -297,7 +297,7 @@ fast corner with the fast-corner delay of the arc.
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
 | Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
 | Aligner lane and deadline proofs bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule and the ring slot rule by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The lane readout holds only to 30 cycles, with one frame of two chirps and fragments on MMIC 0 only, and the first watched sample leaves lane 0 at cycle 25, so no whole chirp passes a lane within the bound. The chirp deadline holds to 18 cycles, and its first chirp closed by the deadline with a fragment received comes at cycle 17, the last of the bound. No induction invariants were written for either. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
-| Architecture changes not reviewed | The per-buffer raw tags and the aligner's stamp deadline change the memory-port tags and the event builder. No separate design review of the changed plan was held, so `doc/design_review.rst` has no finding for them |
+| Third review findings without tests | The review of the per-buffer raw tags, the stamp deadline, the close by a later chirp and the floating accumulator found three faults (rows 14 to 16 of `doc/design_review.rst`): the microarchitecture still closes a chirp needed by a later chirp by arrival while the specification decides it by stamps, the order of one frame's raw zero rows against the next frame's samples is specified two ways, and a late fragment with a CRC or length fault can be counted two ways. None of them has a test yet |
 | Closes by a later chirp bounded by a reading | The specification leaves the fragments cut by a close by a later chirp to internal timing. The top-level tracker accepts either outcome only for a fragment whose trailer was accepted after, or at most 64 cycles before, a header on another port of a chirp three or more places later, and expects every other fragment decided. The bound assumes the same ingress pipeline delay on every port and holds only for fragments longer than the 64-beat skid (N of 64 and more), so at N of 16 and 32 it may expect a fragment good that the block may cut. The cases that check logs and histograms fail on a cut fragment that may also have been late at the aligner, because the logs cannot tell the two apart (`dv/top/README.rst`, Readings and limits) |
 | SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
