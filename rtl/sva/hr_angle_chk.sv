@@ -25,6 +25,7 @@ module hr_angle_chk
     input rd_cmd_t                            rd_cmd,
     input logic                               rd_beat_valid,
     input logic                               rd_beat_ready,
+    input rd_beat_t                           rd_beat,
     input logic                               table_req_valid,
     input logic                               table_req_ready,
     input table_req_t                         table_req,
@@ -108,6 +109,9 @@ module hr_angle_chk
   logic [OutstandingWidth-1:0] beats_owed_q;
   logic [                 3:0] table_owed_q;
   logic                        profile_open_q;
+  logic                        stream_rst_n;
+  logic                        stream_withdraw;
+  logic                        abort_q;
 
   // Count read beats still owed and table responses still due
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,63 +130,111 @@ module hr_angle_chk
     end
   end
 
-  // Keep every port closed in reset, while an abort takes every beat and detection
-  property p_reset_closed;
-    @(posedge clk) !rst_n && !abort_active |-> !det_ready && !rd_cmd_valid && !rd_beat_ready && !table_req_ready &&
-        !table_rsp_valid && !record_valid && !detections_end;
-  endproperty
-  a_reset_closed :
-  assert property (p_reset_closed);
+  // Check the handshakes with the shared stream checker
+  // The reset of this checker also covers an abort, so the stream checkers get the block reset
+  // back and excuse every abort cycle and the cycle after it through withdraw. A unit loads its
+  // reset values at the edge that ends a single-cycle abort, when the abort is already low. A
+  // stream without a ready ties it high.
+  assign stream_rst_n = rst_n || abort_active;
+  assign stream_withdraw = abort_active || abort_q;
 
-  // Hold every offer until it is taken
-  property p_det_hold;
-    @(posedge clk) disable iff (!rst_n) det_valid && !det_ready |=> det_valid && $stable(
-        det
-    );
-  endproperty
-  a_det_hold :
-  assert property (p_det_hold);
+  always_ff @(posedge clk) begin
+    abort_q <= abort_active;
+  end
 
-  property p_rd_cmd_hold;
-    @(posedge clk) disable iff (!rst_n) rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
-        rd_cmd
-    );
-  endproperty
-  a_rd_cmd_hold :
-  assert property (p_rd_cmd_hold);
+  hr_stream_chk #(
+      .WIDTH      ($bits(detection_t)),
+      .RESET_READY(1'b1)
+  ) u_det_stream_chk (
+      .clk     (clk),
+      .rst_n   (stream_rst_n),
+      .valid   (det_valid),
+      .ready   (det_ready),
+      .data    (det),
+      .withdraw(stream_withdraw)
+  );
 
-  property p_table_req_hold;
-    @(posedge clk) disable iff (!rst_n)
-        table_req_valid && !table_req_ready |=> table_req_valid && $stable(
-        table_req
-    );
-  endproperty
-  a_table_req_hold :
-  assert property (p_table_req_hold);
+  hr_stream_chk #(
+      .WIDTH      ($bits(rd_cmd_t)),
+      .RESET_VALID(1'b1)
+  ) u_rd_cmd_stream_chk (
+      .clk     (clk),
+      .rst_n   (stream_rst_n),
+      .valid   (rd_cmd_valid),
+      .ready   (rd_cmd_ready),
+      .data    (rd_cmd),
+      .withdraw(stream_withdraw)
+  );
 
-  property p_record_hold;
-    @(posedge clk) disable iff (!rst_n) record_valid && !record_ready |=> record_valid && $stable(
-        record
-    );
-  endproperty
-  a_record_hold :
-  assert property (p_record_hold);
+  hr_stream_chk #(
+      .WIDTH      ($bits(rd_beat_t)),
+      .RESET_READY(1'b1)
+  ) u_rd_beat_stream_chk (
+      .clk     (clk),
+      .rst_n   (stream_rst_n),
+      .valid   (rd_beat_valid),
+      .ready   (rd_beat_ready),
+      .data    (rd_beat),
+      .withdraw(stream_withdraw)
+  );
 
-  property p_job_hold;
-    @(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid && $stable(
-        job
-    );
-  endproperty
-  a_job_hold :
-  assert property (p_job_hold);
+  hr_stream_chk #(
+      .WIDTH      ($bits(table_req_t)),
+      .RESET_READY(1'b1)
+  ) u_table_req_stream_chk (
+      .clk     (clk),
+      .rst_n   (stream_rst_n),
+      .valid   (table_req_valid),
+      .ready   (table_req_ready),
+      .data    (table_req),
+      .withdraw(stream_withdraw)
+  );
 
-  property p_item_hold;
-    @(posedge clk) disable iff (!rst_n) item_valid && !item_ready |=> item_valid && $stable(
-        item
-    );
-  endproperty
-  a_item_hold :
-  assert property (p_item_hold);
+  hr_stream_chk #(
+      .RESET_VALID(1'b1),
+      .STREAMS    (2)
+  ) u_pulse_stream_chk (
+      .clk     (clk),
+      .rst_n   (stream_rst_n),
+      .valid   ({detections_end, table_rsp_valid}),
+      .ready   (2'b11),
+      .data    (2'b00),
+      .withdraw(stream_withdraw)
+  );
+
+  hr_stream_chk #(
+      .WIDTH      ($bits(record_t)),
+      .RESET_VALID(1'b1)
+  ) u_record_stream_chk (
+      .clk     (clk),
+      .rst_n   (stream_rst_n),
+      .valid   (record_valid),
+      .ready   (record_ready),
+      .data    (record),
+      .withdraw(stream_withdraw)
+  );
+
+  hr_stream_chk #(
+      .WIDTH($bits(peak_job_t))
+  ) u_job_stream_chk (
+      .clk     (clk),
+      .rst_n   (stream_rst_n),
+      .valid   (job_valid),
+      .ready   (job_ready),
+      .data    (job),
+      .withdraw(stream_withdraw)
+  );
+
+  hr_stream_chk #(
+      .WIDTH($bits(peak_item_t))
+  ) u_item_stream_chk (
+      .clk     (clk),
+      .rst_n   (stream_rst_n),
+      .valid   (item_valid),
+      .ready   (item_ready),
+      .data    (item),
+      .withdraw(stream_withdraw)
+  );
 
   // Keep each gather burst aligned and within one 4 KB page
   property p_rd_cmd_page;
