@@ -72,14 +72,15 @@ module hr_angle_record
 
   // Magnitude with the block exponent undone
   logic signed [ExponentWidth-1:0] exponent_r2_q;
-  logic        [   PowerWidth-1:0] magnitude_rounded;
   logic        [   PowerWidth-1:0] magnitude_r2;
   logic                            magnitude_clamp_r2;
   logic                            sat_event_q;
 
-  // The rounded power never exceeds its input, so the rounding cannot saturate
+  // The rounded power never exceeds its input, so the rounding cannot saturate and its top bit
+  // stays clear
   /* verilator lint_off UNUSEDSIGNAL */
   logic                            rounding_saturated;
+  logic        [ UnscaleWidth-1:0] magnitude_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Timing of the elevation divider equals that of the azimuth divider, and the output FIFO
@@ -179,10 +180,11 @@ module hr_angle_record
 
   // Undo the block exponent on the power field
   // A power of the scaled detection is 4**s times that of the gathered values, so it is rounded
-  // by 2 s bits, or multiplied by 4 and clamped for the one right shift.
+  // by 2 s bits, or multiplied by 4 and clamped for the one right shift. The rounding is signed,
+  // so it keeps the sign bit on its output too, or a power of 2**31 or more at s = 0 would clamp.
   hr_round_sat #(
       .IN_WIDTH   (UnscaleWidth),
-      .OUT_WIDTH  (PowerWidth),
+      .OUT_WIDTH  (UnscaleWidth),
       .SHIFT_WIDTH(ExponentWidth)
   ) u_unscale (
       .value_in ({1'b0, pending_r2_q.magnitude}),
@@ -196,7 +198,7 @@ module hr_angle_record
 
   always_comb begin
     if (exponent_r2_q >= 0) begin
-      magnitude_r2 = magnitude_rounded;
+      magnitude_r2 = magnitude_rounded[PowerWidth-1:0];
     end else if (magnitude_clamp_r2) begin
       magnitude_r2 = '1;
     end else begin
