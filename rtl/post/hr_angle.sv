@@ -110,6 +110,7 @@ module hr_angle
   // Grid to azimuth
   logic              [                  1:0] grid_azimuth_full;
   scaled_detection_t                         grid_azimuth_detection           [        2];
+  logic              [                  1:0] grid_azimuth_halves              [        2];
   logic                                      azimuth_grid_read_enable;
   logic                                      azimuth_grid_read_buffer;
   logic              [    GridAddrWidth-1:0] azimuth_grid_read_address;
@@ -121,6 +122,7 @@ module hr_angle
   logic                                      azimuth_profile_z_first;
   logic                                      azimuth_profile_z_last;
   logic                                      azimuth_profile_z_half;
+  logic                                      azimuth_profile_z_alone;
   logic                                      azimuth_profile_z_buffer;
   logic              [   Log2AzimuthMax-1:0] azimuth_profile_z_bin;
   iq16_t                                     azimuth_profile_z_value          [GridLanes];
@@ -128,6 +130,7 @@ module hr_angle
   logic              [SpectrumAddrWidth-1:0] azimuth_spectrum_write_address;
   logic              [     AxiDataWidth-1:0] azimuth_spectrum_write_data;
   scaled_detection_t                         azimuth_elevation_detection      [        2];
+  logic              [                  1:0] azimuth_elevation_halves         [        2];
 
   // Profile to search
   logic                                      profile_search_valid;
@@ -349,15 +352,16 @@ module hr_angle
       .grid_free        (grid_correct_free),
       .grid_full        (grid_azimuth_full),
       .grid_detection   (grid_azimuth_detection),
+      .grid_halves      (grid_azimuth_halves),
       .sat_event        (grid_sat_event)
   );
 
   // Let the search take every profile value
   // The search forms a job within 11 cycles of its last profile value, while the next profile
-  // starts at least A (16 or more) cycles later. It waits longer only while the elevation stage
-  // holds the previous job, and that stage then also holds the spectrum buffer that the next
-  // profile needs, so the feed cannot start it. The bound checker asserts that no value is
-  // refused.
+  // starts at least 16 cycles later (the azimuth feed spaces detections of one half). It waits
+  // longer only while the elevation stage holds the previous job, and that stage then also holds
+  // the spectrum buffer that the next profile needs, so the feed cannot start it. The bound
+  // checker asserts that no value is refused.
   hr_angle_azimuth #(
       .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
   ) u_azimuth (
@@ -369,6 +373,7 @@ module hr_angle
       .cfg_az_shift           (cfg_az_shift_q),
       .grid_full              (grid_azimuth_full),
       .grid_detection         (grid_azimuth_detection),
+      .grid_halves            (grid_azimuth_halves),
       .feed_read_enable       (azimuth_grid_read_enable),
       .feed_read_buffer       (azimuth_grid_read_buffer),
       .feed_read_address      (azimuth_grid_read_address),
@@ -377,6 +382,7 @@ module hr_angle
       .spectrum_release_valid (elevation_azimuth_release_valid),
       .spectrum_release_buffer(elevation_azimuth_release_buffer),
       .spectrum_detection     (azimuth_elevation_detection),
+      .spectrum_halves        (azimuth_elevation_halves),
       .spectrum_write_enable  (azimuth_spectrum_write_enable),
       .spectrum_write_address (azimuth_spectrum_write_address),
       .spectrum_write_data    (azimuth_spectrum_write_data),
@@ -384,6 +390,7 @@ module hr_angle
       .z_first                (azimuth_profile_z_first),
       .z_last                 (azimuth_profile_z_last),
       .z_half                 (azimuth_profile_z_half),
+      .z_alone                (azimuth_profile_z_alone),
       .z_buffer               (azimuth_profile_z_buffer),
       .z_bin                  (azimuth_profile_z_bin),
       .z_value                (azimuth_profile_z_value),
@@ -414,6 +421,7 @@ module hr_angle
       .z_first       (azimuth_profile_z_first),
       .z_last        (azimuth_profile_z_last),
       .z_half        (azimuth_profile_z_half),
+      .z_alone       (azimuth_profile_z_alone),
       .z_buffer      (azimuth_profile_z_buffer),
       .z_bin         (azimuth_profile_z_bin),
       .z_value       (azimuth_profile_z_value),
@@ -458,6 +466,7 @@ module hr_angle
       .job_ready              (search_elevation_job_ready),
       .job                    (search_elevation_job),
       .spectrum_detection     (azimuth_elevation_detection),
+      .spectrum_halves        (azimuth_elevation_halves),
       .spectrum_read_enable   (elevation_spectrum_read_enable),
       .spectrum_read_address  (elevation_spectrum_read_address),
       .spectrum_read_data     (spectrum_elevation_read_data),

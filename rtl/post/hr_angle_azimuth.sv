@@ -17,6 +17,7 @@ module hr_angle_azimuth
     input  logic              [                  3:0] cfg_az_shift,
     input  logic              [                  1:0] grid_full,
     input  scaled_detection_t                         grid_detection         [        2],
+    input  logic              [                  1:0] grid_halves            [        2],
     output logic                                      feed_read_enable,
     output logic                                      feed_read_buffer,
     output logic              [    GridAddrWidth-1:0] feed_read_address,
@@ -25,6 +26,7 @@ module hr_angle_azimuth
     input  logic                                      spectrum_release_valid,
     input  logic                                      spectrum_release_buffer,
     output scaled_detection_t                         spectrum_detection     [        2],
+    output logic              [                  1:0] spectrum_halves        [        2],
     output logic                                      spectrum_write_enable,
     output logic              [SpectrumAddrWidth-1:0] spectrum_write_address,
     output logic              [     AxiDataWidth-1:0] spectrum_write_data,
@@ -32,32 +34,41 @@ module hr_angle_azimuth
     output logic                                      z_first,
     output logic                                      z_last,
     output logic                                      z_half,
+    output logic                                      z_alone,
     output logic                                      z_buffer,
     output logic              [   Log2AzimuthMax-1:0] z_bin,
     output iq16_t                                     z_value                [GridLanes],
     output logic              [  EventCountWidth-1:0] sat_count
 );
 
-  localparam int unsigned PathTagWidth = 2;
+  localparam int unsigned PathTagWidth = 3;
+  localparam int unsigned ProfileGap = 16;
+  localparam int unsigned RestWidth = $clog2(ProfileGap);
 
   // Feed sequencing
   logic                                    feeding_q;
   logic                                    read_buffer_q;
   logic                                    half_q;
   logic              [ Log2AzimuthMax-1:0] column_q;
+  logic              [                1:0] feed_halves_q;
+  logic              [      RestWidth-1:0] rest_q;
   logic              [ Log2AzimuthMax-1:0] last_column;
   logic                                    last_read;
   logic                                    advance;
   logic                                    issue;
   logic                                    claim;
   logic                                    claim_buffer;
+  logic              [                1:0] claim_halves;
+  logic                                    claim_alone;
   logic              [                1:0] spectrum_free_q;
   scaled_detection_t                       spectrum_detection_q[            2];
+  logic              [                1:0] spectrum_halves_q   [            2];
 
   // Feed stages
   logic                                    valid_f1_q;
   logic                                    first_f1_q;
   logic                                    half_f1_q;
+  logic                                    alone_f1_q;
   logic                                    buffer_f1_q;
   logic                                    valid_f2_q;
   logic                                    first_f2_q;
@@ -93,18 +104,26 @@ module hr_angle_azimuth
   logic              [ Log2AzimuthMax-1:0] bin_z_q;
   iq16_t                                   value_z_q           [    GridLanes];
 
-  // Feed both halves of the grid, all eight lanes at once
-  // Lane l carries row l in the first half and row l + 8 in the second, so each transform
-  // path runs two rows per detection.
+  // Feed the occupied halves of the grid, all eight lanes at once
+  // Lane l carries row l in the first half and row l + 8 in the second. A grid with no channel
+  // at all still runs its first half, so the profile and the spectrum see its zeros.
   assign last_column = Log2AzimuthMax'((1 << cfg_log2_azimuth) - 1);
-  assign last_read = half_q && column_q == last_column;
+  assign last_read = half_q == feed_halves_q[1] && column_q == last_column;
   assign advance = !valid_f2_q || &path_in_ready;
   assign issue = advance && feeding_q;
 
   // Claim the next grid buffer with its spectrum buffer
+  // A detection of one half gives its profile from its first read, and the search takes no
+  // profile for up to 11 cycles after the last value of one. Its claim therefore waits until
+  // ProfileGap cycles separate its first read from the previous last read. Two halves leave
+  // A cycles, 16 or more.
   assign claim_buffer = feeding_q ? !read_buffer_q : read_buffer_q;
+  assign claim_halves = {
+    grid_halves[claim_buffer][1], grid_halves[claim_buffer][0] || !grid_halves[claim_buffer][1]
+  };
+  assign claim_alone = claim_halves != 2'b11;
   assign claim = (!feeding_q || (issue && last_read)) && grid_full[claim_buffer] &&
-      spectrum_free_q[claim_buffer];
+      spectrum_free_q[claim_buffer] && (!claim_alone || (!feeding_q && rest_q == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,14 +131,21 @@ module hr_angle_azimuth
       read_buffer_q   <= 1'b0;
       half_q          <= 1'b0;
       column_q        <= '0;
+      feed_halves_q   <= '0;
+      rest_q          <= '0;
       spectrum_free_q <= '1;
     end else if (clear) begin
       feeding_q       <= 1'b0;
       read_buffer_q   <= 1'b0;
       half_q          <= 1'b0;
       column_q        <= '0;
+      feed_halves_q   <= '0;
+      rest_q          <= '0;
       spectrum_free_q <= '1;
     end else begin
+      if (rest_q != '0) begin
+        rest_q <= rest_q - 1'b1;
+      end
       if (issue) begin
         column_q <= column_q + 1'b1;
         if (column_q == last_column) begin
@@ -129,10 +155,13 @@ module hr_angle_azimuth
         if (last_read) begin
           read_buffer_q <= !read_buffer_q;
           feeding_q     <= 1'b0;
+          rest_q        <= RestWidth'(ProfileGap - 2);
         end
       end
       if (claim) begin
-        feeding_q <= 1'b1;
+        feeding_q     <= 1'b1;
+        half_q        <= !claim_halves[0];
+        feed_halves_q <= claim_halves;
       end
       if (spectrum_release_valid) begin
         spectrum_free_q[spectrum_release_buffer] <= 1'b1;
@@ -146,10 +175,12 @@ module hr_angle_azimuth
   always_ff @(posedge clk) begin
     if (claim) begin
       spectrum_detection_q[claim_buffer] <= grid_detection[claim_buffer];
+      spectrum_halves_q[claim_buffer]    <= claim_halves;
     end
   end
 
   assign spectrum_detection = spectrum_detection_q;
+  assign spectrum_halves = spectrum_halves_q;
 
   assign feed_read_enable = issue;
   assign feed_read_buffer = read_buffer_q;
@@ -175,18 +206,19 @@ module hr_angle_azimuth
     if (issue) begin
       first_f1_q  <= column_q == '0;
       half_f1_q   <= half_q;
+      alone_f1_q  <= feed_halves_q != 2'b11;
       buffer_f1_q <= read_buffer_q;
     end
     if (advance && valid_f1_q) begin
       first_f2_q <= first_f1_q;
-      tag_f2_q   <= {buffer_f1_q, half_f1_q};
+      tag_f2_q   <= {alone_f1_q, buffer_f1_q, half_f1_q};
       data_f2_q  <= feed_read_data;
     end
   end
 
-  // Transform every row, occupied or not
-  // A row with no channel holds zeros and transforms to zeros, which is what an unoccupied row
-  // contributes to the profile and the elevation columns.
+  // Transform the eight rows of each fed half
+  // A row with no channel in a fed half holds zeros and transforms to zeros, which is what an
+  // unoccupied row adds to the profile and the elevation columns.
   for (genvar lane = 0; lane < GridLanes; lane++) begin : g_path
     cplx24_t path_in_data;
 
@@ -311,13 +343,14 @@ module hr_angle_azimuth
 
   // Store the spectrum for the elevation columns
   assign spectrum_write_enable = valid_z_q;
-  assign spectrum_write_address = {tag_z_q, bin_z_q};
+  assign spectrum_write_address = {tag_z_q[1:0], bin_z_q};
 
   assign z_valid = valid_z_q;
   assign z_first = first_z_q;
   assign z_last = last_z_q;
   assign z_half = tag_z_q[0];
   assign z_buffer = tag_z_q[1];
+  assign z_alone = tag_z_q[2];
   assign z_bin = bin_z_q;
   assign z_value = value_z_q;
 

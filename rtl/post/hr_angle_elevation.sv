@@ -17,6 +17,7 @@ module hr_angle_elevation
     output logic                                      job_ready,
     input  peak_job_t                                 job,
     input  scaled_detection_t                         spectrum_detection     [2],
+    input  logic              [                  1:0] spectrum_halves        [2],
     output logic                                      spectrum_read_enable,
     output logic              [SpectrumAddrWidth-1:0] spectrum_read_address,
     input  logic              [     AxiDataWidth-1:0] spectrum_read_data,
@@ -45,6 +46,7 @@ module hr_angle_elevation
   phase_e                                 phase_q;
   peak_job_t                              job_q;
   scaled_detection_t                      detection_q;
+  logic              [               1:0] halves_q;
   logic                                   last_peak_q;
   logic              [               1:0] read_step_q;
   logic                                   read_pending_q;
@@ -175,11 +177,13 @@ module hr_angle_elevation
     if (job_valid && job_ready) begin
       job_q <= job;
       detection_q <= spectrum_detection[job.buffer];
+      halves_q    <= spectrum_halves[job.buffer];
     end
   end
 
   // Read both halves of each peak column
-  // Word 2 p + h holds rows 8 h to 8 h + 7 of peak p.
+  // Word 2 p + h holds rows 8 h to 8 h + 7 of peak p. A half that the azimuth feed left out
+  // holds an older spectrum in the buffer and is taken as zeros.
   assign spectrum_read_enable = phase_q == PhaseRead;
   assign spectrum_read_address = {
     job_q.buffer,
@@ -203,7 +207,7 @@ module hr_angle_elevation
       read_last_q <= read_step_q == {last_peak_q, 1'b1};
     end
     if (read_pending_q) begin
-      column_q[read_slot_q] <= spectrum_read_data;
+      column_q[read_slot_q] <= halves_q[read_slot_q[0]] ? spectrum_read_data : '0;
     end
   end
 

@@ -29,6 +29,7 @@ module hr_angle_grid
     output logic              [               1:0] grid_free,
     output logic              [               1:0] grid_full,
     output scaled_detection_t                      grid_detection   [        2],
+    output logic              [               1:0] grid_halves      [        2],
     output logic                                   sat_event
 );
 
@@ -42,6 +43,7 @@ module hr_angle_grid
   logic              [              1:0] free_q;
   logic              [              1:0] full_q;
   scaled_detection_t                     detection_q     [Buffers];
+  logic              [              1:0] halves_q        [Buffers];
   logic                                  sweep_active_q;
   logic              [GridAddrWidth-1:0] sweep_address_q;
 
@@ -139,9 +141,28 @@ module hr_angle_grid
     end
   end
 
+  // Mark each half of the grid that an enabled channel reaches
+  // Lane l holds row l in the first half and row l + 8 in the second. A half that no channel
+  // reaches stays zero, so the feed can leave it out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halves_q <= '{default: '0};
+    end else if (clear) begin
+      halves_q <= '{default: '0};
+    end else begin
+      if (claim_valid) begin
+        halves_q[claim_buffer] <= '0;
+      end
+      if (acc_valid && acc_enable) begin
+        halves_q[acc_buffer][acc_row[ElevationWidth-1]] <= 1'b1;
+      end
+    end
+  end
+
   assign grid_free = free_q;
   assign grid_full = full_q;
   assign grid_detection = detection_q;
+  assign grid_halves = halves_q;
 
   // Read the grid point unless the write stage is storing it in this cycle
   // The write stage value reaches this channel by forwarding instead, which also keeps the RAM

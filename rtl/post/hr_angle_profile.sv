@@ -14,6 +14,7 @@ module hr_angle_profile
     input  logic                       z_first,
     input  logic                       z_last,
     input  logic                       z_half,
+    input  logic                       z_alone,
     input  logic                       z_buffer,
     input  logic  [Log2AzimuthMax-1:0] z_bin,
     input  iq16_t                      z_value       [GridLanes],
@@ -35,6 +36,7 @@ module hr_angle_profile
     logic                      first;
     logic                      last;
     logic                      half;
+    logic                      alone;
     logic                      buffer;
     logic [Log2AzimuthMax-1:0] bin;
   } framing_t;
@@ -71,6 +73,7 @@ module hr_angle_profile
           first: z_first,
           last: z_last,
           half: z_half,
+          alone: z_alone,
           buffer: z_buffer,
           bin: z_bin
       };
@@ -112,7 +115,7 @@ module hr_angle_profile
     end
     if (valid_q[5]) begin
       half_sum_s6_q <= half_sum_s5_q;
-      partial_s6_q  <= partial_read_data;
+      partial_s6_q  <= framing_q[5].alone ? '0 : partial_read_data;
     end
     if (valid_q[6]) begin
       total_s7_q <= TotalWidth'(half_sum_s6_q) + TotalWidth'(partial_s6_q);
@@ -122,14 +125,15 @@ module hr_angle_profile
     end
   end
 
-  // Flag a clamped power of the second pass, which holds the whole sum
+  // Flag a clamped power of the pass that holds the whole sum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sat_event_q <= 1'b0;
     end else if (clear) begin
       sat_event_q <= 1'b0;
     end else begin
-      sat_event_q <= valid_q[7] && framing_q[7].half && total_s7_q[TotalWidth-1:PowerWidth] != '0;
+      sat_event_q <= valid_q[7] && (framing_q[7].half || framing_q[7].alone) &&
+          total_s7_q[TotalWidth-1:PowerWidth] != '0;
     end
   end
 
@@ -137,22 +141,22 @@ module hr_angle_profile
 
   // Keep the first pass per bin until the second pass adds to it
   // Both passes emit bins in the same order, at least A cycles apart, so the read of a bin never
-  // meets its write.
+  // meets its write. A detection of one pass neither writes nor reads here.
   hr_ram_1r1w #(
       .WIDTH(HalfSumWidth),
       .DEPTH(AZIMUTH_LEN_MAX)
   ) u_partial (
       .clk          (clk),
-      .write_enable (valid_q[6] && !framing_q[6].half),
+      .write_enable (valid_q[6] && !framing_q[6].half && !framing_q[6].alone),
       .write_address(framing_q[6].bin),
       .write_data   (half_sum_s6_q),
-      .read_enable  (valid_q[4] && framing_q[4].half),
+      .read_enable  (valid_q[4] && framing_q[4].half && !framing_q[4].alone),
       .read_address (framing_q[4].bin),
       .read_data    (partial_read_data)
   );
 
-  // Offer second-pass sums to the peak search
-  assign profile_valid  = valid_q[Stages] && framing_q[Stages].half;
+  // Offer the whole sums to the peak search
+  assign profile_valid  = valid_q[Stages] && (framing_q[Stages].half || framing_q[Stages].alone);
   assign profile_first  = framing_q[Stages].first;
   assign profile_last   = framing_q[Stages].last;
   assign profile_buffer = framing_q[Stages].buffer;

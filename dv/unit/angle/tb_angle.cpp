@@ -35,10 +35,15 @@ constexpr uint64_t kCycleLimit = 3000000;
 constexpr uint64_t kNever = ~uint64_t{0};
 // Cycles from the abort until busy falls
 constexpr uint64_t kAbortIdleCycles = 2;
+// Cycles per detection of the full build for any antenna table, and for a table whose rows all lie
+// in rows 0 to 7 or all in rows 8 to 15. One grid half takes 128 cycles, and up to 32 more go to the
+// gap that the search needs and to the turnaround of the two spectrum buffers. Both bounds apply to
+// the reduced build too.
 constexpr uint32_t kTargetCycles = 256;
+constexpr uint32_t kHalfTargetCycles = 160;
 constexpr double kPi = 3.14159265358979323846;
 
-enum class TableKind { Random, SixteenRows, SharedPoints, Line };
+enum class TableKind { Random, SixteenRows, SharedPoints, Line, FourRows, UpperRows, Disabled };
 enum class SceneKind { Noise, TwoTargets, Zero, Small, Threshold, Scaling, Saturating };
 
 // Classes of block exponent that the scaling scenes must reach
@@ -67,6 +72,7 @@ struct FrameCase {
   uint64_t reset_after;      // reset this many cycles after start instead of finishing (0: run)
   uint64_t abort_after;      // abort this many cycles after start instead of finishing (0: run)
   double read_error;         // chance that a read beat carries an error response
+  uint32_t cycle_target;     // bound on the measured cycles per detection (0: kTargetCycles)
 };
 
 struct ReadBurst {
@@ -430,6 +436,20 @@ class Bench {
       case TableKind::Line:
         row = 0;
         column = v % columns;
+        break;
+      case TableKind::FourRows:
+        // Rows 0 to 3 by TX slot, as the frame-latency tables of the top-level testbench
+        row = (v / 16) % 4;
+        column = v % 16;
+        break;
+      case TableKind::UpperRows:
+        row = 12 + (v / 16) % 4;
+        column = (v + 5 * (v / 16)) % columns;
+        break;
+      case TableKind::Disabled:
+        enable = 0;
+        row = uint32_t(random_.below(16));
+        column = uint32_t(random_.below(128));
         break;
     }
     // Reserved bits and upper bits are written as noise
@@ -905,16 +925,17 @@ class Bench {
 
     // Measure the azimuth feed, which reads each detection's grid once, from its first read to
     // its last
+    const uint32_t target = frame.cycle_target != 0 ? frame.cycle_target : kTargetCycles;
     if (frame.measure && !detections.empty()) {
       uint64_t span = last_feed_cycle_ - first_feed_cycle_ + 1;
       double feed_rate = double(span) / double(detections.size());
       checker_.progress("%s: azimuth feed read the grid in %llu of %llu cycles, %.1f cycles per "
                         "detection (target %u)",
                         frame.name, static_cast<unsigned long long>(feed_reads_),
-                        static_cast<unsigned long long>(span), feed_rate, kTargetCycles);
-      checker_.check(feed_rate <= double(kTargetCycles),
+                        static_cast<unsigned long long>(span), feed_rate, target);
+      checker_.check(feed_rate <= double(target),
                      "%s: azimuth feed took %.1f cycles per detection, above the target of %u",
-                     frame.name, feed_rate, kTargetCycles);
+                     frame.name, feed_rate, target);
     }
 
     // Fit a line to the completion cycles, so single records at either end do not skew the rate
@@ -937,10 +958,10 @@ class Bench {
       double reported = std::round(per_detection * 10.0) / 10.0;
       checker_.progress("%s: steady state %.3f cycles per detection over detections %zu to %zu "
                         "(target %u)",
-                        frame.name, per_detection, first, last, kTargetCycles);
-      checker_.check(reported <= double(kTargetCycles),
+                        frame.name, per_detection, first, last, target);
+      checker_.check(reported <= double(target),
                      "%s: %.1f cycles per detection, above the target of %u", frame.name, reported,
-                     kTargetCycles);
+                     target);
     }
   }
 
@@ -1180,6 +1201,15 @@ std::vector<FrameCase> cases() {
        60, 0.9, 0.3, 0.2, 0, false, false, 0},
       {"throughput", kTx, 6, kLog2AzimuthMax, TableKind::SixteenRows, SceneKind::Noise, 96, 64, 300,
        600, 1.0, 1.0, 0.0, 0, false, true, 0},
+      {"throughput four rows", kTx > 4 ? 4 : kTx, 6, kLog2AzimuthMax, TableKind::FourRows,
+       SceneKind::Noise, 96, 64, 300, 600, 1.0, 1.0, 0.0, 0, false, true, 0, 0, 0.0,
+       kHalfTargetCycles},
+      {"upper rows", kTx > 4 ? 4 : kTx, 5, kLog2AzimuthMax, TableKind::UpperRows,
+       SceneKind::TwoTargets, 40, 32, 20, 200, 0.8, 0.8, 0.2, 0, false, false, 0},
+      {"upper rows A16", 2, 4, 4, TableKind::UpperRows, SceneKind::Noise, 40, 64, 5, 60, 0.9, 0.8,
+       0.1, 0, false, false, 0},
+      {"no channel enabled", 3, 4, 5, TableKind::Disabled, SceneKind::Noise, 24, 64, 5, 60, 0.9, 0.8,
+       0.2, 0, false, false, 0},
       {"reset", kTx, 6, kLog2AzimuthMax, TableKind::Random, SceneKind::Noise, 24, 64, 20, 200, 0.8,
        0.7, 0.2, 0, false, false, 3000},
       {"random after reset", kTx, 6, kLog2AzimuthMax, TableKind::Random, SceneKind::Noise, 32, 64,
