@@ -58,6 +58,7 @@ module hr_angle_record
   terms_t                          azimuth_r2_q;
   terms_t                          elevation_r2_q;
   logic                            valid_r3_q;
+  logic                            valid_r4_q;
   pending_t                        pending_r3_q;
   logic        [DividendWidth-1:0] azimuth_dividend_r3_q;
   logic        [ DivisorWidth-1:0] azimuth_divisor_r3_q;
@@ -65,8 +66,10 @@ module hr_angle_record
   logic        [ DivisorWidth-1:0] elevation_divisor_r3_q;
   logic                            divided_valid;
   pending_t                        divided;
-  logic        [QuotientWidth-1:0] azimuth_quotient;
-  logic        [QuotientWidth-1:0] elevation_quotient;
+  logic                            quotient_valid;
+  logic                            quotient_elevation;
+  logic        [QuotientWidth-1:0] quotient;
+  logic        [QuotientWidth-1:0] azimuth_quotient_q;
   record_t                         record_out;
   logic                            pop_last;
 
@@ -83,12 +86,9 @@ module hr_angle_record
   logic        [ UnscaleWidth-1:0] magnitude_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Timing of the elevation divider equals that of the azimuth divider, and the output FIFO
-  // always has room by the admission count, which the bound checker confirms
+  // The output FIFO always has room by the admission count, which the bound checker confirms
   /* verilator lint_off UNUSEDSIGNAL */
   logic                            push_ready;
-  logic                            elevation_valid;
-  logic                            elevation_tag;
   logic        [   CountWidth-1:0] out_fill;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -125,8 +125,9 @@ module hr_angle_record
     return negative ? -magnitude : magnitude;
   endfunction
 
-  // Admit an item only with room for its record
-  // Nothing downstream of the admission stalls, so the dividers run freely.
+  // Admit an item only with room for its record, and never two in a row
+  // Nothing downstream of the admission stalls, so the divider runs freely. Each item takes it for
+  // two cycles, the azimuth fraction first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awake_q <= 1'b0;
@@ -137,7 +138,7 @@ module hr_angle_record
     end
   end
 
-  assign item_ready = awake_q && in_flight_q < CountWidth'(OutDepth);
+  assign item_ready = awake_q && in_flight_q < CountWidth'(OutDepth) && !valid_r1_q;
   assign accept = item_valid && item_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,16 +147,19 @@ module hr_angle_record
       valid_r1_q  <= 1'b0;
       valid_r2_q  <= 1'b0;
       valid_r3_q  <= 1'b0;
+      valid_r4_q  <= 1'b0;
     end else if (clear) begin
       in_flight_q <= '0;
       valid_r1_q  <= 1'b0;
       valid_r2_q  <= 1'b0;
       valid_r3_q  <= 1'b0;
+      valid_r4_q  <= 1'b0;
     end else begin
       in_flight_q <= in_flight_q + CountWidth'(accept) - CountWidth'(record_valid && record_ready);
       valid_r1_q  <= accept;
       valid_r2_q  <= valid_r1_q;
       valid_r3_q  <= valid_r2_q;
+      valid_r4_q  <= valid_r3_q;
     end
   end
 
@@ -239,54 +243,44 @@ module hr_angle_record
     end
   end
 
-  // Divide both peak fractions at once
+  // Divide the azimuth fraction, then the elevation fraction
+  // The operands of stage r3 hold for two cycles, because items are admitted two cycles apart.
   hr_div_pipe #(
       .DIVIDEND_WIDTH(DividendWidth),
       .DIVISOR_WIDTH (DivisorWidth),
       .QUOTIENT_WIDTH(QuotientWidth),
-      .TAG_WIDTH     ($bits(pending_t))
-  ) u_azimuth_divider (
+      .TAG_WIDTH     ($bits(pending_t) + 1)
+  ) u_divider (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
       .enable   (1'b1),
-      .in_valid (valid_r3_q),
-      .dividend (azimuth_dividend_r3_q),
-      .divisor  (azimuth_divisor_r3_q),
-      .in_tag   (pending_r3_q),
-      .out_valid(divided_valid),
-      .quotient (azimuth_quotient),
-      .out_tag  (divided)
+      .in_valid (valid_r3_q || valid_r4_q),
+      .dividend (valid_r4_q ? elevation_dividend_r3_q : azimuth_dividend_r3_q),
+      .divisor  (valid_r4_q ? elevation_divisor_r3_q : azimuth_divisor_r3_q),
+      .in_tag   ({valid_r4_q, pending_r3_q}),
+      .out_valid(quotient_valid),
+      .quotient (quotient),
+      .out_tag  ({quotient_elevation, divided})
   );
 
-  hr_div_pipe #(
-      .DIVIDEND_WIDTH(DividendWidth),
-      .DIVISOR_WIDTH (DivisorWidth),
-      .QUOTIENT_WIDTH(QuotientWidth),
-      .TAG_WIDTH     (1)
-  ) u_elevation_divider (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .enable   (1'b1),
-      .in_valid (valid_r3_q),
-      .dividend (elevation_dividend_r3_q),
-      .divisor  (elevation_divisor_r3_q),
-      .in_tag   (1'b0),
-      .out_valid(elevation_valid),
-      .quotient (elevation_quotient),
-      .out_tag  (elevation_tag)
-  );
+  always_ff @(posedge clk) begin
+    if (quotient_valid && !quotient_elevation) begin
+      azimuth_quotient_q <= quotient;
+    end
+  end
+
+  assign divided_valid = quotient_valid && quotient_elevation;
 
   // Assemble the record
   always_comb begin
     record_out.range_bin = 16'(divided.detection.range_bin);
     record_out.doppler_bin = 16'(divided.detection.doppler_bin);
     record_out.azimuth = (signed_bin(divided.azimuth_index, cfg_log2_azimuth) << 8) +
-        fraction(azimuth_quotient, divided.azimuth_negative, divided.azimuth_flat);
+        fraction(azimuth_quotient_q, divided.azimuth_negative, divided.azimuth_flat);
     record_out.elevation =
         (signed_bin(AzimuthWidth'(divided.elevation_index), Log2LenWidth'(ElevationLog2)) << 8) +
-        fraction(elevation_quotient, divided.elevation_negative, divided.elevation_flat);
+        fraction(quotient, divided.elevation_negative, divided.elevation_flat);
     record_out.snr = divided.detection.snr;
     record_out.flags = {14'h0000, divided.keep_second, divided.second};
     record_out.magnitude = divided.magnitude;
