@@ -348,6 +348,65 @@ while the pipeline is empty. ``sat_event_count`` has one 4-bit count per
 context. The range FFT uses the ingest contexts, and the Doppler and angle
 engines use a single context.
 
+Angle engine
+------------
+
+The angle engine passes each detection through its gather, phase correction
+and calibration (``hr_angle_correct``), grid (``hr_angle_grid``), azimuth
+bank (``hr_angle_azimuth``), power profile, peak search, elevation FFT and
+record stages, with one detection in each stage at a time.
+
+The grid keeps two buffers of eight lanes by 2A words. Lane ``l`` holds row
+``l`` in the first half of a buffer and row ``l + 8`` in the second, so the
+eight azimuth paths transform one half in A cycles. The grid marks each half
+that an enabled channel reaches, and the azimuth feed reads only the marked
+halves. A grid that no enabled channel reaches still runs its first half,
+which gives the all-zero profile of the specification. A half that is left
+out holds zeros, because the grid clears every word after the feed reads it
+and no channel has written it since.
+
+.. list-table:: Azimuth passes per detection
+   :header-rows: 1
+
+   * - Rows that hold a channel
+     - Passes
+     - Profile
+   * - Rows in both halves
+     - 2, first half then second
+     - First pass kept per bin in the partial-sum RAM, the sum sent to the
+       search in the second pass
+   * - Rows 0 to 7 only, or none
+     - 1, first half
+     - Sent to the search from the single pass
+   * - Rows 8 to 15 only
+     - 1, second half
+     - Sent to the search from the single pass
+
+The search takes no profile for up to 11 cycles after the last value of
+one, and it has no back-pressure. The feed therefore starts a one-pass
+detection at least 16 cycles after its previous read. Two-pass detections
+already leave A cycles (16 or more) between their profiles. A one-pass
+detection also waits for the spectrum buffer of the detection two before
+it, which the elevation stage frees once the search has found that
+detection's peaks, so a four-row table takes about 155 cycles per detection
+at A = 128 rather than 128 (Test plan, Unit tests). The elevation stage
+still reads both halves of each peak column and takes a half that was left
+out as zeros, because those spectrum words hold an earlier detection.
+
+Skipping halves was chosen over fewer azimuth paths. Four paths would halve
+the bank, but a table with rows in both halves would then take 4A cycles
+per detection, 512 at A = 128. The frame-latency requirement fixes the cube
+and the detection count but not A, and ``make latency`` runs A = 32 only. A
+``latency-rows`` run on a copy of the design whose azimuth feed was paced to
+every other cycle, the rate of four paths, measured 597,218 cycles against
+568,002 with eight paths. Each added feed cycle of its 512 detections thus
+added about 0.9 cycles of frame latency. Scaled to A = 128 with a 16-row
+table, this gives about 656,000 cycles with eight paths and about 773,000
+with four, above the 750,000-cycle limit. This is an estimate, because no
+case runs the frame latency at A = 128. With eight paths a 16-row table
+keeps 2A cycles per detection for every A, and a table in one half, such as
+the four-row table of the ``latency`` case, needs one pass.
+
 Lane markers
 ------------
 

@@ -107,7 +107,9 @@ Unit tests
    * - ``angle``
      - ``hr_angle``
      - Records bit-exact for random detections, two-peak scenes, a 16-row
-       antenna table, two channels on one grid point, cycles per detection.
+       antenna table, a four-row table, a table in rows 12 to 15 only, a
+       table with no channel enabled, two channels on one grid point, cycles
+       per detection (see below).
        Block exponents at both ends (a largest part of 32,767, -32,768,
        16,384, 16,383, -16,384 and 1, parts of only 0 and -1, all zeros,
        every part at full scale), and saturation events per frame equal to
@@ -127,6 +129,35 @@ Unit tests
      - Register access types and ``pslverr`` cases, descriptor limits, ring
        and repeat rule, buffer ownership, skipped frames, abort, every log,
        histogram, pointer and high-water word read through its window
+
+The ``angle`` test prints the cycles per detection of the azimuth feed (from
+its first grid read to its last) and the steady-state rate fitted to the
+completion cycles of each measured frame, and it fails when either is above
+the frame's bound. The bound is 256 for any table and 160 for a table in one
+grid half, which allows 128 cycles for the half and up to 32 cycles of waits
+(Microarchitecture, Angle engine). Both bounds apply to the full and the
+reduced build. The figures below come from the two frames of 96 detections
+with every port ready, in the full build (A = 128, 12 TX for the 16-row
+table and 4 TX for the four-row table), run by ``make test``.
+
+.. list-table:: Angle engine cycles per detection
+   :header-rows: 1
+
+   * - Frame
+     - Antenna table
+     - Bound
+     - Feed
+     - Steady state
+   * - ``throughput``
+     - 16 rows
+     - 256
+     - 256.0
+     - 256.0
+   * - ``throughput four rows``
+     - Rows 0 to 3
+     - 160
+     - 155.1
+     - 155.5
 
 Top-level cases
 ---------------
@@ -337,8 +368,8 @@ the RTL tree.
        ``share_full_long_ingest`` reports its share without failing (see the
        README's known issues)
    * - 10
-     - ``angle`` (cycles per detection with a 16-row table), ``latency``,
-       ``latency-rows`` (``make latency``)
+     - ``angle`` (cycles per detection with a 16-row and a four-row table),
+       ``latency``, ``latency-rows`` (``make latency``)
      - ``latency-rows`` refuses a scene with fewer than 512 detections or any
        detection below range group 13, and fails above 750,000 cycles from
        the last trailer to the header's write response
