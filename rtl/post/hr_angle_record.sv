@@ -68,7 +68,7 @@ module hr_angle_record
   pending_t                        divided;
   logic                            quotient_valid;
   logic                            quotient_elevation;
-  logic        [QuotientWidth-1:0] quotient;
+  logic        [QuotientWidth-1:0] divider_quotient;
   logic        [QuotientWidth-1:0] azimuth_quotient_q;
   record_t                         record_out;
   logic                            pop_last;
@@ -260,13 +260,13 @@ module hr_angle_record
       .divisor  (valid_r4_q ? elevation_divisor_r3_q : azimuth_divisor_r3_q),
       .in_tag   ({valid_r4_q, pending_r3_q}),
       .out_valid(quotient_valid),
-      .quotient (quotient),
+      .quotient (divider_quotient),
       .out_tag  ({quotient_elevation, divided})
   );
 
   always_ff @(posedge clk) begin
     if (quotient_valid && !quotient_elevation) begin
-      azimuth_quotient_q <= quotient;
+      azimuth_quotient_q <= divider_quotient;
     end
   end
 
@@ -280,7 +280,7 @@ module hr_angle_record
         fraction(azimuth_quotient_q, divided.azimuth_negative, divided.azimuth_flat);
     record_out.elevation =
         (signed_bin(AzimuthWidth'(divided.elevation_index), Log2LenWidth'(ElevationLog2)) << 8) +
-        fraction(quotient, divided.elevation_negative, divided.elevation_flat);
+        fraction(divider_quotient, divided.elevation_negative, divided.elevation_flat);
     record_out.snr = divided.detection.snr;
     record_out.flags = {14'h0000, divided.keep_second, divided.second};
     record_out.magnitude = divided.magnitude;
