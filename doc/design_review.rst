@@ -150,11 +150,14 @@ First review
        per detection and a frame latency of 1.06 M cycles.
      - High
      - The azimuth stage transforms eight samples per cycle, 256 cycles per
-       detection for any table.
-     - ``angle`` unit test measures 256 cycles per detection with a 16-row
-       table. ``make latency`` measured 546,702 cycles with a four-row
-       table (``latency``) and 567,985 cycles with a 16-row table and
-       the 512 detections in range groups 13 to 15 (``latency-rows``).
+       detection for any table, and leaves out a grid half that holds no
+       channel.
+     - ``angle`` unit test, frames ``throughput`` (16-row table, 256.0
+       cycles per detection against a bound of 256) and ``throughput four
+       rows`` (155.5 against a bound of 160). ``make latency`` measured
+       546,718 cycles with a four-row table (``latency``) and 568,002 cycles
+       with a 16-row table and the 512 detections in range groups 13 to 15
+       (``latency-rows``).
 
 Second review
 -------------
