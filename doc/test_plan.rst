@@ -222,6 +222,23 @@ block of every frame and the counters:
      - The corner cases of the requirements except the ADC saturation and
        interference burst, against the model (see Review findings and
        corner cases)
+   * - ``response-errors``
+     - DECERR on a raw write and a Doppler output write, SLVERR and DECERR on
+       header writes, each charged to its own frame. A header's own error
+       raises ``MEM_ERROR`` with ``FRAME_DONE`` and leaves header status bit
+       0 clear. Late fragments on MMIC 0 and 2 and a length error on MMIC 1
+       in the statistics block and the counters
+   * - ``abort-phases``, ``abort-after-header``
+     - Aborts while CFAR waits for the angle engine, while the angle engine
+       has the last detection and while the report writer writes the
+       statistics block, with and without an ingest context open, checked as
+       ``abort-ingest``. Descriptors of extreme sizes are loaded by the
+       ``frame_start`` that opens the context. An abort whose ``CTRL`` write
+       completes after the header's write response must leave that frame
+       done
+   * - ``mem-throttle``
+     - A frame bit-exact under a 20 % W grant with one post write slot and a
+       25 % AR ready, every table entry read back while the units use it
    * - ``seq-regs``
      - Skipped and refused frames, the repeat rule, bank locks, ``pslverr``
        cases, interrupt enables and W1C

@@ -55,6 +55,12 @@ bool AxiMemory::idle() const {
   return awaiting_data_.empty();
 }
 
+uint64_t AxiMemory::response_cycle(uint32_t id) const {
+  const auto found = write_responses_.find(id);
+  if (found == write_responses_.end() || found->second.empty()) return 0;
+  return found->second.front().ready_cycle;
+}
+
 void AxiMemory::reset() {
   awaiting_data_.clear();
   write_beats_queue_.clear();

@@ -91,6 +91,9 @@ class AxiMemory {
   void write(uint64_t address, const uint8_t *bytes, size_t length);
 
   bool idle() const;
+
+  // Cycle from which the oldest queued write response of an ID is offered, 0 when none is queued
+  uint64_t response_cycle(uint32_t id) const;
   uint32_t outstanding_reads() const { return outstanding_reads_; }
   uint32_t outstanding_writes() const { return outstanding_writes_; }
   uint64_t error_responses() const { return error_responses_; }

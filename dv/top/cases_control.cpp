@@ -298,6 +298,180 @@ CaseSpec raw_error() {
   return spec;
 }
 
+// DECERR on a raw write and on a Doppler output write of frame 0, then an error on the header write of frames 1
+// and 2, with late and length faults on the ports that the other cases leave clean
+CaseSpec response_errors() {
+  CaseSpec spec = control_case("response-errors", 215, 600'000, [](ControlRunner &runner) {
+    hr_unit::Checker &checker = runner.checker();
+    FrameTracker &tracker = runner.bench().tracker();
+    configure(runner, 0x0A00);
+    runner.set_exact_memory_error(true);
+
+    // Send the frames 2,000 cycles apart, so that frame 1 arrives during frame 0's post stage
+    uint64_t start = runner.cycle() + 50;
+    for (uint32_t k = 0; k < runner.frames(); ++k) start = runner.send(k, start, 0x0A00 + k) + 2000;
+    for (uint32_t k = 0; k < runner.frames(); ++k) runner.wait_done(k, kFrameLimit);
+
+    // Check that each frame owns its own errors
+    for (uint32_t k = 0; k < runner.frames(); ++k) {
+      checker.progress("frame %u: error responses of ID 1 %llu, ID 2 %llu, ID 4 %llu", k,
+                       static_cast<ull>(tracker.memory_errors(k, kIdRaw)),
+                       static_cast<ull>(tracker.memory_errors(k, kIdDoppler)),
+                       static_cast<ull>(tracker.memory_errors(k, kIdReport)));
+    }
+    checker.check(tracker.memory_errors(0, kIdRaw) == 1 && tracker.memory_errors(0, kIdDoppler) == 1,
+                  "frame 0 does not own the raw and the output write errors");
+    checker.check(tracker.memory_errors(1, kIdReport) == 1 && tracker.memory_errors(2, kIdReport) == 1,
+                  "frames 1 and 2 do not own their header write errors");
+    checker.check(runner.post_errors(0)[1] == 1, "the output write error did not return in frame 0's post stage");
+
+    // Check the blocks, which count no raw error and are written before the header's own response
+    finish_frames(runner, {{0, 1, 0, 0}, {0, 0, 0, 0}, {0, 0, 0, 0}}, true);
+  });
+
+  // Frame 0 captures chirps 2 to 5. Frame 1 has late fragments on MMIC 0 and 2 and a short one on MMIC 1. Every
+  // frame triggers at 800 cycles, above the 512-cycle readout of a chirp, so that no chirp of frame 1 waits behind
+  // frame 0's readout and misses the short chirp timeout.
+  FrameSpec captured = small_frame(0);
+  captured.desc.raw_address = 0x1'0C00'0000;
+  captured.desc.raw_first = 2;
+  captured.desc.raw_count = 4;
+  FrameSpec faulty = small_frame(1);
+  faulty.desc.chirp_timeout = 400;
+  faulty.desc.frame_timeout = 40000;
+  faulty.late_delay = 900;
+  faulty.faults = {{7, 0, Fault::kLate}, {20, 2, Fault::kLate}, {12, 1, Fault::kShort}};
+  FrameSpec clean = small_frame(2);
+  for (FrameSpec *frame : {&captured, &faulty, &clean}) frame->trigger_period = 800;
+  spec.frames = {captured, faulty, clean};
+  spec.memory.read_latency = 60;
+  spec.memory.write_latency = 60;
+  spec.memory.reorder = true;
+
+  // Answer frame 0's first raw write and first group-0 output write with DECERR
+  const hr::Descriptor &desc = captured.desc;
+  ErrorRule raw;
+  raw.id = kIdRaw;
+  raw.low = desc.raw_address;
+  raw.high = desc.raw_address + uint64_t{16} * desc.samples() * 4 * desc.raw_count;
+  raw.response = kRespDecerr;
+  ErrorRule output;
+  output.id = kIdDoppler;
+  output.low = spec.spare;
+  output.high = spec.spare + uint64_t{desc.channels()} * desc.doppler() * 64;
+  output.response = kRespDecerr;
+  spec.errors = {raw, output};
+
+  // Answer the header writes of frames 1 and 2 with SLVERR and DECERR
+  for (uint32_t k = 1; k < 3; ++k) {
+    ErrorRule header;
+    header.id = kIdReport;
+    header.low = spec.frames[k].desc.list_address;
+    header.high = header.low + 64;
+    header.response = k == 1 ? kRespSlverr : kRespDecerr;
+    spec.errors.push_back(header);
+  }
+  return spec;
+}
+
+// Writes held back by a slow W channel and one post write slot, gathers competing with tile reads, and APB reads
+// of every table while the frame uses it
+
+constexpr const char *kTableNames[5] = {"range window", "Doppler window", "RX calibration", "VA calibration",
+                                        "antenna"};
+
+// Read entry `step` of the bank 0 tables in turn, returning the table and the cycles the read took
+uint32_t read_table_entry(ControlRunner &runner, const hr::Descriptor &desc, uint32_t step, uint64_t *cycles) {
+  const hr::Tables &tables = runner.tables();
+  const uint32_t sizes[5] = {desc.samples(), desc.doppler(), 16, desc.channels(), desc.channels()};
+  uint32_t entry = step % (sizes[0] + sizes[1] + sizes[2] + sizes[3] + sizes[4]);
+  uint32_t table = 0;
+  while (entry >= sizes[table]) entry -= sizes[table++];
+  uint16_t address = 0;
+  uint32_t want = 0;
+  switch (table) {
+    case 0:
+      address = range_window_address(0, entry);
+      want = static_cast<uint16_t>(tables.range_window[0][entry]);
+      break;
+    case 1:
+      address = doppler_window_address(0, entry);
+      want = static_cast<uint16_t>(tables.doppler_window[0][entry]);
+      break;
+    case 2:
+      address = rx_cal_address(0, entry);
+      want = cal_word(tables.rx_cal[0][entry]);
+      break;
+    case 3:
+      address = va_cal_address(0, entry);
+      want = cal_word(tables.va_cal[0][entry]);
+      break;
+    default:
+      address = antenna_address(0, entry);
+      want = tables.antenna[0][entry];
+      break;
+  }
+  const uint64_t start = runner.cycle();
+  const uint32_t got = runner.bench().apb_read(address);
+  *cycles = runner.cycle() - start;
+  runner.checker().check(got == want, "cycle %llu: table entry at 0x%04x reads 0x%08x, written 0x%08x",
+                         static_cast<ull>(start), address, got, want);
+  return table;
+}
+
+CaseSpec mem_throttle() {
+  CaseSpec spec = control_case("mem-throttle", 217, 1'200'000, [](ControlRunner &runner) {
+    Bench &bench = runner.bench();
+    hr_unit::Checker &checker = runner.checker();
+    FrameTracker &tracker = bench.tracker();
+    configure(runner, 0x0C00);
+    runner.allow_irq(kIrqRawIncomplete);
+
+    // Leave the post class one write slot and give the angle engine the smallest read share
+    bench.apb_write(kRegReserved, 31);
+    bench.apb_write(kRegReadWeights, 0x01FF);
+    checker.check(bench.apb_read(kRegReserved) == 31 && bench.apb_read(kRegReadWeights) == 0x01FF,
+                  "MEM_RESERVED or MEM_READ_WEIGHTS did not take its value");
+
+    // Read the tables in turn until the frame is done. A read of a table that a unit is using waits for the
+    // unit, which in the Doppler pass took 4,578 cycles, so the accesses may wait up to 20,000 cycles here.
+    const hr::Descriptor &desc = runner.plan(0).desc;
+    bench.set_apb_timeout(20'000);
+    runner.send(0, runner.cycle() + 50, 0x0C00);
+    uint32_t reads = 0;
+    uint64_t longest[5] = {};
+    const uint64_t limit = runner.cycle() + kFrameLimit;
+    while (!tracker.done(0) && runner.cycle() < limit) {
+      uint64_t cycles = 0;
+      const uint32_t table = read_table_entry(runner, desc, reads++, &cycles);
+      longest[table] = std::max(longest[table], cycles);
+      runner.step();
+    }
+    runner.wait_done(0, kFrameLimit);
+    checker.progress("%u table entries read while the frame ran", reads);
+    for (uint32_t table = 0; table < 5; ++table) {
+      checker.progress("longest %s read: %llu cycles", kTableNames[table], static_cast<ull>(longest[table]));
+    }
+    bench.set_apb_timeout(1000);
+    finish_frames(runner, {}, true);
+  });
+
+  // Use N 128, K 64 and targets in every range group, so that gathers of group 0 meet the tile reads of group 3
+  FrameSpec frame;
+  frame.desc = make_descriptor(kControlFamily, 7, 64, {0, 1}, 4, 4, 0);
+  frame.desc.raw_address = 0x1'0C00'0000;
+  frame.desc.raw_first = 4;
+  frame.desc.raw_count = 4;
+  frame.trigger_period = 700;
+  spec.frames = {frame};
+  spec.min_detections = 4;
+  spec.memory.read_latency = 4;
+  spec.memory.write_latency = 300;
+  spec.memory.w_grant = 0.2;
+  spec.memory.ar_ready = 0.25;
+  return spec;
+}
+
 // Sequencer and register rules
 
 void register_rules(ControlRunner &runner) {
@@ -788,7 +962,7 @@ void abort_flow(ControlRunner &runner, bool overlap, bool in_post) {
   checker.check((bench.apb_read(kRegFrameNumber) & 0xFFFF) == 0x0800, "skipped frame after the abort is not 0x0800");
   runner.check_status(kStatusAbortDone, 0, "after a frame_start accepted after the abort");
 
-  // A clean frame, bit-exact
+  // Run a clean frame
   runner.push(runner.plan(clean).desc);
   runner.send(clean, runner.cycle() + 10, 0x0801);
   runner.wait_done(clean, kFrameLimit);
@@ -808,6 +982,192 @@ void abort_flow(ControlRunner &runner, bool overlap, bool in_post) {
   runner.begin_abort();
   checker.check(bench.memory().outstanding_writes() > 0, "the header was answered before the abort was written");
   runner.finish_abort(kAbortBound, false, false);
+}
+
+// Aborts in the later post phases, some with an ingest context open on a descriptor of extreme sizes
+
+enum class PostPoint { kLastOutput, kLastGather, kStatistics };
+
+struct AbortPoint {
+  PostPoint point;
+  int extreme;
+};
+
+// Descriptors at the size corners that no frame of make test runs: N 1,024 with K 16 and 12 TX at D 64, N 512
+// with K 16 at D 256, and K 512 at D 64
+std::vector<hr::Descriptor> extreme_descriptors() {
+  return {
+      make_descriptor(kControlFamily, 10, 16, tx_slots(12), 6, 4, 8),
+      make_descriptor(kControlFamily, 9, 16, tx_slots(4), 8, 4, 9),
+      make_descriptor(kControlFamily, 9, 512, tx_slots(1), 6, 4, 10),
+  };
+}
+
+// Write CTRL.ABORT so that its PREADY comes `lag` cycles after the header's write response of frame `index`. The
+// frame is done at that response, so it must finish with FRAME_DONE and the abort must find nothing in flight.
+void abort_after_header(ControlRunner &runner, uint32_t index, uint64_t lag, uint32_t next_number) {
+  Bench &bench = runner.bench();
+  hr_unit::Checker &checker = runner.checker();
+  FrameTracker &tracker = bench.tracker();
+  const uint32_t done_before = bench.apb_read(kCountFramesDone);
+
+  // Time a register write, which takes as long as the CTRL write
+  const uint64_t before = runner.cycle();
+  bench.apb_write(kRegExpectedFrame, next_number);
+  const uint64_t duration = runner.cycle() - before;
+
+  // Find the cycle of the header's response once its beats are in
+  const uint64_t header = runner.plan(index).desc.list_address;
+  if (!runner.run_until([&] { return runner.writes_at(header) > 0 && bench.memory().response_cycle(kIdReport) != 0; },
+                        kFrameLimit, "the header write")) {
+    return;
+  }
+  const uint64_t response = bench.memory().response_cycle(kIdReport);
+  const uint64_t start = response + lag + 1 - duration;
+  if (!checker.check(start >= runner.cycle(), "header response at cycle %llu too soon for the CTRL write",
+                     static_cast<ull>(response))) {
+    return;
+  }
+  while (runner.cycle() < start) bench.tick();
+  bench.apb_write(kRegCtrl, kCtrlEnable | kCtrlAbort);
+  const uint64_t written = runner.cycle() - 1;
+  checker.progress("header answered at cycle %llu, CTRL.ABORT written at cycle %llu", static_cast<ull>(response),
+                   static_cast<ull>(written));
+  checker.check(tracker.done(index) && tracker.header_cycle(index) == response,
+                "frame %u: header answered at cycle %llu, expected %llu", index,
+                static_cast<ull>(tracker.header_cycle(index)), static_cast<ull>(response));
+
+  // Check the abort bound, and that the frame counts as done
+  runner.run_until([&bench] { return (bench.apb_read(kRegStatus) & kStatusAbortDone) != 0; }, 20'000,
+                   "ABORT_DONE in STATUS");
+  const uint64_t after = runner.cycle() - std::max(written, response);
+  checker.progress("ABORT_DONE read %llu cycles after the abort write", static_cast<ull>(after));
+  checker.check(after <= kAbortBound + 8, "ABORT_DONE %llu cycles after the abort write, bound %llu",
+                static_cast<ull>(after), static_cast<ull>(kAbortBound));
+  if (!runner.wait_done(index, 4000)) runner.drop_flight(index);
+  const uint32_t done = bench.apb_read(kCountFramesDone);
+  checker.check(done == done_before + 1, "frames-done counter %u, expected %u with frame %u done", done,
+                done_before + 1, index);
+  runner.check_stats(index, {0, 0, 0, 0});
+  bench.apb_write(kRegIrqStatus, kIrqAbortDone);
+}
+
+// Aborts four cycles after the header's write response, without and with an ingest context open, then a clean
+// frame
+void abort_after_header_flow(ControlRunner &runner) {
+  Bench &bench = runner.bench();
+  hr_unit::Checker &checker = runner.checker();
+  FrameTracker &tracker = bench.tracker();
+  runner.start(0x0D00, kIrqEverything);
+  runner.allow_irq(kIrqAbortDone);
+  runner.write_tables(0);
+  runner.enable();
+
+  uint32_t number = 0x0D00;
+  for (uint32_t index = 0; index < 2; ++index) {
+    runner.set_expected_frame(number);
+    runner.push(runner.plan(index).desc);
+    if (index == 1) runner.push(runner.plan(2).desc);
+    runner.send(index, runner.cycle() + 10, number);
+    if (!runner.run_until([&tracker, index] { return tracker.in_post(index); }, kFrameLimit, "post of the frame")) {
+      return;
+    }
+
+    // Open an ingest context that takes no fragments
+    if (index == 1) {
+      runner.pulse_frame_start(runner.cycle() + 2);
+      runner.run_for(20);
+      checker.check((bench.apb_read(kRegStatus) & 0x3000) != 0, "no ingest context open for the second frame_start");
+    }
+    number += 0x10;
+    abort_after_header(runner, index, 4, number);
+  }
+
+  // Run a clean frame
+  runner.push(runner.plan(2).desc);
+  runner.send(2, runner.cycle() + 10, number);
+  runner.wait_done(2, kFrameLimit);
+  runner.check_stats(2, {0, 0, 0, 0});
+  runner.check_status(0xFFFFFFFF, 0, "after the clean frame");
+}
+
+void abort_phases_flow(ControlRunner &runner) {
+  Bench &bench = runner.bench();
+  hr_unit::Checker &checker = runner.checker();
+  FrameTracker &tracker = bench.tracker();
+  runner.start(0x0B00, kIrqEverything);
+  runner.allow_irq(kIrqAbortDone);
+  runner.write_tables(0);
+  runner.enable();
+
+  const std::vector<hr::Descriptor> extremes = extreme_descriptors();
+  for (const hr::Descriptor &desc : extremes) {
+    checker.check(hr::descriptor_valid(desc, hr::Limits{}), "descriptor N=%u K=%u T=%u D=%u breaks a limit",
+                  desc.samples(), desc.kept_bins, desc.tx_count, desc.doppler());
+  }
+
+  const AbortPoint points[] = {{PostPoint::kLastOutput, -1}, {PostPoint::kLastOutput, 0},
+                               {PostPoint::kLastGather, -1}, {PostPoint::kLastGather, 1},
+                               {PostPoint::kStatistics, 2}};
+  const char *names[] = {"at the last output write", "at the last gather read", "at the statistics block write"};
+  uint32_t number = 0x0B00;
+  uint32_t index = 0;
+  for (const AbortPoint &point : points) {
+    const FramePlan &plan = runner.plan(index);
+    const uint64_t output_beats = uint64_t{plan.desc.kept_bins} * plan.desc.channels() * plan.desc.doppler() / 8;
+    const uint64_t output_before = runner.beats_issued(kIdDoppler);
+    const uint64_t gathers_before = runner.reads_issued(kIdAngle);
+    const uint64_t statistics = plan.desc.list_address + plan.stats_offset();
+
+    // Run the frame into post, and open a context for the extreme descriptor there
+    runner.set_expected_frame(number);
+    runner.push(plan.desc);
+    if (point.extreme >= 0) runner.push(extremes[point.extreme]);
+    runner.send(index, runner.cycle() + 10, number);
+    if (!runner.run_until([&tracker, index] { return tracker.in_post(index); }, kFrameLimit, "post of the frame")) {
+      return;
+    }
+    if (point.extreme >= 0) {
+      runner.pulse_frame_start(runner.cycle() + 2);
+      runner.run_for(20);
+      runner.check_status(0x00F0, (2u << 4) | (1u << 6), "with the extreme descriptor loaded into buffer B");
+      checker.check((bench.apb_read(kRegStatus) & 0x3000) != 0, "no ingest context open for the extreme descriptor");
+    }
+    checker.progress("abort %u %s, %s", index, names[static_cast<int>(point.point)],
+                     point.extreme >= 0 ? "an ingest context open" : "no ingest context open");
+    number += 0x10;
+
+    // Wait for the point in the post stage, seen at the memory port, with the counters read beforehand. The first
+    // two frames carry enough detections that CFAR still waits for the angle engine at the last output write.
+    runner.snapshot();
+    bool reached = false;
+    if (point.point == PostPoint::kLastOutput) {
+      reached = runner.run_until([&] { return runner.beats_issued(kIdDoppler) - output_before >= output_beats; },
+                                 kFrameLimit, "the last output write");
+    } else if (point.point == PostPoint::kLastGather) {
+      const uint64_t gathers = plan.forwarded.size();
+      reached = runner.run_until([&] { return runner.reads_issued(kIdAngle) - gathers_before >= gathers; },
+                                 kFrameLimit, "the last gather read");
+    } else {
+      reached = runner.run_until([&] { return runner.writes_at(statistics) > 0; }, kFrameLimit,
+                                 "the statistics block write");
+    }
+    if (!reached) return;
+    checker.check(!tracker.done(index), "frame %u done before its abort", index);
+    runner.begin_abort();
+    runner.finish_abort(kAbortBound, false, false);
+    ++index;
+  }
+
+  // Run a clean frame after the last abort
+  runner.set_expected_frame(number);
+  runner.push(runner.plan(index).desc);
+  runner.send(index, runner.cycle() + 10, number);
+  runner.wait_done(index, kFrameLimit);
+  runner.check_stats(index, {0, 0, 0, 0});
+  checker.check(bench.apb_read(kCountFramesDone) == 1, "frames-done counter differs from 1");
+  checker.check(bench.apb_read(kCountMemoryErrors) == 0, "memory-error counter differs from 0");
+  runner.check_status(0xFFFFFFFF, 0, "after the clean frame");
 }
 
 // Seed of a case named random-<seed>, from 1 to 999,999
@@ -833,7 +1193,8 @@ CaseSpec abort_case(const char *name, uint64_t seed, Flow flow, uint32_t frames)
 std::vector<std::string> control_case_names() {
   return {"abort-ingest", "abort-post",    "abort-overlap", "reset-traffic", "chirp-gap", "stalled-mmic",
           "desc-change",  "list-overflow", "write-error",   "seq-regs",      "random",    "reduced",
-          "random-<seed>", "write-error-decerr", "raw-error"};
+          "random-<seed>", "write-error-decerr", "raw-error", "response-errors", "abort-phases",
+          "abort-after-header", "mem-throttle"};
 }
 
 bool find_control_case(const std::string &name, CaseSpec *spec) {
@@ -844,6 +1205,15 @@ bool find_control_case(const std::string &name, CaseSpec *spec) {
     *spec = abort_case("abort-post", 211, [](ControlRunner &runner) { abort_flow(runner, false, true); }, 3);
   } else if (name == "abort-overlap") {
     *spec = abort_case("abort-overlap", 212, [](ControlRunner &runner) { abort_flow(runner, true, true); }, 3);
+  } else if (name == "abort-phases") {
+    *spec = abort_case("abort-phases", 216, abort_phases_flow, 6);
+    spec->memory = MemoryConfig{};
+    spec->skew = {};
+    spec->min_detections = 4;
+  } else if (name == "abort-after-header") {
+    *spec = abort_case("abort-after-header", 218, abort_after_header_flow, 3);
+    spec->memory = MemoryConfig{};
+    spec->skew = {};
   } else if (name == "reset-traffic") {
     *spec = reset_traffic();
   } else if (name == "chirp-gap") {
@@ -860,6 +1230,10 @@ bool find_control_case(const std::string &name, CaseSpec *spec) {
     *spec = write_error("write-error-decerr", 214, write_error_flow<kRespDecerr>);
   } else if (name == "raw-error") {
     *spec = raw_error();
+  } else if (name == "response-errors") {
+    *spec = response_errors();
+  } else if (name == "mem-throttle") {
+    *spec = mem_throttle();
   } else if (name == "seq-regs") {
     *spec = seq_regs();
   } else if (name == "random") {

@@ -187,6 +187,12 @@ uint64_t ControlRunner::send(uint32_t index, uint64_t start, uint32_t number) {
   return last_trigger;
 }
 
+void ControlRunner::drop_flight(uint32_t index) {
+  for (Flight &flight : flights_) {
+    if (flight.index == index && !flight.done) flight.dropped = true;
+  }
+}
+
 void ControlRunner::pulse_frame_start(uint64_t at) { bench_.timing().schedule(at, {Pulse::kFrameStart, kNoFrame, 0}); }
 
 void ControlRunner::step() {
@@ -461,6 +467,7 @@ bool ControlRunner::write_burst_partial() {
 }
 
 void ControlRunner::write_issued(const Burst &burst, uint64_t cycle_now) {
+  beats_issued_[burst.id % 16] += burst.beats;
   aw_beats_ += burst.beats;
   burst_ends_.push_back(aw_beats_);
   ++writes_at_[burst.address];
@@ -487,11 +494,13 @@ void ControlRunner::charge_error(const Burst &burst) {
 
 void ControlRunner::write_completed(const Burst &burst, uint64_t cycle_now) {
   last_response_ = cycle_now;
+  beats_answered_[burst.id % 16] += burst.beats;
   charge_error(burst);
   bench_.tracker().write_completed(burst, cycle_now);
 }
 
 void ControlRunner::read_issued(const Burst &burst, uint64_t cycle_now) {
+  ++reads_issued_[burst.id % 16];
   if (aborting_) {
     const bool held = ar_held_;
     ar_held_ = false;

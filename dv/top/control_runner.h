@@ -101,6 +101,9 @@ class ControlRunner : public MemoryObserver {
   bool wait_done(uint32_t index, uint64_t limit);
   void run_for(uint64_t cycles);
 
+  // Stop expecting a frame-done interrupt for a frame that the block dropped
+  void drop_flight(uint32_t index);
+
   // Interrupt bits a case may raise besides those of its frames
   void allow_irq(uint32_t bits) { allowed_irq_ |= bits; }
   void set_auto_irq(bool on) { auto_irq_ = on; }
@@ -130,6 +133,9 @@ class ControlRunner : public MemoryObserver {
 
   // Traffic state for the reset and abort cases
   bool write_burst_partial();
+  uint64_t beats_issued(uint32_t id) const { return beats_issued_[id % 16]; }
+  uint64_t beats_answered(uint32_t id) const { return beats_answered_[id % 16]; }
+  uint64_t reads_issued(uint32_t id) const { return reads_issued_[id % 16]; }
   uint32_t writes_at(uint64_t address) const {
     const auto found = writes_at_.find(address);
     return found == writes_at_.end() ? 0 : found->second;
@@ -187,6 +193,9 @@ class ControlRunner : public MemoryObserver {
 
   // Write bursts issued per start address, and W beats against the AW bursts issued
   std::map<uint64_t, uint32_t> writes_at_;
+  std::array<uint64_t, 16> beats_issued_{};
+  std::array<uint64_t, 16> beats_answered_{};
+  std::array<uint64_t, 16> reads_issued_{};
   std::deque<uint64_t> burst_ends_;
   uint64_t aw_beats_ = 0;
   uint64_t aw_base_ = 0;

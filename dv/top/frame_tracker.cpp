@@ -442,7 +442,13 @@ void FrameTracker::write_completed(const Burst &burst, uint64_t cycle) {
   burst_frame_.erase(found);
   Run &run = runs_[index];
   const FramePlan &plan = *run.plan;
-  if (burst.response != 0) run.memory_error = true;
+
+  // An error on the header's own response raises MEM_ERROR but cannot appear in the header
+  if (burst.response != 0 && burst.id == kIdReport && is_header(run, burst)) {
+    run.header_error = true;
+  } else if (burst.response != 0) {
+    run.memory_error = true;
+  }
   if (burst.response != 0 && burst.id < run.errors_by_id.size()) ++run.errors_by_id[burst.id];
 
   switch (burst.id) {

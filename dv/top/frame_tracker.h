@@ -44,7 +44,7 @@ class FrameTracker : public MemoryObserver {
   bool done(uint32_t index) const { return runs_[index].stage == Stage::kDone; }
   bool started(uint32_t index) const { return runs_[index].stage != Stage::kWaiting; }
   bool in_post(uint32_t index) const { return runs_[index].stage == Stage::kPost; }
-  bool memory_error(uint32_t index) const { return runs_[index].memory_error; }
+  bool memory_error(uint32_t index) const { return runs_[index].memory_error || runs_[index].header_error; }
   uint64_t memory_errors(uint32_t index, uint32_t id) const { return runs_[index].errors_by_id[id]; }
   uint64_t header_cycle(uint32_t index) const { return runs_[index].header_cycle; }
   uint64_t last_record_cycle(uint32_t index) const { return runs_[index].last_record_cycle; }
@@ -78,6 +78,7 @@ class FrameTracker : public MemoryObserver {
     uint64_t header_cycle = 0;
     uint64_t last_record_cycle = 0;
     bool memory_error = false;
+    bool header_error = false;
     std::vector<uint8_t> raw_state;
     std::vector<uint8_t> raw_data;
     uint32_t raw_pending = 0;

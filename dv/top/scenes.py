@@ -179,6 +179,12 @@ def small(seed, count=1):
 
 
 WIDE = dict(log2_samples=7, tx_sequence=(2, 0, 1), log2_doppler=4)
+# Five targets up the range axis, the last near the end of the map, and targets over the whole map, whose
+# detections back up CFAR behind the angle engine
+SPREAD = [Target(6.3, 2.2, 0.10, 0.05, 1800.0), Target(12.7, -4.1, -0.20, 0.0, 1600.0),
+          Target(18.2, 5.3, 0.25, -0.10, 1700.0), Target(24.6, -1.7, -0.05, 0.10, 1500.0),
+          Target(29.4, 3.6, 0.15, -0.05, 1900.0)]
+DENSE = lattice(6, 4, 3.3, 4.5, -6.2, 3.6, 1800.0, 352)
 PAIRS = pairs([(5, 2), (11, -4), (17, 5), (23, -1), (28, 3), (14, -6)], 0.125, -0.25, 2000.0, 1500.0)
 
 CASES.update({
@@ -195,6 +201,11 @@ CASES.update({
     "write-error": [small(317 + k, 2) for k in range(5)],
     "write-error-decerr": [small(317 + k, 2) for k in range(5)],
     "raw-error": [small(334, 2), small(335, 2), small(336, 2)],
+    "response-errors": [small(337, 2), small(338, 2), small(339, 2)],
+    "mem-throttle": [Frame(log2_samples=7, tx_sequence=(0, 1), log2_doppler=4,
+                           targets=lattice(4, 2, 5.3, 15.0, -4.2, 7.0, 1800.0, 341), seed=342)],
+    "abort-phases": [Frame(**SMALL, targets=DENSE if k < 2 else SPREAD, seed=343 + k) for k in range(6)],
+    "abort-after-header": [small(351 + k, 2) for k in range(3)],
     "seq-regs": [small(322 + k) for k in range(5)],
     "random": [small(327, 2), Frame(**WIDE, targets=[Target(21.6, 4.2, 0.2, -0.1, 1600.0)], seed=328),
                small(329, 3), Frame(**WIDE, targets=[Target(35.1, -6.3, -0.1, 0.05, 1800.0),

@@ -81,11 +81,11 @@ void Bench::reset(uint32_t cycles) {
 }
 
 void Bench::apb_wait(const char *kind, uint16_t address) {
-  const uint64_t limit = cycle_ + kApbTimeout;
+  const uint64_t limit = cycle_ + apb_timeout_;
   while (apb_.busy() && cycle_ < limit) tick();
   if (!apb_.busy()) return;
   checker_.check(false, "APB %s of 0x%04x got no PREADY in %llu cycles", kind, address,
-                 static_cast<unsigned long long>(kApbTimeout));
+                 static_cast<unsigned long long>(apb_timeout_));
   std::fflush(stdout);
   std::exit(checker_.finish());
 }

@@ -43,6 +43,9 @@ class Bench {
   // Register read that returns PSLVERR to the caller instead of checking it
   uint32_t apb_read_response(uint16_t address, bool *error);
 
+  // Cycles an access may wait for PREADY before the test ends
+  void set_apb_timeout(uint64_t cycles) { apb_timeout_ = cycles; }
+
   AxiMemory &memory() { return memory_; }
   FrameTracker &tracker() { return tracker_; }
   TimingDriver &timing() { return timing_; }
@@ -52,7 +55,6 @@ class Bench {
   void on_cycle(std::function<void(uint64_t)> handler) { cycle_handler_ = std::move(handler); }
 
  private:
-  static constexpr uint64_t kApbTimeout = 1000;
 
   void check_reset_outputs();
   void apb_wait(const char *kind, uint16_t address);
@@ -67,6 +69,7 @@ class Bench {
   std::array<StreamPins, 4> pins_;
   std::function<void(const PulseEvent &, uint64_t)> pulse_handler_;
   std::function<void(uint64_t)> cycle_handler_;
+  uint64_t apb_timeout_ = 1000;
   uint64_t cycle_ = 0;
   uint64_t release_cycle_ = 0;
   uint64_t ready_delay_ = 0;
