@@ -698,19 +698,6 @@ forbids the combination, or no top-level case produces it yet.
    * - ``c_stall_axi_b``
      - The block holds ``bready`` high from the end of reset, so B never
        waits on it
-   * - ``write_response_cg.requester_x_response.raw_x_decerr``
-     - ``write-error-decerr`` answers DECERR on a cube row write, tile reads
-       and gathers only, and no case answers a raw-capture write with DECERR
-   * - ``write_response_cg.requester_x_response.doppler_x_decerr``
-     - As ``write_response_cg.requester_x_response.raw_x_decerr``, for the
-       Doppler output writes
-   * - ``write_response_cg.requester_x_response.report_x_decerr``
-     - As ``write_response_cg.requester_x_response.raw_x_decerr``, for the
-       report writer
-   * - ``write_response_cg.requester_x_response.report_x_slverr``
-     - No top-level case answers a write of the report writer with an error.
-       The error cases answer cube rows, Doppler output blocks, tile reads
-       and gathers
    * - ``descriptor_cg.samples_x_kept.min_x_mid``
      - ``K`` must not exceed ``N``, so ``N`` of 16 allows only ``K`` of 16
    * - ``descriptor_cg.samples_x_kept.min_x_max``
@@ -723,88 +710,45 @@ forbids the combination, or no top-level case produces it yet.
      - ``K D`` must not exceed ``MAP_CELLS_MAX``, which forbids ``K`` of 512
        with ``D`` of 256 in the full build. The reduced build allows 128 with
        64, but its only case has ``D`` of 16
-   * - ``abort_cg.post.cfar``
-     - No case aborts while CFAR is the earliest busy post unit.
-       ``abort-post`` aborts during the Doppler pass, and no case was written
-       for the later phases
-   * - ``abort_cg.post.angle``
-     - As ``abort_cg.post.cfar``, for the angle engine
-   * - ``abort_cg.post.wait_responses``
-     - As ``abort_cg.post.cfar``, while post waits for its last
-       responses
-   * - ``abort_cg.ingest_x_post.closed_x_cfar``
-     - As ``abort_cg.post.cfar``
-   * - ``abort_cg.ingest_x_post.closed_x_angle``
-     - As ``abort_cg.post.angle``
-   * - ``abort_cg.ingest_x_post.closed_x_wait_responses``
-     - As ``abort_cg.post.wait_responses``
-   * - ``abort_cg.ingest_x_post.open_x_cfar``
-     - As ``abort_cg.post.cfar``
-   * - ``abort_cg.ingest_x_post.open_x_angle``
-     - As ``abort_cg.post.angle``
-   * - ``abort_cg.ingest_x_post.open_x_wait_responses``
-     - As ``abort_cg.post.wait_responses``
-   * - ``abort_cg.ingest_x_post.open_x_report``
-     - No case aborts during ingest while the report writer is the only
-       busy post unit
    * - ``c_stall_angle_report``
-     - The report writer took every angle record when it was offered in
-       every case of ``make test``. It was not shown whether a case can hold
-       it back
+     - No case held back the record stream. ``mem-throttle`` leaves the
+       report writer one post write slot at a 300-cycle write latency, and
+       the report writer still took every record when it was offered. It was
+       not shown whether the block can hold it back
    * - ``c_stall_axi_r``
-     - No case saw ``rvalid`` high with ``rready`` low. It was not shown
-       whether the block can hold ``rready`` low
+     - No case saw ``rvalid`` high with ``rready`` low, ``mem-throttle``
+       included, which answers reads after 4 cycles at a full R grant. It was
+       not shown whether the block can hold ``rready`` low
    * - ``stall_cg.read_beat.angle``
-     - No case held back this read stream inside the block. It was not
-       shown whether it can be held back
+     - No case held back this read stream inside the block, ``mem-throttle``
+       included. It was not shown whether it can be held back
    * - ``stall_cg.read_beat.doppler``
      - As ``stall_cg.read_beat.angle``
    * - ``stall_cg.read_command.angle``
-     - As ``stall_cg.read_beat.angle``, for the read commands
+     - ``mem-throttle`` runs a K = 64 frame with targets in every range group
+       at a 25 % AR ready with ``MEM_READ_WEIGHTS`` 0x01FF, and no gather
+       command waited. It was not shown whether one can wait
    * - ``stall_cg.table_request.antenna``
-     - No table request waited in any case. It was not shown whether one
-       can wait
-   * - ``stall_cg.table_request.doppler_window``
-     - No table request waited in any case. It was not shown whether one
-       can wait
+     - ``mem-throttle`` reads every bank 0 table entry in turn over APB while
+       the frame uses the tables, and of the table requests only the Doppler
+       window's waited. It was not shown whether this one can wait
    * - ``stall_cg.table_request.range_window``
-     - No table request waited in any case. It was not shown whether one
-       can wait
+     - As ``stall_cg.table_request.antenna``
    * - ``stall_cg.table_request.rx_calibration``
-     - No table request waited in any case. It was not shown whether one
-       can wait
+     - As ``stall_cg.table_request.antenna``
    * - ``stall_cg.table_request.va_calibration``
-     - No table request waited in any case. It was not shown whether one
-       can wait
+     - As ``stall_cg.table_request.antenna``
    * - ``stall_cg.write_beat.cube``
-     - The memory port took this writer's beats when they were offered in
-       every case. It was not shown whether they can be held back
+     - ``mem-throttle`` runs the cube, raw and report writers at a 20 % W
+       grant and a 300-cycle write latency with one post write slot
+       (``MEM_RESERVED`` 31), and the memory port took their beats when they
+       were offered. It was not shown whether they can be held back
    * - ``stall_cg.write_beat.raw``
      - As ``stall_cg.write_beat.cube``
    * - ``stall_cg.write_beat.report``
      - As ``stall_cg.write_beat.cube``
    * - ``stall_cg.write_command.report``
      - As ``stall_cg.write_beat.cube``, for the report writer's commands
-   * - ``descriptor_cg.samples_x_kept.max_x_min``
-     - No case keeps the fewest range bins with the largest number of
-       samples
-   * - ``descriptor_cg.samples_x_kept.mid_x_min``
-     - No case keeps the fewest range bins with a middle number of
-       samples
-   * - ``descriptor_cg.kept_x_doppler.max_x_mid``
-     - No case combines the most kept bins with a middle Doppler length
-   * - ``descriptor_cg.kept_x_doppler.min_x_mid``
-     - No case combines the fewest kept bins with a middle Doppler length
-   * - ``descriptor_cg.kept_x_doppler.min_x_max``
-     - No case combines the fewest kept bins with the longest Doppler length
-   * - ``descriptor_cg.tx_x_doppler.max_x_mid``
-     - No case runs 12 TX with a middle Doppler length
-   * - ``ingress_error_cg.port_x_kind.mmic_0_x_late``
-     - The cases of ``make test`` put late fragments on MMIC 1 and 3 only
-   * - ``ingress_error_cg.port_x_kind.mmic_2_x_late``
-     - As ``ingress_error_cg.port_x_kind.mmic_0_x_late``
-   * - ``ingress_error_cg.port_x_kind.mmic_1_x_length``
-     - The cases of ``make test`` put length errors on MMIC 0, 2 and 3 only
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
@@ -817,6 +761,22 @@ failed as the known issue it then was. ``make coverage`` itself failed that
 run on 39 points and bins: 33 missed and not listed, and 6 listed but hit by
 the DECERR and raw-error cases. The list above was then brought up to date,
 and ``scripts/coverage.py`` passes on the same 83 count files.
+
+The cases ``response-errors``, ``abort-phases``, ``abort-after-header`` and
+``mem-throttle`` were added later. Each was run alone in the coverage build
+of ``make coverage`` (its harness built in ``build/coverage/top``), and its
+counts were read from its own count file. Together they reach the 24 points
+and bins that were removed from the list above: the DECERR and SLVERR bins of
+the raw, Doppler and report writes, every ``abort_cg`` bin that was listed,
+the six descriptor crosses that the limits allow, ``mmic_0_x_late``,
+``mmic_2_x_late``, ``mmic_1_x_length`` and the Doppler window's table
+request. ``abort-after-header`` fails on the design, which drops a frame
+whose header write was answered up to four cycles before the abort began,
+and its counts include both ``wait_responses`` crosses. ``mem-throttle`` was
+measured before its table reads were timed, with the same accesses. The
+complete ``make coverage`` was not run with these cases, so the figures
+above and the check of the list by ``scripts/coverage.py`` do not include
+them.
 
 .. list-table::
    :header-rows: 1
