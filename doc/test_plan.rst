@@ -247,10 +247,10 @@ block of every frame and the counters:
        and descriptor changes. ``random`` keeps its three original seeds, and
        ``random-<seed>`` draws everything from its own seed. ``make random
        SEEDS=N`` runs seeds 1 to N, and ``FIRST_SEED=M`` starts at seed M.
-       A chirp that a later chirp may close before its fragments end is
-       accepted with each fragment good or cut, as the tracker prints. Seed
-       31 drops two chirps of one MMIC, so that its next header needs the slot
-       of a chirp whose trailers the aligner took a few cycles earlier
+       The tracker decides every fragment from its stamps and the cutoff of
+       its chirp, also when a later chirp closes the chirp. Seed 31 drops two
+       chirps of one MMIC, so that its next header needs the slot of a chirp
+       whose trailers came a few cycles earlier
    * - ``chirp-deadline``
      - Trailers two and one cycles before the chirp deadline, on it and one
        after, in three chirps, with the missing flags computed from the port

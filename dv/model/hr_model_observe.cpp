@@ -2,6 +2,7 @@
 #include "hr_model_observe.h"
 
 #include <algorithm>
+#include <map>
 
 namespace hr {
 
@@ -128,30 +129,44 @@ std::array<uint32_t, 16> skew_histogram(const std::vector<uint64_t> &offsets, ui
   return result;
 }
 
-std::vector<SlotRace> slot_races(const std::vector<PortFragment> &fragments, uint32_t skid_depth) {
-  std::vector<SlotRace> races;
+std::vector<FragmentOutcome> cutoff_outcomes(const std::vector<PortFragment> &fragments) {
+  // Earliest good header of each chirp, then of each chirp and every later one
+  std::map<uint64_t, uint64_t> first;
   for (const PortFragment &fragment : fragments) {
-    if (!fragment.recordable) continue;
-
-    // Earliest good header of a chirp three or more places later, on another port, inside the skid window
-    const PortFragment *closer = nullptr;
-    for (const PortFragment &other : fragments) {
-      if (!other.header_good || other.mmic == fragment.mmic || other.sequence < fragment.sequence + 3) continue;
-      if (other.header_stamp > fragment.trailer_stamp + skid_depth) continue;
-      if (closer == nullptr || other.header_stamp < closer->header_stamp) closer = &other;
-    }
-    if (closer == nullptr) continue;
-    SlotRace race;
-    race.sequence = fragment.sequence;
-    race.mmic = fragment.mmic;
-    race.trailer_stamp = fragment.trailer_stamp;
-    race.closer_sequence = closer->sequence;
-    race.closer_mmic = closer->mmic;
-    race.closer_stamp = closer->header_stamp;
-    race.late_possible = closer->header_stamp < fragment.trailer_stamp;
-    races.push_back(race);
+    if (!fragment.header_good) continue;
+    const auto found = first.find(fragment.sequence);
+    if (found == first.end() || fragment.header_stamp < found->second) first[fragment.sequence] = fragment.header_stamp;
   }
-  return races;
+  std::map<uint64_t, uint64_t> from;
+  uint64_t earliest = ~uint64_t{0};
+  for (auto it = first.rbegin(); it != first.rend(); ++it) {
+    earliest = std::min(earliest, it->second);
+    from[it->first] = earliest;
+  }
+  const auto stamp_from = [&from](uint64_t sequence) {
+    const auto found = from.lower_bound(sequence);
+    return found == from.end() ? ~uint64_t{0} : found->second;
+  };
+
+  // Compare each header and trailer with the cutoff of its chirp
+  std::vector<FragmentOutcome> outcomes(fragments.size());
+  for (size_t i = 0; i < fragments.size(); ++i) {
+    const PortFragment &fragment = fragments[i];
+    if (!fragment.header_good) continue;
+    FragmentOutcome &result = outcomes[i];
+    result.deadline = stamp_from(fragment.sequence) + fragment.timeout;
+    const uint64_t later = stamp_from(fragment.sequence + 3);
+    result.later_header = later == ~uint64_t{0} ? 0 : later;
+    result.cutoff = std::min(result.deadline, later);
+    if (fragment.header_stamp >= result.cutoff) {
+      result.outcome = StampOutcome::kLate;
+    } else if (fragment.intact && fragment.trailer_stamp < result.cutoff) {
+      result.outcome = StampOutcome::kGood;
+    } else {
+      result.outcome = StampOutcome::kMissing;
+    }
+  }
+  return outcomes;
 }
 
 std::vector<Cplx> raw_capture(const RawFrame &raw, const Descriptor &desc) {

@@ -85,27 +85,27 @@ struct PortFragment {
   uint64_t trailer_stamp = 0;
   // Header passed every ingress check, so it reaches the aligner
   bool header_good = false;
-  // Fragment sets its map bit at a close by its fragments or its deadline
-  bool recordable = false;
+  // Trailer accepted after N payload beats with a good CRC
+  bool intact = false;
+  // Chirp timeout of the fragment's frame
+  uint64_t timeout = 0;
 };
 
-// Recordable fragment that a header of a chirp three or more places later, on another port, may close before its
-// end reaches the aligner. The stamps do not decide the order, so the map bit may be set or clear, and when the
-// closing header came first the fragment may also be late at the aligner.
-struct SlotRace {
-  uint64_t sequence = 0;
-  uint32_t mmic = 0;
-  uint64_t trailer_stamp = 0;
-  uint64_t closer_sequence = 0;
-  uint32_t closer_mmic = 0;
-  uint64_t closer_stamp = 0;
-  bool late_possible = false;
+enum class StampOutcome : uint8_t { kNone, kGood, kMissing, kLate };
+
+// Outcome of a fragment under the cutoff, with the stamps that make it up. later_header is 0 when no header of a
+// chirp three or more places later was accepted.
+struct FragmentOutcome {
+  StampOutcome outcome = StampOutcome::kNone;
+  uint64_t deadline = 0;
+  uint64_t later_header = 0;
+  uint64_t cutoff = 0;
 };
 
-// Races of every recordable fragment, where a trailer leaves a skid FIFO of skid_depth beats at most skid_depth
-// cycles after its stamp once its chirp is open. Only a fragment longer than the skid is bounded this way, because
-// a shorter one can sit whole behind a head that waits for a ring slot.
-std::vector<SlotRace> slot_races(const std::vector<PortFragment> &fragments, uint32_t skid_depth);
+// Outcomes of the fragments by the cutoff X(c) = min(D(c), F(c + 3)) of the interface specification (Event
+// building, Close by a later chirp), in the order given. A fragment whose header failed an ingress check has none.
+// The rule holds for every close except one by the frame-end timer.
+std::vector<FragmentOutcome> cutoff_outcomes(const std::vector<PortFragment> &fragments);
 
 // Raw capture image, value of capture i at [(i * 16 + rx) * N + n], zero for missing fragments
 std::vector<Cplx> raw_capture(const RawFrame &raw, const Descriptor &desc);

@@ -131,49 +131,54 @@ void test_capture() {
   check_equal(image[(16 + 12) * 16 + 3].re, 3000 + 12 * 20 + 3, "capture 1, RX 12, sample 3");
 }
 
-void test_slot_races() {
-  std::printf("slot races\n");
+void test_cutoff_outcomes() {
+  std::printf("cutoff outcomes\n");
 
-  // Chirp 23 of MMICs 0 and 3 ends near the header of chirp 26 on MMIC 2, which skipped chirps 24 and 25
+  // The example of the specification: a 1000-cycle timeout, chirp 5 first seen at 4000 on port 2, chirp 8 at 4600
+  // on port 3
   std::vector<hr::PortFragment> fragments;
-  auto add = [&](uint64_t sequence, uint32_t mmic, uint64_t header, uint64_t trailer, bool good, bool recordable) {
+  auto add = [&](uint64_t sequence, uint32_t mmic, uint64_t header, uint64_t trailer, bool good, bool intact) {
     hr::PortFragment fragment;
     fragment.sequence = sequence;
     fragment.mmic = mmic;
     fragment.header_stamp = header;
     fragment.trailer_stamp = trailer;
     fragment.header_good = good;
-    fragment.recordable = recordable;
+    fragment.intact = intact;
+    fragment.timeout = 1000;
     fragments.push_back(fragment);
   };
-  add(23, 0, 1000, 1100, true, true);
-  add(23, 1, 900, 966, true, true);
-  add(23, 2, 800, 866, true, true);
-  add(23, 3, 1040, 1120, true, true);
-  add(26, 2, 1090, 1156, true, true);
-  add(26, 1, 1200, 1266, false, false);
-  add(27, 3, 1185, 1250, true, true);
-  const std::vector<hr::SlotRace> races = hr::slot_races(fragments, 64);
-  check_equal(static_cast<int64_t>(races.size()), 2, "races");
-  if (races.size() == 2) {
-    check_equal(static_cast<int64_t>(races[0].mmic), 0, "first race MMIC");
-    check_equal(static_cast<int64_t>(races[0].closer_sequence), 26, "closing chirp");
-    check_equal(races[0].late_possible, 1, "header of chirp 26 before the trailer, so late is possible");
-    check_equal(static_cast<int64_t>(races[1].mmic), 3, "second race MMIC");
-    check_equal(races[1].late_possible, 1, "MMIC 3 trailer after the header");
+  add(5, 2, 4000, 4066, true, true);
+  add(5, 0, 4500, 4599, true, true);
+  add(5, 3, 4530, 4600, true, true);
+  add(5, 1, 4650, 4716, true, true);
+  add(8, 3, 4600, 4666, true, true);
+  add(9, 0, 4590, 4656, false, false);
+  add(6, 0, 4100, 4166, true, false);
+  std::vector<hr::FragmentOutcome> outcomes = hr::cutoff_outcomes(fragments);
+  const hr::StampOutcome want[] = {hr::StampOutcome::kGood,    hr::StampOutcome::kGood,
+                                   hr::StampOutcome::kMissing, hr::StampOutcome::kLate,
+                                   hr::StampOutcome::kGood,    hr::StampOutcome::kNone,
+                                   hr::StampOutcome::kMissing};
+  for (size_t i = 0; i < fragments.size(); ++i) {
+    check_equal(static_cast<int64_t>(outcomes[i].outcome), static_cast<int64_t>(want[i]),
+                "fragment " + std::to_string(i) + " outcome");
   }
+  check_equal(static_cast<int64_t>(outcomes[0].deadline), 5000, "deadline of chirp 5");
+  check_equal(static_cast<int64_t>(outcomes[0].cutoff), 4600, "cutoff of chirp 5");
 
-  // Past the skid window, and on the closing header's own port, the order is decided
+  // Without a later header the deadline alone cuts, and a later chirp's header opens an earlier chirp
   fragments.clear();
-  add(5, 0, 100, 166, true, true);
-  add(8, 1, 231, 297, true, true);
-  add(8, 0, 180, 246, true, true);
-  add(6, 1, 120, 186, true, true);
-  check_equal(static_cast<int64_t>(hr::slot_races(fragments, 64).size()), 0, "no race past the window");
-  fragments[1].header_stamp = 230;
-  const std::vector<hr::SlotRace> edge = hr::slot_races(fragments, 64);
-  check_equal(static_cast<int64_t>(edge.size()), 1, "race at the window edge");
-  if (!edge.empty()) check_equal(edge[0].late_possible, 0, "header after the trailer, so not late");
+  add(12, 0, 300, 1200, true, true);
+  add(12, 1, 350, 1199, true, true);
+  add(13, 2, 200, 266, true, true);
+  outcomes = hr::cutoff_outcomes(fragments);
+  check_equal(static_cast<int64_t>(outcomes[0].cutoff), 1200, "chirp 12 opened by the header of chirp 13");
+  check_equal(static_cast<int64_t>(outcomes[0].outcome), static_cast<int64_t>(hr::StampOutcome::kMissing),
+              "trailer at the deadline");
+  check_equal(static_cast<int64_t>(outcomes[1].outcome), static_cast<int64_t>(hr::StampOutcome::kGood),
+              "trailer a cycle before the deadline");
+  check_equal(static_cast<int64_t>(outcomes[0].later_header), 0, "no later header");
 }
 
 }  // namespace
@@ -182,7 +187,7 @@ int main() {
   test_statistics();
   test_logs();
   test_capture();
-  test_slot_races();
+  test_cutoff_outcomes();
   if (failures) {
     std::printf("FAIL model_observe: %d of %d checks\n", failures, checks);
     return 1;

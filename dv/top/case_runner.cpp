@@ -460,6 +460,7 @@ void CaseRunner::check_counters() {
     uint32_t gaps = 0;
     bool gaps_known = true;
     for (const auto &plan : plans_) {
+      aligner_late += plan->aligner_late[port];
       uint32_t next = 0;
       for (uint32_t c = 0; c < plan->desc.chirps(); ++c) {
         const Fault fault = plan->fault_of(c, port);
@@ -467,7 +468,6 @@ void CaseRunner::check_counters() {
         if (fault == Fault::kCrc) ++crc;
         if (fault == Fault::kShort || fault == Fault::kLong) ++length;
         if (fault == Fault::kDuplicate) ++duplicate;
-        if (fault == Fault::kLate) ++aligner_late;
 
         // Whether a CRC or length failure moves the next expected index is open, so such a port is not counted
         if (fault == Fault::kCrc || fault == Fault::kShort || fault == Fault::kLong) gaps_known = false;

@@ -243,8 +243,8 @@ void ControlRunner::note_irq(uint32_t status) {
     allowed |= plans_[flight.index]->expected_irq(error);
   }
 
-  // A fragment that a later chirp may have closed out can be late at the aligner
-  if ((status & ~allowed & kIrqIngressError) && bench_.tracker().late_race_open()) allowed |= kIrqIngressError;
+  // A fragment whose header came at or after its chirp's cutoff is late at the aligner
+  if ((status & ~allowed & kIrqIngressError) && bench_.tracker().late_at_aligner()) allowed |= kIrqIngressError;
   checker_.check((status & ~allowed) == 0, "cycle %llu: IRQ_STATUS 0x%03x has bits 0x%03x that nothing explains",
                  static_cast<ull>(cycle()), status, status & ~allowed);
 }
@@ -549,17 +549,16 @@ std::array<uint32_t, 64> ControlRunner::expected_stats(uint32_t index,
       if (fault == Fault::kCrc) ++words[7 + port];
       if (fault == Fault::kShort || fault == Fault::kLong) ++words[11 + port];
       if (fault == Fault::kDuplicate) ++words[19 + port];
-      if (fault == Fault::kLate) ++words[38 + port];
       if (fault == Fault::kDrop || bad_header(fault)) continue;
       if (c > next) ++words[15 + port];
       next = c + 1;
     }
   }
 
-  // A header joins its chirp unless a port check or the aligner dropped the fragment
+  // Fragments late at the aligner and headers that joined a chirp, both by the stamps
   for (uint32_t m = 0; m < 4; ++m) {
-    words[38 + m] += plan.late_taken[m];
-    words[55 + m] = words[34 + m] + words[7 + m] + words[11 + m] + plan.slot_cut[m] - plan.late_taken[m];
+    words[38 + m] = plan.aligner_late[m];
+    words[55 + m] = plan.joined[m];
   }
   words[23] = words[38] + words[39] + words[40] + words[41];
 
@@ -586,25 +585,6 @@ void ControlRunner::check_stats(uint32_t index, const std::array<uint32_t, 4> &m
   std::array<uint32_t, 64> got_words{};
   for (uint32_t word = 0; word < 64; ++word) got_words[word] = word_at(&bytes[4 * word]);
 
-  // A fragment cut by a close of a later chirp may also be late at the aligner, which the block reports
-  plan.late_taken = {};
-  const std::array<uint32_t, 64> base = expected_stats(index, memory_errors);
-  for (uint32_t m = 0; m < 4; ++m) {
-    if (plan.late_choices[m] == 0) continue;
-    const uint32_t got = got_words[38 + m];
-    if (got >= base[38 + m] && got - base[38 + m] <= plan.late_choices[m]) plan.late_taken[m] = got - base[38 + m];
-    checker_.progress("frame %u: MMIC %u: %u of the %u fragments cut by a later chirp that may be late at the aligner "
-                      "are reported late, and any number of them is allowed",
-                      index, m, plan.late_taken[m], plan.late_choices[m]);
-  }
-  const uint32_t taken = plan.late_taken[0] + plan.late_taken[1] + plan.late_taken[2] + plan.late_taken[3];
-  if (taken > 0 && !plan.ingress_error) {
-    for (const Flight &flight : flights_) {
-      if (flight.index != index) continue;
-      checker_.check((flight.seen & kIrqIngressError) != 0,
-                     "frame %u: %u fragments late at the aligner without INGRESS_ERROR", index, taken);
-    }
-  }
   const std::array<uint32_t, 64> want = expected_stats(index, memory_errors);
 
   // Words split by step or lane are checked as sums, and the arrival offsets not at all

@@ -26,10 +26,9 @@ void FramePlan::predict(const hr::Tables &tables) {
     if (spec.fault == Fault::kDuplicate) continue;
     good[size_t{spec.chirp} * 4 + spec.mmic] = 0;
   }
-  open_outcome.assign(good.size(), 0);
-  slot_cut = {};
-  late_choices = {};
-  late_taken = {};
+  outcome.assign(good.size(), 0);
+  aligner_late = {};
+  joined = {};
   tables_ = &tables;
   predict_chain();
 }

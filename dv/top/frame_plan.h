@@ -41,14 +41,12 @@ struct FramePlan {
   // Fragment map as the frame should record it, [4 c + m]
   std::vector<uint8_t> good;
 
-  // Fragments that a close by a later chirp may cut, [4 c + m]: 0 decided, 1 good or cut, 2 good, cut or late
-  std::vector<uint8_t> open_outcome;
-  // Per MMIC, fragments that the block took as cut by such a close, and those of them that may also have been
-  // late at the aligner
-  std::array<uint32_t, 4> slot_cut{};
-  std::array<uint32_t, 4> late_choices{};
-  // Per MMIC, the late fragments among them that the block reported
-  std::array<uint32_t, 4> late_taken{};
+  // Outcome of the first fragment of each (chirp, MMIC) by its stamps, [4 c + m], as hr::StampOutcome, and per
+  // MMIC the fragments late at the aligner and the headers that joined a chirp. The tracker sets them when the
+  // frame enters post.
+  std::vector<uint8_t> outcome;
+  std::array<uint32_t, 4> aligner_late{};
+  std::array<uint32_t, 4> joined{};
 
   // Model results
   hr::Cube cube;

@@ -17,8 +17,14 @@ uint32_t word_at(const uint8_t *bytes) {
 
 bool same(const hr::Cplx &a, const hr::Cplx &b) { return a.re == b.re && a.im == b.im; }
 
-// Depth of the skid FIFO of every ingress port
-constexpr uint32_t kSkidBeats = 64;
+const char *outcome_name(hr::StampOutcome outcome) {
+  switch (outcome) {
+    case hr::StampOutcome::kGood: return "good";
+    case hr::StampOutcome::kMissing: return "missing";
+    case hr::StampOutcome::kLate: return "late at the aligner";
+    default: return "not at the aligner";
+  }
+}
 
 }  // namespace
 
@@ -163,9 +169,8 @@ void FrameTracker::enter_post(uint32_t index, uint64_t cycle) {
                    index, i);
   }
 
-  // Settle the fragments that a close by a later chirp may have cut, then the buffer passes to post only once
-  // every row write has its response
-  settle_races(index);
+  // Decide every fragment by the stamps, then the buffer passes to post only once every row write has its response
+  settle_outcomes(index);
   checker_.check(run.rows_answered == run.rows_expected,
                  "frame %u: post stage began at cycle %llu with %u of %u row writes answered", index,
                  static_cast<ull>(cycle), run.rows_answered, run.rows_expected);
@@ -173,7 +178,7 @@ void FrameTracker::enter_post(uint32_t index, uint64_t cycle) {
   checker_.progress("frame %u: post stage began at cycle %llu", index, static_cast<ull>(cycle));
 }
 
-std::vector<hr::PortFragment> FrameTracker::port_fragments() const {
+std::vector<hr::PortFragment> FrameTracker::port_fragments(std::vector<FragmentSource> *sources) const {
   std::vector<hr::PortFragment> fragments;
   for (uint32_t port = 0; port < 4; ++port) {
     if (ports_[port] == nullptr) continue;
@@ -194,15 +199,18 @@ std::vector<hr::PortFragment> FrameTracker::port_fragments() const {
 
       const bool bad_header = record.fault == Fault::kBadSync || record.fault == Fault::kBadMmic ||
                               record.fault == Fault::kBadStatus;
+      const bool bad_payload = record.fault == Fault::kCrc || record.fault == Fault::kShort ||
+                               record.fault == Fault::kLong;
       hr::PortFragment fragment;
       fragment.sequence = run.sequence_base + record.chirp;
       fragment.mmic = port;
       fragment.header_stamp = record.header_cycle;
       fragment.trailer_stamp = record.trailer_seen ? record.trailer_cycle : ~uint64_t{0} >> 1;
       fragment.header_good = record.copy == 0 && !bad_header;
-      const bool good = run.plan->good[size_t{record.chirp} * 4 + port] != 0;
-      fragment.recordable = record.copy == 0 && record.trailer_seen && good;
+      fragment.intact = record.copy == 0 && record.trailer_seen && !bad_payload;
+      fragment.timeout = run.plan->desc.chirp_timeout;
       fragments.push_back(fragment);
+      if (sources != nullptr) sources->push_back({static_cast<uint32_t>(index), record.chirp, record.fault});
     }
   }
   return fragments;
@@ -222,69 +230,69 @@ uint32_t FrameTracker::rows_written(const Run &run, uint32_t chirp, uint32_t mmi
   return written;
 }
 
-bool FrameTracker::late_race_open() const {
-  for (const hr::SlotRace &race : hr::slot_races(port_fragments(), kSkidBeats)) {
-    if (!race.late_possible) continue;
-    for (const Run &run : runs_) {
-      const bool open = run.stage == Stage::kIngest || run.stage == Stage::kPost;
-      if (open && race.sequence >= run.sequence_base && race.sequence < run.sequence_base + run.plan->desc.chirps()) {
-        return true;
-      }
+bool FrameTracker::late_at_aligner() const {
+  std::vector<FragmentSource> sources;
+  const std::vector<hr::FragmentOutcome> outcomes = hr::cutoff_outcomes(port_fragments(&sources));
+  for (size_t i = 0; i < outcomes.size(); ++i) {
+    const Stage stage = runs_[sources[i].run].stage;
+    if (outcomes[i].outcome == hr::StampOutcome::kLate && (stage == Stage::kIngest || stage == Stage::kPost)) {
+      return true;
     }
   }
   return false;
 }
 
-void FrameTracker::settle_races(uint32_t index) {
+void FrameTracker::settle_outcomes(uint32_t index) {
   Run &run = runs_[index];
   FramePlan &plan = *run.plan;
-  const uint32_t chirps = plan.desc.chirps();
-  const uint32_t rows_per_fragment = 4 * plan.desc.groups();
+  const std::vector<uint8_t> planned = plan.good;
 
-  // Take each race as the block decided it, from the rows that it wrote
-  bool raced = false;
-  bool changed = false;
-  for (const hr::SlotRace &race : hr::slot_races(port_fragments(), kSkidBeats)) {
-    if (race.sequence < run.sequence_base || race.sequence >= run.sequence_base + chirps) continue;
-    const uint32_t chirp = static_cast<uint32_t>(race.sequence - run.sequence_base);
-    const size_t bit = size_t{chirp} * 4 + race.mmic;
-    if (plan.open_outcome[bit] != 0) continue;
-    raced = true;
-    const uint32_t written = rows_written(run, chirp, race.mmic);
-    const bool kept = written == rows_per_fragment;
-    checker_.check(written == 0 || kept, "frame %u: chirp %u MMIC %u has %u of its %u rows written", index, chirp,
-                   race.mmic, written, rows_per_fragment);
-    plan.open_outcome[bit] = race.late_possible ? 2 : 1;
-    const int64_t closer_chirp = static_cast<int64_t>(race.closer_sequence) - static_cast<int64_t>(run.sequence_base);
-    checker_.progress("frame %u: chirp %u MMIC %u (trailer at cycle %llu) may be closed by the header of chirp %lld "
-                      "on MMIC %u (cycle %llu), within the %u-beat skid. The stamps do not decide a close by a later "
-                      "chirp, so the fragment may be good or cut%s. The block's rows show it %s",
-                      index, chirp, race.mmic, static_cast<ull>(race.trailer_stamp),
-                      static_cast<long long>(closer_chirp), race.closer_mmic, static_cast<ull>(race.closer_stamp),
-                      kSkidBeats, race.late_possible ? ", or late at the aligner" : "", kept ? "good" : "missing");
-    if (kept) continue;
-    plan.good[bit] = 0;
-    ++plan.slot_cut[race.mmic];
-    if (race.late_possible) ++plan.late_choices[race.mmic];
-    changed = true;
-  }
-  if (plan.desc.samples() + 2 <= kSkidBeats && raced) {
-    checker_.progress("frame %u: N = %u, so a fragment fits whole in the skid, and the skid window does not bound "
-                      "a close by a later chirp", index, plan.desc.samples());
+  // Take the outcome of every fragment of the frame from the cutoff of its chirp
+  std::vector<FragmentSource> sources;
+  const std::vector<hr::PortFragment> fragments = port_fragments(&sources);
+  const std::vector<hr::FragmentOutcome> outcomes = hr::cutoff_outcomes(fragments);
+  plan.outcome.assign(plan.good.size(), 0);
+  plan.aligner_late = {};
+  plan.joined = {};
+  for (size_t i = 0; i < outcomes.size(); ++i) {
+    const hr::FragmentOutcome &result = outcomes[i];
+    if (sources[i].run != index || result.outcome == hr::StampOutcome::kNone) continue;
+    const uint32_t chirp = sources[i].chirp;
+    const uint32_t mmic = fragments[i].mmic;
+    const size_t bit = size_t{chirp} * 4 + mmic;
+    plan.outcome[bit] = static_cast<uint8_t>(result.outcome);
+    plan.good[bit] = result.outcome == hr::StampOutcome::kGood ? 1 : 0;
+    if (result.outcome == hr::StampOutcome::kLate) {
+      ++plan.aligner_late[mmic];
+      plan.ingress_error = true;
+    } else {
+      ++plan.joined[mmic];
+    }
+
+    // Name each fragment that the stamps decide against the fault it was sent with
+    const bool timing_fault = sources[i].fault == Fault::kLate || sources[i].fault == Fault::kDeadline;
+    if (!timing_fault && plan.good[bit] == planned[bit] && result.outcome != hr::StampOutcome::kLate) continue;
+    const bool later = result.later_header != 0 && result.later_header < result.deadline;
+    checker_.progress("frame %u: chirp %u MMIC %u (%s, header at cycle %llu, trailer at cycle %llu) is %s, cutoff "
+                      "at cycle %llu by %s",
+                      index, chirp, mmic, fault_name(sources[i].fault), static_cast<ull>(fragments[i].header_stamp),
+                      static_cast<ull>(fragments[i].trailer_stamp), outcome_name(result.outcome),
+                      static_cast<ull>(result.cutoff), later ? "a header of a later chirp" : "the deadline");
   }
 
   // Name every fragment that the stamps decide good but that has no row written
+  const uint32_t chirps = plan.desc.chirps();
   for (uint32_t chirp = 0; chirp < chirps; ++chirp) {
     for (uint32_t mmic = 0; mmic < 4; ++mmic) {
       const size_t bit = size_t{chirp} * 4 + mmic;
       if (!plan.good[bit] || rows_written(run, chirp, mmic) != 0) continue;
-      checker_.progress("frame %u: chirp %u MMIC %u has no row written, but no later chirp can have closed it before "
-                        "its end", index, chirp, mmic);
+      checker_.progress("frame %u: chirp %u MMIC %u is good by its stamps but has no row written", index, chirp,
+                        mmic);
     }
   }
-  if (!changed) return;
+  if (plan.good == planned) return;
 
-  // Predict the frame again with the map that the block chose
+  // Predict the frame again with the map that the stamps give
   plan.predict_chain();
   run.rows_expected = 0;
   for (uint32_t row = 0; row < plan.rows(); ++row) run.rows_expected += row_expected(run, row) ? 1 : 0;

@@ -50,8 +50,8 @@ class FrameTracker : public MemoryObserver {
   uint64_t last_record_cycle(uint32_t index) const { return runs_[index].last_record_cycle; }
   uint64_t raw_beats_during_post(uint32_t index) const { return runs_[index].raw_beats_during_post; }
 
-  // Whether a frame not yet done has a fragment that a close by a later chirp may have made late at the aligner
-  bool late_race_open() const;
+  // Whether a frame not yet done has a fragment that its stamps make late at the aligner
+  bool late_at_aligner() const;
 
  private:
   enum class Stage { kWaiting, kIngest, kPost, kDone, kDropped };
@@ -86,6 +86,13 @@ class FrameTracker : public MemoryObserver {
     std::array<uint64_t, 8> errors_by_id{};
   };
 
+  // Frame, chirp and fault of a fragment at the ports
+  struct FragmentSource {
+    uint32_t run = 0;
+    uint32_t chirp = 0;
+    Fault fault = Fault::kNone;
+  };
+
   struct Row {
     uint32_t group = 0;
     uint32_t channel = 0;
@@ -99,9 +106,9 @@ class FrameTracker : public MemoryObserver {
   int post_frame() const;
   int ingest_frame_at(uint64_t address, uint64_t end) const;
   void enter_post(uint32_t index, uint64_t cycle);
-  std::vector<hr::PortFragment> port_fragments() const;
+  std::vector<hr::PortFragment> port_fragments(std::vector<FragmentSource> *sources) const;
   uint32_t rows_written(const Run &run, uint32_t chirp, uint32_t mmic) const;
-  void settle_races(uint32_t index);
+  void settle_outcomes(uint32_t index);
   bool is_header(const Run &run, const Burst &burst) const;
   void compare(uint32_t index, uint64_t cycle);
   void compare_cube(uint32_t index);
