@@ -250,7 +250,10 @@ block of every frame and the counters:
        The tracker decides every fragment from its stamps and the cutoff of
        its chirp, also when a later chirp closes the chirp. Seed 31 drops two
        chirps of one MMIC, so that its next header needs the slot of a chirp
-       whose trailers came a few cycles earlier
+       whose trailers came a few cycles earlier. Four trailers of frame 0
+       (chirps 23 and 24, MMIC 0 and 3) come at or after that header, so
+       their fragments must be missing, and ``random-31`` fails on the
+       design, which writes their rows
    * - ``chirp-deadline``
      - Trailers two and one cycles before the chirp deadline, on it and one
        after, in three chirps, with the missing flags computed from the port
