@@ -44,14 +44,14 @@ class FrameTracker : public MemoryObserver {
   bool done(uint32_t index) const { return runs_[index].stage == Stage::kDone; }
   bool started(uint32_t index) const { return runs_[index].stage != Stage::kWaiting; }
   bool in_post(uint32_t index) const { return runs_[index].stage == Stage::kPost; }
-  bool memory_error(uint32_t index) const { return runs_[index].memory_error; }
+  bool memory_error(uint32_t index) const { return runs_[index].memory_error || runs_[index].header_error; }
   uint64_t memory_errors(uint32_t index, uint32_t id) const { return runs_[index].errors_by_id[id]; }
   uint64_t header_cycle(uint32_t index) const { return runs_[index].header_cycle; }
   uint64_t last_record_cycle(uint32_t index) const { return runs_[index].last_record_cycle; }
   uint64_t raw_beats_during_post(uint32_t index) const { return runs_[index].raw_beats_during_post; }
 
-  // Whether a frame not yet done has a fragment that a close by a later chirp may have made late at the aligner
-  bool late_race_open() const;
+  // Whether a frame not yet done has a fragment that its stamps make late at the aligner
+  bool late_at_aligner() const;
 
  private:
   enum class Stage { kWaiting, kIngest, kPost, kDone, kDropped };
@@ -78,11 +78,19 @@ class FrameTracker : public MemoryObserver {
     uint64_t header_cycle = 0;
     uint64_t last_record_cycle = 0;
     bool memory_error = false;
+    bool header_error = false;
     std::vector<uint8_t> raw_state;
     std::vector<uint8_t> raw_data;
     uint32_t raw_pending = 0;
     uint64_t raw_beats_during_post = 0;
     std::array<uint64_t, 8> errors_by_id{};
+  };
+
+  // Frame, chirp and fault of a fragment at the ports
+  struct FragmentSource {
+    uint32_t run = 0;
+    uint32_t chirp = 0;
+    Fault fault = Fault::kNone;
   };
 
   struct Row {
@@ -98,9 +106,9 @@ class FrameTracker : public MemoryObserver {
   int post_frame() const;
   int ingest_frame_at(uint64_t address, uint64_t end) const;
   void enter_post(uint32_t index, uint64_t cycle);
-  std::vector<hr::PortFragment> port_fragments() const;
+  std::vector<hr::PortFragment> port_fragments(std::vector<FragmentSource> *sources) const;
   uint32_t rows_written(const Run &run, uint32_t chirp, uint32_t mmic) const;
-  void settle_races(uint32_t index);
+  void settle_outcomes(uint32_t index);
   bool is_header(const Run &run, const Burst &burst) const;
   void compare(uint32_t index, uint64_t cycle);
   void compare_cube(uint32_t index);
