@@ -43,10 +43,10 @@ ring_run: read_slang -D HR_FORMAL_RING -D HR_FORMAL_FRAMES -D HR_FORMAL_SLOTS -D
 lane_run: read_slang -D HR_FORMAL_LANE hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
 deadline_run: read_slang -D HR_FORMAL_SHORT -D HR_FORMAL_DEADLINE -D HR_FORMAL_FREE_READOUT hr_pkg.sv hr_ram_sp.sv hr_round_sat.sv hr_aligner_pkg.sv hr_aligner_port.sv hr_aligner_bank.sv hr_aligner_builder.sv hr_aligner_skew.sv hr_aligner_lane.sv hr_aligner_readout.sv hr_aligner.sv hr_aligner_formal.sv --top hr_aligner_formal
 prep -flatten -top hr_aligner_formal
-order_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.port_builder_request w:u_aligner.port_builder_ctx w:u_aligner.port_builder_chirp w:u_aligner.port_builder_end w:u_aligner.port_builder_end_slot w:u_aligner.port_builder_end_good w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
-received_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
-ring_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
-lane_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time
+order_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.u_builder.close_settled w:u_aligner.u_builder.close_header_in_time w:u_aligner.port_builder_request w:u_aligner.port_builder_ctx w:u_aligner.port_builder_chirp w:u_aligner.port_builder_end w:u_aligner.port_builder_end_slot w:u_aligner.port_builder_end_good w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
+received_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.u_builder.close_settled w:u_aligner.u_builder.close_header_in_time w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
+ring_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.u_builder.close_settled w:u_aligner.u_builder.close_header_in_time w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
+lane_run: cutpoint w:u_aligner.u_builder.close_drained w:u_aligner.u_builder.close_in_time w:u_aligner.u_builder.close_settled w:u_aligner.u_builder.close_header_in_time
 deadline_run: cutpoint w:u_aligner.lane_readout_ready w:u_aligner.bank_lane_data
 opt_clean
 memory_map

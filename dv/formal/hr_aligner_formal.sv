@@ -745,6 +745,8 @@ module hr_aligner_formal
       assert (close_slot < SlotWidth'(RingSlots));
       assert (open_count <= 3'(RingSlots));
       assert (open_count == '0 || u_aligner.u_builder.cur_valid_q);
+      assert (!u_aligner.u_builder.close_complete_q ||
+              (open_count != '0 && &u_aligner.u_builder.ended_q[close_slot]));
       assert (!u_aligner.u_builder.cur_valid_q ||
               ((ChirpWidth + 2)'(u_aligner.u_builder.close_chirp_q) + (ChirpWidth + 2)'(open_count) <=
               (ChirpWidth + 2)'(ctx_chirps[u_aligner.u_builder.cur_ctx_q]) +
@@ -1107,9 +1109,9 @@ module hr_aligner_formal
   end
 
   // Run one frame of two chirps with the longest frame-end timeout
-  // A frame-end close and a close forced by a chirp three places later are outside the rule, so
-  // the bound is spent on the fragments of the two chirps instead. Chirp timeouts above 15 end
-  // past the bound whatever their value, so 15 stands for all of them.
+  // A frame-end close is outside the rule, and a frame of two chirps has no chirp three places
+  // later, so the bound is spent on the fragments of the two chirps instead. Chirp timeouts above
+  // 15 end past the bound whatever their value, so 15 stands for all of them.
   always_comb begin
     assume (!frame_start || !newest_valid_q);
     assume (open_tx_count == 2'd1);
@@ -1195,9 +1197,7 @@ module hr_aligner_formal
       close_cut_q   <= 1'b0;
       close_timer_q <= 1'b0;
     end else if (u_aligner.u_builder.close_fire) begin
-      close_cut_q <= u_aligner.u_builder.force_close ||
-          u_aligner.u_builder.frame_expired_q[u_aligner.u_builder.cur_ctx_q] ||
-          !u_aligner.u_builder.close_opened;
+      close_cut_q <= u_aligner.u_builder.frame_close || !u_aligner.u_builder.close_opened;
       close_timer_q <= !(&u_aligner.u_builder.ended_q[u_aligner.u_builder.close_slot_q]);
     end
   end

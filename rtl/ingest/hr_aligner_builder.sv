@@ -111,6 +111,8 @@ module hr_aligner_builder
   logic      [     RingSlots-1:0][      MaskWidth-1:0]                     ended_q;
   logic      [     RingSlots-1:0][      MaskWidth-1:0]                     good_q;
   logic      [     RingSlots-1:0][ DEADLINE_WIDTH-1:0]                     deadline_q;
+  logic      [     RingSlots-1:0]                                          cut_valid_q;
+  logic      [     RingSlots-1:0][ DEADLINE_WIDTH-1:0]                     cut_q;
   logic      [     RingSlots-1:0][       NUM_MMIC-1:0][DEADLINE_WIDTH-1:0] end_stamp_q;
   logic      [     RingSlots-1:0][   ContextWidth-1:0]                     slot_ctx_q;
   logic      [     RingSlots-1:0][       NUM_MMIC-1:0][    StampWidth-1:0] slot_stamp_q;
@@ -126,9 +128,9 @@ module hr_aligner_builder
   logic      [      NUM_MMIC-1:0][      SlotWidth-1:0]                     dist_slot;
   logic      [      NUM_MMIC-1:0]                                          decide_accept;
   logic      [      NUM_MMIC-1:0]                                          decide_late;
-  logic      [      NUM_MMIC-1:0]                                          wants_force;
   logic      [      NUM_MMIC-1:0]                                          wants_open;
   logic      [   NumContexts-1:0][       NUM_MMIC-1:0][      NUM_MMIC-1:0] pend_first;
+  logic      [      NUM_MMIC-1:0][       NUM_MMIC-1:0]                     pend_stamp_first;
 
   // Close and open decisions
   logic                                                                    close_opened;
@@ -139,9 +141,13 @@ module hr_aligner_builder
   logic                                                                    close_untriggered;
   logic      [     MaskWidth-1:0]                                          close_good;
   logic      [     MaskWidth-1:0]                                          close_in_time;
+  logic      [     MaskWidth-1:0]                                          close_header_in_time;
+  logic      [     MaskWidth-1:0]                                          close_header_late;
+  logic      [     MaskWidth-1:0]                                          close_late;
   logic                                                                    close_drained;
+  logic                                                                    close_complete_q;
   logic                                                                    close_ending;
-  logic                                                                    force_close;
+  logic                                                                    frame_close;
   logic      [      ChirpWidth:0]                                          open_index;
   logic                                                                    open_in_next;
   logic      [  ContextWidth-1:0]                                          open_ctx;
@@ -156,6 +162,13 @@ module hr_aligner_builder
     logic [DEADLINE_WIDTH-1:0] difference;
     difference = stamp - reference;
     return difference[DEADLINE_WIDTH-1];
+  endfunction
+
+  // Compare a stamp with the cutoff of a slot, the earlier of its deadline and its cut
+  function automatic logic before_cutoff(input logic [DEADLINE_WIDTH-1:0] stamp,
+                                         input logic [SlotWidth-1:0] slot);
+    return stamp_before(stamp, deadline_q[slot]) &&
+        (!cut_valid_q[slot] || stamp_before(stamp, cut_q[slot]));
   endfunction
 
   // Distance of a header's chirp from the oldest unclosed chirp
@@ -245,7 +258,6 @@ module hr_aligner_builder
       dist_negative[port] = dist_q[port] < 0;
       dist_in_window[port] = !dist_negative[port] && dist_q[port] < distance_t'(open_count_q);
       dist_slot[port] = slot_ahead(close_slot_q, SlotWidth'(dist_q[port]));
-      wants_force[port] = pend_q[port] && !dist_negative[port] && dist_q[port] >= distance_t'(RingSlots);
       wants_open[port] = pend_q[port] && !dist_negative[port] && dist_q[port] >= distance_t'(open_count_q);
       decide_late[port] = pend_q[port] && (dist_negative[port] ||
           (dist_in_window[port] && seen_q[dist_slot[port]][port]));
@@ -260,8 +272,6 @@ module hr_aligner_builder
     end
   end
 
-  assign force_close = |wants_force;
-
   // Close the oldest chirp when it is ready
   // Only an opened chirp or the last chirp of a frame needs room in the readout queue, so a run
   // of chirps that never opened closes at one per cycle whatever the readout is doing.
@@ -270,29 +280,12 @@ module hr_aligner_builder
   assign close_queued = close_opened || close_last;
   assign close_good = close_opened ? ended_q[close_slot_q] & good_q[close_slot_q] & close_in_time : '0;
 
-  // Judge each fragment end against the deadline
-  always_comb begin
-    for (int port = 0; port < NUM_MMIC; port++) begin
-      close_in_time[port] = stamp_before(end_stamp_q[close_slot_q][port], deadline_q[close_slot_q]);
-    end
-  end
-
-  // Pass the deadline once no port holds an unresolved beat stamped before it
+  // Pass the cutoff once no port holds an unresolved beat stamped before it
   always_comb begin
     close_drained = 1'b1;
     for (int port = 0; port < NUM_MMIC; port++) begin
-      if (stamp_before(DEADLINE_WIDTH'(port_builder_oldest[port]), deadline_q[close_slot_q])) begin
+      if (before_cutoff(DEADLINE_WIDTH'(port_builder_oldest[port]), close_slot_q)) begin
         close_drained = 1'b0;
-      end
-    end
-  end
-
-  // Hold a cut close while a trailer of the chirp is still on its way
-  always_comb begin
-    close_ending = 1'b0;
-    for (int port = 0; port < NUM_MMIC; port++) begin
-      if (port_builder_ending[port] && port_builder_ending_slot[port] == close_slot_q) begin
-        close_ending = 1'b1;
       end
     end
   end
@@ -304,14 +297,17 @@ module hr_aligner_builder
   assign close_untriggered = next_valid_q &&
       (ChirpWidth + 1)'(close_chirp_q) >= trigger_count_q[cur_ctx_q];
 
+  // Close by the frame-end timer, the one close that arrival rather than the stamps decides
+  assign frame_close = frame_expired_q[cur_ctx_q];
+
   always_comb begin
     close_want = 1'b0;
     if (cur_valid_q) begin
       if (close_opened) begin
-        close_want = &ended_q[close_slot_q] || (slot_open_q[close_slot_q] && close_drained) ||
-            ((force_close || frame_expired_q[cur_ctx_q]) && !close_ending);
+        close_want = close_complete_q ||
+            (slot_open_q[close_slot_q] && close_drained) || (frame_close && !close_ending);
       end else begin
-        close_want = force_close || frame_expired_q[cur_ctx_q] || close_untriggered;
+        close_want = frame_close || close_untriggered;
       end
     end
   end
@@ -319,6 +315,10 @@ module hr_aligner_builder
   assign close_fire = close_want && (builder_readout_ready || !close_queued) && !discard;
   assign builder_close = close_fire && close_opened;
   assign builder_close_slot = close_slot_q;
+
+  // Count a joined header stamped at or after the cutoff as late at the close
+  assign close_header_late = seen_q[close_slot_q] & ~close_header_in_time;
+  assign close_late = builder_close ? close_header_late : '0;
 
   always_comb begin
     builder_readout_chirp              = '0;
@@ -554,6 +554,124 @@ module hr_aligner_builder
     end
   end
 
+  // Judge each fragment end and each joined header against the cutoff
+  always_comb begin
+    for (int port = 0; port < NUM_MMIC; port++) begin
+      close_in_time[port] = before_cutoff(end_stamp_q[close_slot_q][port], close_slot_q);
+      close_header_in_time[port] =
+          before_cutoff(DEADLINE_WIDTH'(slot_stamp_q[close_slot_q][port]), close_slot_q);
+    end
+  end
+
+  // Hold a cut close while a trailer of the chirp is still on its way
+  always_comb begin
+    close_ending = 1'b0;
+    for (int port = 0; port < NUM_MMIC; port++) begin
+      if (port_builder_ending[port] && port_builder_ending_slot[port] == close_slot_q) begin
+        close_ending = 1'b1;
+      end
+    end
+  end
+
+  // Settle a chirp whose fragments have all ended once no port holds a beat up to their trailers
+  // A header of a chirp three places later can still lower the cutoff until then. The result is
+  // registered to keep sixteen stamp compares off the close path, which is safe because ended
+  // fragments keep their stamps and every port's oldest stamp only moves forward.
+  logic close_settled;
+
+  always_comb begin
+    close_settled = 1'b1;
+    for (int port = 0; port < NUM_MMIC; port++) begin
+      for (int other = 0; other < NUM_MMIC; other++) begin
+        if (!stamp_before(
+                end_stamp_q[close_slot_q][other], DEADLINE_WIDTH'(port_builder_oldest[port])
+            )) begin
+          close_settled = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_complete_q <= 1'b0;
+    end else begin
+      close_complete_q <= close_opened && &ended_q[close_slot_q] && close_settled && !close_fire &&
+          !discard;
+    end
+  end
+
+  // Order the pending header stamps, later port against earlier port
+  always_comb begin
+    pend_stamp_first = '0;
+    for (int port = 1; port < NUM_MMIC; port++) begin
+      for (int other = 0; other < port; other++) begin
+        pend_stamp_first[port][other] =
+            stamp_before(DEADLINE_WIDTH'(pend_stamp_q[port]), DEADLINE_WIDTH'(pend_stamp_q[other]));
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < RingSlots; slot++) begin : g_cut
+    logic                           opening;
+    distance_t                      slot_offset;
+    distance_t                      reuse_distance;
+    logic      [      NUM_MMIC-1:0] needs_slot;
+    logic      [      NUM_MMIC-1:0] below_cut;
+    logic      [      NUM_MMIC-1:0] take_cut;
+    logic      [DEADLINE_WIDTH-1:0] cut_next;
+
+    // Lower the cut to the earliest stamp of a pending header that needs this slot again
+    assign opening = open_fire && open_slot == SlotWidth'(slot);
+    assign slot_offset = opening ? distance_t'(open_count_q) : distance_t'(slot_distance(
+        SlotWidth'(slot)
+    ));
+    assign reuse_distance = slot_offset + distance_t'(RingSlots);
+
+    always_comb begin
+      for (int port = 0; port < NUM_MMIC; port++) begin
+        needs_slot[port] = pend_q[port] && !dist_negative[port] && dist_q[port] >= reuse_distance;
+        below_cut[port]  = stamp_before(DEADLINE_WIDTH'(pend_stamp_q[port]), cut_q[slot]);
+      end
+    end
+
+    always_comb begin
+      for (int port = 0; port < NUM_MMIC; port++) begin
+        take_cut[port] = needs_slot[port] && (opening || !cut_valid_q[slot] || below_cut[port]);
+        for (int other = 0; other < NUM_MMIC; other++) begin
+          if (other < port && needs_slot[other] && !pend_stamp_first[port][other]) begin
+            take_cut[port] = 1'b0;
+          end
+          if (other > port && needs_slot[other] && pend_stamp_first[other][port]) begin
+            take_cut[port] = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      cut_next = '0;
+      for (int port = 0; port < NUM_MMIC; port++) begin
+        if (take_cut[port]) begin
+          cut_next = cut_next | DEADLINE_WIDTH'(pend_stamp_q[port]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cut_valid_q[slot] <= 1'b0;
+        cut_q[slot]       <= '0;
+      end else if (opening) begin
+        cut_valid_q[slot] <= |take_cut;
+        cut_q[slot]       <= cut_next;
+      end else if (slot_open_q[slot] && |take_cut) begin
+        cut_valid_q[slot] <= 1'b1;
+        cut_q[slot]       <= cut_next;
+      end
+    end
+  end
+
   // Keep each pending header's distance in step with the close pointer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -608,6 +726,27 @@ module hr_aligner_builder
     end
   end
 
+  // Owe a late pulse of the close to a port whose header is found late in the same cycle
+  // A port's header decisions are at least three cycles apart, so one owed pulse per port is enough.
+  logic [NUM_MMIC-1:0]                   owed_q;
+  logic [NUM_MMIC-1:0][ContextWidth-1:0] owed_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= close_late & (decide_late | owed_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NUM_MMIC; port++) begin
+      if (close_late[port]) begin
+        owed_ctx_q[port] <= cur_ctx_q;
+      end
+    end
+  end
+
   // Write the fragment map and pulse the counters at every close
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -631,7 +770,7 @@ module hr_aligner_builder
       chirp_closed_q    <= close_fire;
       chirp_missing_q   <= close_fire && close_good != {MaskWidth{1'b1}};
       chirp_empty_q     <= close_fire && close_good == '0;
-      late_fragment_q   <= decide_late;
+      late_fragment_q   <= decide_late | owed_q | close_late;
       if (close_fire) begin
         map_write_buffer_q <= ctx_buffer_q[cur_ctx_q];
         map_write_chirp_q  <= close_chirp_q;
@@ -642,9 +781,13 @@ module hr_aligner_builder
       for (int port = 0; port < NUM_MMIC; port++) begin
         if (decide_late[port]) begin
           late_ctx_q[port] <= pend_ctx_q[port];
+        end else if (owed_q[port]) begin
+          late_ctx_q[port] <= owed_ctx_q[port];
+        end else if (close_late[port]) begin
+          late_ctx_q[port] <= cur_ctx_q;
         end
       end
-      close_joined_q    <= close_fire && close_opened ? seen_q[close_slot_q] : '0;
+      close_joined_q    <= builder_close ? seen_q[close_slot_q] & ~close_header_late : '0;
       map_limit_valid_q <= |ctx_open_pulse;
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
         if (ctx_open_pulse[ctx]) begin

@@ -61,7 +61,11 @@ module hr_aligner_chk
     input logic                     offset_valid,
     input logic [NUM_MMIC-1:0]      offset_joined,
     input logic [NUM_MMIC-1:0]      close_joined,
-    input logic [NUM_MMIC-1:0][4:0] arrival_pointer
+    input logic [NUM_MMIC-1:0][4:0] arrival_pointer,
+
+    // Late fragments found at a header decision and owed by a close
+    input logic [NUM_MMIC-1:0] late_decided,
+    input logic [NUM_MMIC-1:0] late_owed
 );
 
   localparam int unsigned SlotLow = BANK_ADDR_WIDTH - SlotWidth;
@@ -239,6 +243,11 @@ module hr_aligner_chk
   a_joined_at_close :
   assert property (@(posedge clk) disable iff (!rst_n) close_joined != '0 |-> chirp_closed)
   else $error("joined headers reported outside a close");
+
+  // Never owe a late pulse on a port whose header is found late in the same cycle
+  a_late_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) (late_decided & late_owed) == '0)
+  else $error("late pulse owed by a close lost to a late header");
 
   for (genvar port = 0; port < NUM_MMIC; port++) begin : g_arrival
     a_arrival_step :

@@ -28,7 +28,7 @@ module hr_aligner_map_chk
     input logic                    ctx_end,
     input logic [ContextWidth-1:0] ctx_end_ctx,
 
-    // Close taken by a later chirp, the frame-end timer or an untriggered chirp
+    // Close taken by the frame-end timer or an untriggered chirp
     input logic close_fire,
     input logic close_cut
 );
@@ -73,9 +73,12 @@ module hr_aligner_map_chk
   logic seen_q[NumContexts][ChirpsMax][NUM_MMIC];
   logic [NUM_MMIC-1:0] first_q;
 
-  // Earliest header stamp of each chirp or a later one, as the chirp deadline counts it
+  // Earliest header stamp of each chirp or a later one, as the chirp deadline counts it, and of a
+  // chirp three or more places later, as the close by a later chirp counts it
   logic first_valid_q[NumContexts][ChirpsMax];
   logic [StampWidth-1:0] first_stamp_q[NumContexts][ChirpsMax];
+  logic reuse_valid_q[NumContexts][ChirpsMax];
+  logic [StampWidth-1:0] reuse_stamp_q[NumContexts][ChirpsMax];
   logic [ContextWidth-1:0] newest_q;
   logic [NumContexts-1:0][StampWidth-1:0] timeout_q;
   logic [NUM_MMIC-1:0] in_frag_q;
@@ -179,6 +182,42 @@ module hr_aligner_map_chk
     end
   end
 
+  // Lower the stamp of a chirp three or more places later, taking the earliest of same-cycle headers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        for (int chirp = 0; chirp < ChirpsMax; chirp++) begin
+          reuse_valid_q[ctx][chirp] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        for (int chirp = 0; chirp < ChirpsMax; chirp++) begin
+          logic valid;
+          logic [StampWidth-1:0] stamp;
+          logic later;
+          valid = reuse_valid_q[ctx][chirp] && !ctx_open_pulse[ctx] && !discard;
+          stamp = reuse_stamp_q[ctx][chirp];
+          for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+            later = ctx == int'(frag_beat[mmic].ctx) ? chirp + 3 <= int'(frag_beat[mmic].chirp) :
+                frag_beat[mmic].ctx == newest_q && !ctx_open_pulse[ctx] && ctx_info[ctx].open &&
+                chirp + 3 <= int'(chirps_q[ctx]) + int'(frag_beat[mmic].chirp);
+            if (!discard && frag_valid[mmic] && frag_ready[mmic] &&
+                frag_beat[mmic].kind == BeatHeader && !ctx_open_pulse[frag_beat[mmic].ctx] && later &&
+                (!valid || stamp_before(
+                    frag_beat[mmic].stamp, stamp
+                ))) begin
+              valid = 1'b1;
+              stamp = frag_beat[mmic].stamp;
+            end
+          end
+          reuse_valid_q[ctx][chirp] <= valid;
+          reuse_stamp_q[ctx][chirp] <= stamp;
+        end
+      end
+    end
+  end
+
   // Register the close cause for the map write that follows it
   logic cut_q;
 
@@ -190,7 +229,7 @@ module hr_aligner_map_chk
     end
   end
 
-  // Compare each map write with the deliveries of its chirp and their deadline
+  // Compare each map write with the deliveries of its chirp and their cutoff
   logic received_ok;
   logic missing_ok;
   logic deadline_ok;
@@ -202,6 +241,11 @@ module hr_aligner_map_chk
     missing_ok  = 1'b1;
     deadline_ok = 1'b1;
     deadline    = first_stamp_q[chirp_ctx][map_write_chirp] + timeout_q[chirp_ctx];
+    if (reuse_valid_q[chirp_ctx][map_write_chirp] && stamp_before(
+            reuse_stamp_q[chirp_ctx][map_write_chirp], deadline
+        )) begin
+      deadline = reuse_stamp_q[chirp_ctx][map_write_chirp];
+    end
     for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
       in_time[mmic] = delivered_q[chirp_ctx][map_write_chirp][mmic] != 0 &&
           first_valid_q[chirp_ctx][map_write_chirp] &&
@@ -244,7 +288,7 @@ module hr_aligner_map_chk
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    !(map_write_valid) || (missing_ok));
 
-  // Decide a chirp closed by its fragments or its deadline on the trailer stamps alone
+  // Decide a chirp closed by its fragments, its deadline or a later chirp on the trailer stamps alone
   a_map_deadline :
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    !(map_write_valid && !cut_q) || (deadline_ok));

@@ -15,7 +15,7 @@ bind hr_aligner_builder hr_aligner_builder_cover u_cover (
     .close_opened       (close_opened),
     .close_ended        (&ended_q[close_slot_q]),
     .close_timer_expired(slot_open_q[close_slot_q] && close_drained),
-    .force_close        (force_close),
+    .close_cut_set      (cut_valid_q[close_slot_q]),
     .frame_expired      (frame_expired_q[cur_ctx_q])
 );
 

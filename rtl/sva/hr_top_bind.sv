@@ -80,7 +80,9 @@ bind hr_aligner hr_aligner_chk #(
     .offset_valid             (offset_valid),
     .offset_joined            (offset_joined),
     .close_joined             (builder_skew_joined),
-    .arrival_pointer          (arrival_pointer)
+    .arrival_pointer          (arrival_pointer),
+    .late_decided             (u_builder.decide_late),
+    .late_owed                (u_builder.owed_q)
 );
 
 // Conditioner
@@ -501,24 +503,23 @@ bind hr_regs hr_regs_chk u_chk (
 bind hr_aligner hr_aligner_map_chk #(
     .NUM_MMIC(NUM_MMIC)
 ) u_map_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .discard(discard),
-    .ctx_info(ctx_info),
-    .ctx_open_pulse(ctx_open_pulse),
-    .frag_valid(frag_valid),
-    .frag_ready(frag_ready),
-    .frag_beat(frag_beat),
-    .map_write_valid(map_write_valid),
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .discard         (discard),
+    .ctx_info        (ctx_info),
+    .ctx_open_pulse  (ctx_open_pulse),
+    .frag_valid      (frag_valid),
+    .frag_ready      (frag_ready),
+    .frag_beat       (frag_beat),
+    .map_write_valid (map_write_valid),
     .map_write_buffer(map_write_buffer),
-    .map_write_chirp(map_write_chirp),
-    .map_write_bits(map_write_bits),
-    .chirp_ctx(chirp_ctx),
-    .ctx_end(ctx_end),
-    .ctx_end_ctx(ctx_end_ctx),
-    .close_fire(u_builder.close_fire),
-    .close_cut       (u_builder.force_close || u_builder.frame_expired_q[u_builder.cur_ctx_q] ||
-        !u_builder.close_opened)
+    .map_write_chirp (map_write_chirp),
+    .map_write_bits  (map_write_bits),
+    .chirp_ctx       (chirp_ctx),
+    .ctx_end         (ctx_end),
+    .ctx_end_ctx     (ctx_end_ctx),
+    .close_fire      (u_builder.close_fire),
+    .close_cut       (u_builder.frame_close || !u_builder.close_opened)
 );
 
 // Aligner lane readout

@@ -147,8 +147,9 @@ Result evaluate(const std::vector<Frame> &frames, const std::vector<Fragment> &f
       }
     }
 
-    // All fragments ended
+    // All fragments ended, closed once every beat stamped up to the last trailer has reached the builder
     int64_t all_ended = 0;
+    int64_t last_trailer_stamp = 0;
     for (int port = 0; port < ports; port++) {
       int index = first[s][port];
       if (index < 0 || fragments[index].trailer == kNever) {
@@ -156,20 +157,46 @@ Result evaluate(const std::vector<Frame> &frames, const std::vector<Fragment> &f
         break;
       }
       all_ended = std::max(all_ended, fragments[index].trailer);
+      last_trailer_stamp = std::max(last_trailer_stamp, fragments[index].trailer_stamp);
     }
 
-    // Deadline, closed once every beat stamped before it has reached the builder
+    // A header of one of the next two chirps is decided only once its chirp opens, which can wait
+    // for the readout of the chirp three before it, and every later beat of its port waits with it
+    auto decided_by = [&](int64_t stamp) {
+      int64_t latest = 0;
+      for (int ahead = s + 1; ahead <= s + 2 && ahead < total; ahead++) {
+        for (int port = 0; port < ports; port++) {
+          int index = first[ahead][port];
+          if (index < 0 || fragments[index].header_stamp >= stamp) continue;
+          int64_t decided = fragments[index].header + allowance.header;
+          if (ahead >= 3) {
+            int64_t readout = observed.readout_end[frame_of[ahead - 3]][chirp_of[ahead - 3]];
+            decided = std::max(decided, std::max(readout, close_seen[ahead - 3]) + allowance.close);
+          }
+          latest = std::max(latest, decided);
+        }
+      }
+      return latest;
+    };
+    int64_t settled = all_ended == kNever ? kNever
+                                          : std::max({all_ended, drained_by(observed, last_trailer_stamp + 1),
+                                                      decided_by(last_trailer_stamp + 1)});
+
+    // Cutoff, the deadline or the first header stamp of a chirp three or more places later,
+    // closed once every beat stamped before it has reached the builder
     int64_t deadline = later_stamp[s] == kNever ? kNever : later_stamp[s] + frame.chirp_timeout;
-    chirp.deadline = deadline;
+    int64_t reuse = s + 3 < total ? later_stamp[s + 3] : kNever;
+    int64_t cutoff = std::min(deadline, reuse);
+    chirp.deadline = cutoff;
     int64_t timer_lo = kNever;
     int64_t timer_hi = kNever;
-    if (deadline != kNever && open_lo[s] != kNever) {
-      timer_lo = std::max(deadline, open_lo[s]);
-      timer_hi = std::max({deadline, open_hi[s], drained_by(observed, deadline) + allowance.end});
+    if (cutoff != kNever && open_lo[s] != kNever) {
+      timer_lo = std::max(cutoff, open_lo[s]);
+      timer_hi = std::max({cutoff, open_hi[s], drained_by(observed, cutoff) + allowance.end, decided_by(cutoff)});
     }
 
-    // A later chirp needing the slot and the frame-end timer cut the chirp at the block
-    int64_t force = s + 3 < total ? later_header[s + 3] : kNever;
+    // The frame-end timer cuts the chirp at the block
+    int64_t force = kNever;
 
     // A chirp never triggered in its frame can receive no fragment once a later frame has opened,
     // because the ingress refuses its headers. The block closes such a chirp as empty without
@@ -179,7 +206,7 @@ Result evaluate(const std::vector<Frame> &frames, const std::vector<Fragment> &f
     }
     int64_t cut = std::min(force, expiry[f]);
     int64_t exact_lo = std::min(all_ended, timer_lo);
-    int64_t exact_hi = std::min(all_ended == kNever ? kNever : all_ended + allowance.end, timer_hi);
+    int64_t exact_hi = std::min(settled == kNever ? kNever : settled + allowance.end, timer_hi);
     int64_t previous_lo = s > 0 ? close_lo[s - 1] : 0;
     int64_t previous_hi = s > 0 ? close_hi[s - 1] : 0;
     int64_t previous_seen = s > 0 ? close_seen[s - 1] : 0;
@@ -233,17 +260,22 @@ Result evaluate(const std::vector<Frame> &frames, const std::vector<Fragment> &f
       int index = first[s][port];
       if (index < 0) continue;
       const Fragment &fragment = fragments[index];
-      bool in_time = fragment.trailer_stamp != kNever && fragment.trailer_stamp < deadline;
+      bool in_time = fragment.trailer_stamp != kNever && fragment.trailer_stamp < cutoff;
       Outcome outcome;
-      if (exact && deadline != kNever && fragment.header_stamp < deadline) {
-        // Taken before the close, because the close waits for every beat stamped before the deadline
+      if (exact && cutoff != kNever && fragment.header_stamp < cutoff) {
+        // Taken before the close, because the close waits for every beat stamped before the cutoff
         chirp.opened = true;
         outcome = fragment.good && in_time ? Outcome::Good : Outcome::Missing;
+      } else if (exact && cutoff != kNever) {
+        // Late by its stamp, whether it reached the aligner before the close or after it
+        outcome = Outcome::Late;
       } else if (fragment.header > window_hi) {
         outcome = Outcome::Late;
       } else if (fragment.header + allowance.header < close_lo[s]) {
         chirp.opened = true;
-        if (exact) {
+        if (cutoff != kNever && fragment.header_stamp >= cutoff) {
+          outcome = Outcome::Late;
+        } else if (exact) {
           outcome = fragment.good && in_time ? Outcome::Good : Outcome::Missing;
         } else if (fragment.trailer != kNever && fragment.trailer < close_lo[s]) {
           // The trailer reached the aligner before the earliest cause of the cut, so before the close
