@@ -368,10 +368,16 @@ formal-count:
 # ---------------------------------------------------------------------------
 # Run order of make ci and make check
 #
-# The full hr_top elaboration and harness build go first, then the proofs, then everything else.
+# The scenes of the top-level cases come first, then the full hr_top elaboration and harness build,
+# the proofs and the reduced elaboration, then the tests with the longest first, and the short lint
+# and elaboration runs last. Make defers a case whose scenes are still being written until it has
+# started every later target, so the scenes must be ready before the walk reaches the tests.
 
-ci-runs: $(LOG_DIR)/elab/hr_top.status $(TOP_BIN) elab-runs test-runs lint-runs
-check-runs: $(LOG_DIR)/elab/hr_top.status $(TOP_BIN) $(FORMAL_STATUS) elab-runs test-runs lint-runs
+CI_SCENES := $(foreach case,$(TOP_CASES),$(TOP_SCENES)/$(case).stamp)
+CI_FIRST := $(CI_SCENES) $(LOG_DIR)/elab/hr_top.status $(TOP_BIN)
+
+ci-runs: $(CI_FIRST) $(LOG_DIR)/elab/hr_top_reduced.status test-runs elab-runs lint-runs
+check-runs: $(CI_FIRST) $(FORMAL_STATUS) $(LOG_DIR)/elab/hr_top_reduced.status test-runs elab-runs lint-runs
 
 # ---------------------------------------------------------------------------
 # Coverage
