@@ -3,9 +3,9 @@ Common library
 
 The common library in ``rtl/common`` holds the building blocks that every unit
 of Hatchel-RSP shares: FIFOs and a skid buffer, the RAM wrappers, the reset
-synchronizer, convergent rounding with saturation, CRC-32, log2 and a
-pipelined divider. The FFT core and the complex multiplier live in the same
-folder and are not covered here. The arithmetic that these blocks
+synchronizer, convergent rounding with saturation, CRC-32, log2, a
+pipelined divider and the complex multiplier. The FFT core lives in the same
+folder and is not covered here. The arithmetic that these blocks
 compute is defined in the interface specification, section Fixed-point
 arithmetic, and is not repeated here.
 
@@ -64,6 +64,12 @@ output registers. Latencies below count rising edges with ``enable`` high.
      - ``DIVIDEND_WIDTH``, ``DIVISOR_WIDTH``, ``QUOTIENT_WIDTH`` (2 or more),
        ``TAG_WIDTH``
      - One division per cycle, ``QUOTIENT_WIDTH + 1`` cycles
+   * - ``hr_cmul3``
+     - ``A_WIDTH``, ``B_WIDTH``
+     - One complex product per cycle, 3 cycles
+   * - ``hr_mul_tree``
+     - ``A_WIDTH``, ``B_WIDTH``
+     - Combinational
 
 FIFO
 ----
@@ -331,6 +337,107 @@ divisor. Each of the following ``QUOTIENT_WIDTH`` stages subtracts the
 divisor once from a remainder of ``DIVISOR_WIDTH + 1`` bits. ``in_tag`` and
 ``in_valid`` travel with the operands to ``out_tag`` and ``out_valid``.
 
+Complex multiplier
+------------------
+
+``hr_cmul3`` multiplies the complex operands ``a`` and ``b`` at full
+precision. Nothing is rounded or saturated, so every output bit is exactly
+the integer result. The products appear on the outputs at the third enabled
+edge after the operands are presented. The registers are not reset, so the
+outputs are undefined until three enabled edges have passed.
+
+.. list-table:: ``hr_cmul3`` ports
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Description
+   * - ``enable``
+     - in
+     - Advance the pipeline
+   * - ``a_re``, ``a_im[A_WIDTH-1:0]``
+     - in
+     - Signed operand ``a``
+   * - ``b_re``, ``b_im[B_WIDTH-1:0]``
+     - in
+     - Signed operand ``b``
+   * - ``product_re[A_WIDTH+B_WIDTH:0]``
+     - out
+     - ``a_re * b_re - a_im * b_im``, signed
+   * - ``product_im[A_WIDTH+B_WIDTH:0]``
+     - out
+     - ``a_re * b_im + a_im * b_re``, signed
+
+The two products of each output are summed before any carry is propagated.
+The second stage reduces all their partial products to one carry-save pair
+(a sum row and a carry row) per output, and the third stage adds the pair.
+
+.. list-table:: ``hr_cmul3`` stages
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Stage
+     - Logic
+     - Registers
+   * - 1
+     - None
+     - The four operands
+   * - 2
+     - ``hr_mul_csa`` per output: Booth rows of both products and a 3:2
+       compressor tree
+     - Sum and carry rows of ``A_WIDTH + B_WIDTH + 1`` bits per output
+   * - 3
+     - ``hr_prefix_adder`` per output
+     - ``product_re`` and ``product_im``
+
+``hr_mul_csa`` recodes the narrower operand into radix-4 Booth digits from
+-2 to 2, so a product of an M-bit and an N-bit operand (M at least N) has
+``ceil(N / 2)`` rows of M + 1 bits instead of N rows. A row holds 0, ``a``
+or ``2a``. For a negative digit the row is inverted and a one is added at its
+least significant bit. The rows are not sign-extended. The top bit of each
+row is inverted instead, and one constant, the sum of the offsets that this
+introduces, is added to the matrix. The real output subtracts
+``a_im * b_im`` by negating the Booth digits of that product, which costs no
+logic because it only flips the sign of each digit.
+
+The rows are reduced to two by levels of 3:2 compressors, as in a Wallace
+tree. Each level adds groups of three rows with one full adder per column
+and passes the rows left over. The negation bit of a row is placed in the
+free low bits of the next row of the same product, so each product adds only
+one row of its own (the constant row takes the last negation bit of the first
+product). The sums wrap at the output width, which is exact because the true
+result fits in it.
+
+``hr_prefix_adder`` is a Brent-Kung adder, with about two prefix cells per
+bit. The flow maps the ``+`` operator to a Kogge-Stone adder, which is
+faster but larger. The third stage has ample slack, so the smaller adder is
+used.
+
+``hr_mul_tree`` computes ``a * b`` combinationally with one product in an
+``hr_mul_csa`` and an ``hr_prefix_adder``. The library itself does not use
+it.
+
+.. list-table:: Size and timing of ``hr_cmul3`` at 24 x 18 bits,
+   ``make synth SYN_TOP=hr_cmul3`` (ASAP7, slow corner, 2,778 ps period)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Cells
+     - 13,691
+   * - Flops
+     - 342
+   * - Area
+     - 1,583 um^2
+   * - Worst setup slack, as synthesized
+     - 1,699 ps
+
+Most of the cells are in the two ``hr_mul_csa`` instances (5,614 and 6,027
+cells in that run). Each ``hr_prefix_adder`` has 303 cells, and the flops
+with their enable multiplexers take the remaining 1,444.
+
 Checkers
 --------
 
@@ -407,6 +514,16 @@ specification, with fixed seeds and with state randomized at start.
    * - ``div``
      - Zero divisors, quotients on both sides of the clamp, the largest
        operands and random operands, with stalls, at three width sets
+   * - ``cmul``
+     - Every combination of the corner operands (most negative, most
+       negative plus one, -1, 0, 1, most positive minus one, most positive)
+       and 300,000 random operand sets, with ``enable`` low in about a third
+       of cycles, against C++ integer arithmetic. ``hr_mul_tree`` takes a new
+       operand pair in every cycle, and ``hr_prefix_adder`` a random pair and,
+       before that, a carry from every bit through every longer chain of
+       propagating bits. The widths are 24 x 18, 16 x 18 and
+       17 x 16 bits, which the block uses, and 13 x 20 bits, which gives the
+       Booth recoding an odd width
 
 The macro stand-ins in ``dv/unit/ram`` are written for simulation because the
 platform's Verilog views are black boxes or do not match their LEF. They

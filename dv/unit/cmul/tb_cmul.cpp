@@ -51,6 +51,18 @@ int main(int argc, char **argv) {
                   static_cast<long long>(b), static_cast<long long>(got), static_cast<long long>(a * b));
   };
 
+  // Check the adder on one operand pair, modulo its width
+  const uint64_t adder_mask = (uint64_t{1} << kProductWidth) - 1;
+  auto check_adder = [&](uint64_t a, uint64_t b) {
+    top->adder_a = a & adder_mask;
+    top->adder_b = b & adder_mask;
+    top->eval();
+    uint64_t expected = (a + b) & adder_mask;
+    checker.check(top->adder_sum == expected, "adder %llx + %llx: got %llx, expected %llx",
+                  static_cast<unsigned long long>(a & adder_mask), static_cast<unsigned long long>(b & adder_mask),
+                  static_cast<unsigned long long>(top->adder_sum), static_cast<unsigned long long>(expected));
+  };
+
   // Clock one cycle, then compare the outputs with the model's last stage
   auto step = [&](const Operands &in, bool enable) {
     top->a_re = mask(in.a_re, A_WIDTH);
@@ -97,6 +109,16 @@ int main(int argc, char **argv) {
           check_tree(a_re, b_re);
         }
 
+  // Run a carry from every bit position through every longer propagate chain
+  checker.progress("adder carry chains at %d bits", kProductWidth);
+  for (int start = 0; start < kProductWidth; start++) {
+    for (int length = 0; start + length < kProductWidth; length++) {
+      uint64_t chain = ((uint64_t{1} << length) - 1) << (start + 1);
+      check_adder((uint64_t{1} << start) | chain, uint64_t{1} << start);
+      check_adder(chain, uint64_t{1} << start);
+    }
+  }
+
   // Drive random operands, some drawn from the corners, with enable low on about a third of cycles
   const int random_count = 300'000;
   checker.progress("%d random operand sets", random_count);
@@ -112,6 +134,7 @@ int main(int argc, char **argv) {
     Operands in{draw_a(), draw_a(), draw_b(), draw_b()};
     step(in, !random.chance(0.33));
     check_tree(draw_a(), draw_b());
+    check_adder(random.bits(kProductWidth), random.bits(kProductWidth));
   }
 
   checker.progress("%llu cycles with enable low", static_cast<unsigned long long>(holds));

@@ -15,7 +15,11 @@ module tb_cmul #(
 
     input  logic signed [        A_WIDTH-1:0] tree_a,
     input  logic signed [        B_WIDTH-1:0] tree_b,
-    output logic signed [A_WIDTH+B_WIDTH-1:0] tree_product
+    output logic signed [A_WIDTH+B_WIDTH-1:0] tree_product,
+
+    input  logic [A_WIDTH+B_WIDTH:0] adder_a,
+    input  logic [A_WIDTH+B_WIDTH:0] adder_b,
+    output logic [A_WIDTH+B_WIDTH:0] adder_sum
 );
 
   hr_cmul3 #(
@@ -39,6 +43,14 @@ module tb_cmul #(
       .a      (tree_a),
       .b      (tree_b),
       .product(tree_product)
+  );
+
+  hr_prefix_adder #(
+      .WIDTH(A_WIDTH + B_WIDTH + 1)
+  ) u_adder (
+      .a  (adder_a),
+      .b  (adder_b),
+      .sum(adder_sum)
   );
 
 endmodule
