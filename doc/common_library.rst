@@ -436,7 +436,10 @@ it.
 
 Most of the cells are in the two ``hr_mul_csa`` instances (5,614 and 6,027
 cells in that run). Each ``hr_prefix_adder`` has 303 cells, and the flops
-with their enable multiplexers take the remaining 1,444.
+with their enable multiplexers take the remaining 1,444. The size depends
+mostly on the ABC script. With the speed script,
+``make synth SYN_TOP=hr_cmul3 SYN_SETTINGS=SYNTH_HIERARCHICAL=1`` gives 10,354
+cells, 1,281 um^2 and 1,694 ps of slack.
 
 Checkers
 --------

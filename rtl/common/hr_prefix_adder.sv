@@ -14,19 +14,19 @@ module hr_prefix_adder #(
   // Name the span and the bits combined in each stage
   // The first Spans stages build the prefixes of the bits at powers of two, the rest fill in the
   // bits between them.
-  function automatic int unsigned stage_span(input int unsigned stage);
-    return stage < Spans ? 1 << stage : 1 << (Stages - 1 - stage);
+  function automatic int unsigned stage_span(input int unsigned stage_number);
+    return stage_number < Spans ? 1 << stage_number : 1 << (Stages - 1 - stage_number);
   endfunction
 
-  function automatic logic [WIDTH-1:0] stage_mask(input int unsigned stage);
+  function automatic logic [WIDTH-1:0] stage_mask(input int unsigned stage_number);
     logic [WIDTH-1:0] mask;
     int unsigned span;
-    span = stage_span(stage);
-    for (int unsigned index = 0; index < WIDTH; index++) begin
-      if (stage < Spans) begin
-        mask[index] = (index + 1) % (2 * span) == 0;
+    span = stage_span(stage_number);
+    for (int unsigned bit_number = 0; bit_number < WIDTH; bit_number++) begin
+      if (stage_number < Spans) begin
+        mask[bit_number] = (bit_number + 1) % (2 * span) == 0;
       end else begin
-        mask[index] = (index + 1) % (2 * span) == span && index >= 2 * span;
+        mask[bit_number] = (bit_number + 1) % (2 * span) == span && bit_number >= 2 * span;
       end
     end
     return mask;
