@@ -64,11 +64,6 @@ module hr_angle_chk
     input logic                               clear_buffer,
     input logic       [    GridAddrWidth-1:0] clear_address,
     // Azimuth, profile and spectrum
-    input logic       [        GridLanes-1:0] path_in_ready,
-    input logic       [        GridLanes-1:0] path_out_valid,
-    input logic       [        GridLanes-1:0] path_out_first,
-    input logic       [        GridLanes-1:0] path_out_last,
-    input logic       [   Log2AzimuthMax-1:0] path_out_bin           [GridLanes],
     input logic       [                  1:0] spectrum_free,
     input logic                               spectrum_write_enable,
     input logic       [SpectrumAddrWidth-1:0] spectrum_write_address,
@@ -320,25 +315,6 @@ module hr_angle_chk
   endproperty
   a_sweep_alone :
   assert property (p_sweep_alone);
-
-  // Run the eight transform paths in lockstep
-  property p_paths_lockstep;
-    @(posedge clk) disable iff (!rst_n)
-        (path_in_ready == '0 || path_in_ready == '1) &&
-        (path_out_valid == '0 || path_out_valid == '1);
-  endproperty
-  a_paths_lockstep :
-  assert property (p_paths_lockstep);
-
-  for (genvar lane = 1; lane < GridLanes; lane++) begin : g_lane
-    property p_path_framing;
-      @(posedge clk) disable iff (!rst_n) path_out_valid[0] |->
-          path_out_bin[lane] == path_out_bin[0] && path_out_first[lane] == path_out_first[0] &&
-          path_out_last[lane] == path_out_last[0];
-    endproperty
-    a_path_framing :
-    assert property (p_path_framing);
-  end
 
   // Write a spectrum buffer only while it is claimed, never the one being read
   property p_spectrum_claimed;

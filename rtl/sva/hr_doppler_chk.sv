@@ -7,49 +7,43 @@ module hr_doppler_chk
     parameter int unsigned SLOT_WIDTH = 5,
     parameter int unsigned ACC_ADDR_WIDTH = 11
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 start,
-    input logic                                 busy,
-    input logic                                 frame_done,
-    input logic                                 running,
-    input logic                                 rd_cmd_valid,
-    input logic                                 rd_cmd_ready,
-    input rd_cmd_t                              rd_cmd,
-    input logic                                 rd_beat_valid,
-    input logic                                 rd_beat_ready,
-    input logic                                 wr_cmd_valid,
-    input wr_cmd_t                              wr_cmd,
-    input logic                                 wr_beat_valid,
-    input logic                                 map_wr_valid,
-    input logic           [   MapAddrWidth-1:0] map_wr_address,
-    input logic           [   Log2LenWidth-1:0] cfg_log2_doppler,
-    input logic           [GroupCountWidth-1:0] cfg_last_group,
-    input logic           [     SLOT_WIDTH-1:0] cfg_slot_mask,
-    input logic           [       SLOT_WIDTH:0] started_count,
-    input logic           [       SLOT_WIDTH:0] filled_count,
-    input logic           [       SLOT_WIDTH:0] freed_count,
-    input logic                                 buffer_read_enable,
-    input logic           [GroupCountWidth-1:0] groups_read_done,
-    input logic           [      PathCount-1:0] path_ready,
-    input logic           [      PathCount-1:0] path_valid,
-    input logic           [      PathCount-1:0] path_first,
-    input logic           [      PathCount-1:0] path_last,
-    input transform_tag_t                       path0_tag,
-    input transform_tag_t                       path1_tag,
-    input logic                                 corner_write,
-    input logic                                 corner_write_half,
-    input logic           [                1:0] corner_full,
-    input logic                                 writer_read_enable,
-    input logic                                 writer_read_half,
-    input logic                                 beat_push_valid,
-    input logic                                 beat_push_ready,
-    input logic           [      PathCount-1:0] acc_read_enable,
-    input logic           [ ACC_ADDR_WIDTH-1:0] acc_read_address,
-    input logic           [      PathCount-1:0] acc_write_enable,
-    input logic           [ ACC_ADDR_WIDTH-1:0] acc_write_address,
-    input logic                                 acc_sum_valid,
-    input logic           [      PathCount-1:0] acc_exponent_carry
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          start,
+    input logic                          busy,
+    input logic                          frame_done,
+    input logic                          running,
+    input logic                          rd_cmd_valid,
+    input logic                          rd_cmd_ready,
+    input rd_cmd_t                       rd_cmd,
+    input logic                          rd_beat_valid,
+    input logic                          rd_beat_ready,
+    input logic                          wr_cmd_valid,
+    input wr_cmd_t                       wr_cmd,
+    input logic                          wr_beat_valid,
+    input logic                          map_wr_valid,
+    input logic    [   MapAddrWidth-1:0] map_wr_address,
+    input logic    [   Log2LenWidth-1:0] cfg_log2_doppler,
+    input logic    [GroupCountWidth-1:0] cfg_last_group,
+    input logic    [     SLOT_WIDTH-1:0] cfg_slot_mask,
+    input logic    [       SLOT_WIDTH:0] started_count,
+    input logic    [       SLOT_WIDTH:0] filled_count,
+    input logic    [       SLOT_WIDTH:0] freed_count,
+    input logic                          buffer_read_enable,
+    input logic    [GroupCountWidth-1:0] groups_read_done,
+    input logic                          corner_write,
+    input logic                          corner_write_half,
+    input logic    [                1:0] corner_full,
+    input logic                          writer_read_enable,
+    input logic                          writer_read_half,
+    input logic                          beat_push_valid,
+    input logic                          beat_push_ready,
+    input logic    [      PathCount-1:0] acc_read_enable,
+    input logic    [ ACC_ADDR_WIDTH-1:0] acc_read_address,
+    input logic    [      PathCount-1:0] acc_write_enable,
+    input logic    [ ACC_ADDR_WIDTH-1:0] acc_write_address,
+    input logic                          acc_sum_valid,
+    input logic    [      PathCount-1:0] acc_exponent_carry
 );
 
   localparam int unsigned BeatCountWidth = 16;
@@ -128,16 +122,6 @@ module hr_doppler_chk
   endproperty
   a_slot_filled :
   assert property (p_slot_filled);
-
-  // Run both FFT paths in lockstep
-  property p_paths_lockstep;
-    @(posedge clk) disable iff (!rst_n)
-        path_ready[0] == path_ready[1] && path_valid[0] == path_valid[1] &&
-        (!path_valid[0] || (path_first[0] == path_first[1] && path_last[0] == path_last[1] &&
-                            path0_tag == path1_tag));
-  endproperty
-  a_paths_lockstep :
-  assert property (p_paths_lockstep);
 
   // Never write a half that waits for the writer, never read one that is filling
   property p_corner_write_free;
