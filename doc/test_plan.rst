@@ -194,9 +194,11 @@ on one grid point and a detection in every range group), ``full-range``
 ``full-list`` (a list filled to its 4,096 records with records dropped),
 ``full-steady-short`` (three frames back to back at full duty, none skipped)
 and ``sustained-short``. The long forms have their own targets:
-``make full`` runs ``full-array`` (N = K = 512, D = 64, a 25 MB cube) and
+``make full`` runs ``full-array`` (N = K = 512, D = 64, a 25 MB cube),
 ``full-steady`` (four frames of 1,024 chirps of 256 samples at D = 256, back
-to back at full duty).
+to back at full duty) and ``full-cube`` (two frames of the largest cube, 32
+MB at T = 8, D = 128 and K = 512, with buffer B right after buffer A and the
+spare region elsewhere).
 
 The control cases run the same checks and also read back the statistics
 block of every frame and the counters:
@@ -293,12 +295,14 @@ the RTL tree.
        records written, and header words 3 to 5 and 10 are compared with the
        model
    * - 4
-     - ``doppler``, ``review-4``
+     - ``doppler``, ``review-4``, ``full-cube``
      - ``review-4`` places buffer B right after buffer A and the spare
        region elsewhere, and starts frame 1 200 cycles after frame 0's last
        trigger. The tracker fails a Doppler write outside slot ``g - 1`` and
        the spare region, and a cube write outside the buffer of a frame in
-       ingest. It runs at N = 64 and K = 32, not at the largest cube
+       ingest. It runs at N = 64 and K = 32. ``full-cube`` (``make full``)
+       makes the same placement at the largest cube of 32 MB, with frame 1
+       filling B while frame 0's post stage reads A
    * - 5
      - ``doppler`` (cycles per group), ``full-steady-short``,
        ``full-steady`` (``make full``)
@@ -448,7 +452,14 @@ accuracy noise level and of the detection run through the design.
        float64 chain written from the processing steps, and one scene of
        each noise level runs through the design. The run fails when a
        target is outside either limit or when the float noise floor spans
-       less than 24 dB over the levels
+       less than 24 dB over the levels. It also fails on a map clamp event,
+       a noise cell mapped to 0 or a detection within two bins of a target
+       of 30 dB or more. ``accuracy-rtl-strong`` runs six targets of 35 to
+       60 dB at 64 LSB of input noise through the design with the accuracy
+       descriptor and again with ``MAP_SHIFT`` 0, and fails on a detection
+       beside a strong target that the model does not give or on a map
+       clamp count (header word 11, statistics word 60) other than the
+       model's
    * - Detection
      - ``make detection``
      - 750 targets at 15 dB integrated SNR in 25 scenes through the model,

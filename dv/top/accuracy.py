@@ -27,6 +27,10 @@ ACCURACY_REALIZATIONS = 3
 LOSS_LIMIT_DB = 0.5
 ANGLE_LIMIT_BINS = 0.05
 
+STRONG_LEVELS_DB = (35.0, 40.0, 45.0, 50.0, 55.0, 60.0)
+STRONG_NOISE = 64.0
+STRONG_SNR_DB = 30.0
+
 DETECTION_SCENES = 25
 DETECTION_TARGETS = 30
 DETECTION_SNR_DB = 15.0
@@ -84,6 +88,27 @@ def accuracy_scenes(noise):
     return scenes_list
 
 
+def strong_scene():
+    # Six targets of 35 to 60 dB on whole cells at the top noise level, one per range group pair
+    rng = np.random.default_rng(550)
+    dopplers = (-27, -15, -4, 6, 17, 28)
+    targets = []
+    for i, level in enumerate(STRONG_LEVELS_DB):
+        range_bin = 12 + 20 * i
+        targets.append(Target(range_bin, dopplers[i], float(rng.uniform(-0.4, 0.4)), float(rng.uniform(-0.3, 0.3)),
+                              amplitude_for(level, range_bin, dopplers[i], STRONG_NOISE)))
+        targets[-1].level = level
+    return frame_of(targets, 560, STRONG_NOISE, rng.uniform(0.0, 1.0, len(targets)))
+
+
+def beside(detections, cell, doppler):
+    # Detections within two bins of a cell in range and Doppler, the cell itself excluded
+    r, k = cell
+    near = (np.abs(detections[:, 0] - r) <= 2) & (np.abs(circular(detections[:, 1] - k, doppler)) <= 2)
+    own = (detections[:, 0] == r) & (detections[:, 1] == k)
+    return [(int(d[0]), int(d[1])) for d in detections[near & ~own]]
+
+
 def detection_scenes(noise):
     # Targets in random slots of a 12-bin by 10-bin grid, at random fractional cells within a bin of the slot centre
     rng = np.random.default_rng(600)
@@ -128,7 +153,7 @@ def read_model(path):
     samples, doppler, channels = 1 << log2_samples, 1 << log2_doppler, 16 * tx
     model = {"desc": words[16:32].copy(), "tx": tx, "samples": samples, "doppler": doppler, "kept": kept,
              "azimuth": 1 << log2_az, "channels": channels,
-             "saturation": (int(words[10]), int(words[11]), int(words[12]))}
+             "saturation": (int(words[10]), int(words[11]), int(words[12])), "map_clamp": int(words[13])}
     at = 128
 
     def take(dtype, count):
@@ -163,6 +188,7 @@ def read_model(path):
     doppler_shift = (int(desc[3]) >> 22) & 0xF
     model["gain"] = 2.0 ** -(bin(range_scale).count("1") + range_shift + bin(doppler_scale).count("1")
                              + doppler_shift)
+    model["map_shift"] = (int(desc[3]) >> 26) & 0x1F
     return model
 
 
@@ -263,11 +289,14 @@ def measure_accuracy(folder, harness, noise):
     losses = []
     angle_errors = []
     floors = []
+    map_clamps = []
+    map_zero_cells = []
     for s, realizations in enumerate(accuracy_scenes(noise)):
         targets = realizations[0].targets
         noise_sum = 0.0
         error_sum = np.zeros(len(targets))
         signal = np.zeros(len(targets))
+        beside_count = np.zeros(len(targets), int)
         worst_angle = [None] * len(targets)
         for n, frame in enumerate(realizations):
             case = f"accuracy-{s * ACCURACY_REALIZATIONS + n}"
@@ -292,6 +321,20 @@ def measure_accuracy(folder, harness, noise):
                   f"channel {floor:.4g} ({output_lsb:.2f} LSB per part in the Doppler output, {cube_lsb:.2f} in "
                   f"the range cube), largest Doppler output part {peak}, fixed-point error "
                   f"{float(np.mean(np.abs(error[mask]) ** 2)):.4g} on the noise cells")
+
+            # Map range: the clamp count, the noise cells against the bottom and the targets against the top
+            noise_map = model["map"][mask]
+            target_map = [int(model["map"][int(t.range_bin), int(t.doppler_bin) % doppler]) for t in targets]
+            zero_cells = int(np.count_nonzero(noise_map == 0))
+            print(f"accuracy: scene {s}.{n}: MAP_SHIFT {model['map_shift']}, {model['map_clamp']} map clamp events, "
+                  f"noise cells lowest {int(noise_map.min())} median {int(np.median(noise_map))} ({zero_cells} at "
+                  f"0), target cells {min(target_map)} to {max(target_map)}")
+            map_clamps.append(model["map_clamp"])
+            map_zero_cells.append(zero_cells)
+            if model["map_clamp"] or zero_cells:
+                failures += 1
+                print(f"accuracy: scene {s}.{n}: map clamped at 65535 or noise cells at 0  MISS")
+
             if n == 0:
                 clean = float_chain(scenes_full.synthesize(frame, noise_free=True), model)
             for i, t in enumerate(targets):
@@ -299,6 +342,12 @@ def measure_accuracy(folder, harness, noise):
                 if n == 0:
                     signal[i] = float(np.mean(np.abs(clean[cell]) ** 2))
                 error_sum[i] += float(np.mean(np.abs(error[cell]) ** 2))
+                if t.level >= STRONG_SNR_DB:
+                    extra = beside(model["detections"], cell, doppler)
+                    beside_count[i] += len(extra)
+                    if extra:
+                        print(f"accuracy: scene {s}.{n}: detections at {extra} beside the {t.level:.1f} dB target "
+                              f"at {cell}  MISS")
 
                 # Angle of the record against the float estimate of the same cell
                 records = [rec for rec in model["records"]
@@ -332,6 +381,9 @@ def measure_accuracy(folder, harness, noise):
                          f"({d_az:+.3f} bin), elevation {record['elevation']:+.3f} float {estimate[1]:+.3f} "
                          f"({d_el:+.3f} bin)")
                 ok = ok and abs(d_az) <= ANGLE_LIMIT_BINS and abs(d_el) <= ANGLE_LIMIT_BINS
+            if beside_count[i]:
+                ok = False
+                line += f"; {beside_count[i]} detections beside it"
             if not ok:
                 failures += 1
                 line += "  MISS"
@@ -340,9 +392,10 @@ def measure_accuracy(folder, harness, noise):
     worst_angle_error = max(angle_errors) if angle_errors else math.nan
     print(f"accuracy: input noise {noise} LSB: {len(losses)} targets, worst SNR loss {max(losses):.3f} dB, mean "
           f"{np.mean(losses):.3f} dB (limit {LOSS_LIMIT_DB}), worst angle error {worst_angle_error:.3f} bin "
-          f"(limit {ANGLE_LIMIT_BINS}), {failures} targets outside")
+          f"(limit {ANGLE_LIMIT_BINS}), {sum(map_clamps)} map clamp events, {sum(map_zero_cells)} noise cells at 0, "
+          f"{failures} targets or scenes outside")
     return {"noise": noise, "failures": failures, "worst_loss": max(losses), "mean_loss": float(np.mean(losses)),
-            "worst_angle": worst_angle_error, "floor": float(np.mean(floors))}
+            "worst_angle": worst_angle_error, "floor": float(np.mean(floors)), "map_clamp": sum(map_clamps)}
 
 
 def lower_bound(successes, trials):
@@ -363,6 +416,7 @@ def measure_detection(folder, harness, noise):
     # Measure the noise floor of a cell and the false alarms on noise-only frames with the same descriptor
     floors = []
     alarms = []
+    clamps = 0
     for s, frame in enumerate(noise_scenes(noise)):
         case = f"detection-{DETECTION_SCENES + s}"
         quantized = write_scene(os.path.join(folder, f"{case}_f0.bin"), frame)
@@ -370,6 +424,7 @@ def measure_detection(folder, harness, noise):
         floating = float_chain(samples_of(quantized), model)
         floors.append(float(np.mean(np.abs(floating[3:]) ** 2)))
         alarms.append(len(model["detections"]))
+        clamps += model["map_clamp"]
         cells = model["kept"] * doppler
         where = ", ".join(f"({r}, {k})" for r, k, _ in model["detections"][:8])
         print(f"detection: noise frame {s}: {alarms[-1]} false alarms in {cells} cells"
@@ -390,6 +445,7 @@ def measure_detection(folder, harness, noise):
         write_scene(os.path.join(folder, f"{case}_f0.bin"), frame)
         model = run_model(harness, folder, case)
         detections = model["detections"]
+        clamps += model["map_clamp"]
 
         # Integrated SNR of each target as generated, from the noise-free float chain
         clean = float_chain(scenes_full.synthesize(frame, noise_free=True), model)
@@ -418,6 +474,7 @@ def measure_detection(folder, harness, noise):
     rate = detected / total
     print(f"detection: integrated SNR of the targets against the noise-only floor: mean {np.mean(measured):.2f} dB, "
           f"{min(measured):.2f} to {max(measured):.2f} dB")
+    print(f"detection: {clamps} map clamp events over the noise-only and target frames")
     print(f"detection: {detected} of {total} targets detected ({100 * rate:.2f} %), one-sided 95 % lower bound "
           f"{100 * lower_bound(detected, total):.2f} % (Clopper-Pearson), {total - detected} missed; {away} "
           f"detections away from every target in {DETECTION_SCENES} frames; required "
@@ -425,14 +482,17 @@ def measure_detection(folder, harness, noise):
     return rate >= DETECTION_REQUIRED
 
 
-def scene_of(case):
-    # Scene of an RTL case: the first accuracy scene at the noise in its name, or the first detection scene
+def scenes_of(case):
+    # Frames of an RTL case: the first accuracy scene at the noise in its name, the first detection scene, or the
+    # strong targets twice, once for each map shift of the case
     if case == "detection-rtl":
-        return detection_scenes(NOISE)[0]
+        return [detection_scenes(NOISE)[0]]
     if case == "accuracy-rtl":
-        return accuracy_scenes(NOISE)[0][0]
+        return [accuracy_scenes(NOISE)[0][0]]
+    if case == "accuracy-rtl-strong":
+        return [strong_scene()] * 2
     if case.startswith("accuracy-rtl-noise"):
-        return accuracy_scenes(float(case[len("accuracy-rtl-noise"):]))[0][0]
+        return [accuracy_scenes(float(case[len("accuracy-rtl-noise"):]))[0][0]]
     raise SystemExit(f"accuracy: no scene for case {case}")
 
 
@@ -456,7 +516,8 @@ def main():
     # Write the scenes of the RTL cases under their own case names
     if args.run == "scene":
         for case in args.case or []:
-            write_scene(os.path.join(args.out, f"{case}_f0.bin"), scene_of(case))
+            for index, frame in enumerate(scenes_of(case)):
+                write_scene(os.path.join(args.out, f"{case}_f{index}.bin"), frame)
             print(f"scenes: {case} written")
         return 0
     if not args.harness:
@@ -469,11 +530,11 @@ def main():
     # Run every noise level into its own folder, then check the span of the noise floor
     results = [measure_accuracy(os.path.join(args.out, f"noise{noise:g}"), args.harness, noise)
                for noise in args.noise]
-    print("accuracy: noise  floor dB  worst loss dB  mean loss dB  worst angle bin  outside")
+    print("accuracy: noise  floor dB  worst loss dB  mean loss dB  worst angle bin  map clamps  outside")
     for result in results:
         print(f"accuracy: {result['noise']:5g}  {10 * math.log10(result['floor']):8.2f}  "
               f"{result['worst_loss']:13.3f}  {result['mean_loss']:12.3f}  {result['worst_angle']:15.3f}  "
-              f"{result['failures']:7d}")
+              f"{result['map_clamp']:10d}  {result['failures']:7d}")
     floors = [10 * math.log10(result["floor"]) for result in results]
     span = max(floors) - min(floors)
     print(f"accuracy: noise floor spans {span:.2f} dB over {len(results)} levels (least {args.min_span} dB)")

@@ -131,12 +131,14 @@ bool CaseRunner::plan() {
     for (const hr::Record &record : report.records) second_peaks += record.flags & 1;
     checker_.progress(
         "frame %zu: N=%u K=%u T=%u D=%u A=%u C=%u, targets %u; model gives %u detections, %zu records "
-        "(%zu second peaks, %u dropped, %u not forwarded), %u missing fragments, saturation %llu + %llu + %llu",
+        "(%zu second peaks, %u dropped, %u not forwarded), %u missing fragments, saturation %llu + %llu + %llu, "
+        "%llu map clamp events",
         k, desc.samples(), desc.kept_bins, desc.tx_count, desc.doppler(), desc.azimuth(), desc.list_capacity,
         scene.targets(), report.detections, report.records.size(), second_peaks, report.dropped, report.not_forwarded,
         plan->missing,
         static_cast<ull>(plan->ingest_counts.cal_saturation + plan->ingest_counts.range_saturation),
-        static_cast<ull>(plan->post_counts.doppler_saturation), static_cast<ull>(report.angle_saturation));
+        static_cast<ull>(plan->post_counts.doppler_saturation), static_cast<ull>(report.angle_saturation),
+        static_cast<ull>(plan->post_counts.map_clamp));
 
     // Refuse a scene that does not exercise what the case is for
     checker_.check(report.detections >= spec_.min_detections, "frame %zu: scene gives %u detections, need %u", k,

@@ -354,6 +354,118 @@ class SustainedProbe : public RunProbe {
   uint64_t window_end_ = 0;
 };
 
+// Detections beside the strong targets and the map clamp count of every frame, design against model. The
+// strong targets are the model's detections of frame 0 at 30 dB or more.
+class StrongProbe : public RunProbe {
+ public:
+  StrongProbe(uint64_t cube_a, uint64_t cube_b) : RunProbe(cube_a, cube_b) {}
+
+  bool planned(const std::vector<const FramePlan *> &plans, hr_unit::Checker &checker) override {
+    if (!RunProbe::planned(plans, checker)) return false;
+    if (!checker.check(plans.size() == 2, "%zu frames, the case needs two", plans.size())) return false;
+
+    // Take the strong cells from the frame with the wide map
+    for (const hr::Detection &det : plans[0]->forwarded) {
+      if (det.snr >= kStrongSnr) strong_.push_back({det.range_bin, det.doppler_bin});
+    }
+    for (size_t k = 0; k < plans.size(); ++k) {
+      const FramePlan &plan = *plans[k];
+      std::vector<Cell> cells;
+      for (const hr::Detection &det : plan.forwarded) cells.push_back({det.range_bin, det.doppler_bin});
+      model_beside_.push_back(beside(cells, plan.desc.doppler()));
+      checker.progress("frame %zu: MAP_SHIFT %u, model gives %llu map clamp events, %zu detections, %zu of them "
+                       "beside the %zu strong targets",
+                       k, plan.desc.map_shift, static_cast<ull>(plan.post_counts.map_clamp), plan.forwarded.size(),
+                       model_beside_.back().size(), strong_.size());
+    }
+
+    // Refuse a scene or descriptor that does not show what the case is for
+    checker.check(strong_.size() == plans[0]->scene.targets(), "frame 0: %zu strong detections for %u targets",
+                  strong_.size(), plans[0]->scene.targets());
+    checker.check(plans[0]->post_counts.map_clamp == 0, "frame 0: the model clamps %llu map cells at MAP_SHIFT %u",
+                  static_cast<ull>(plans[0]->post_counts.map_clamp), plans[0]->desc.map_shift);
+    checker.check(model_beside_[0].empty(), "frame 0: the model has %zu detections beside a strong target",
+                  model_beside_[0].size());
+    checker.check(plans[1]->post_counts.map_clamp > 0, "frame 1: no map cell clamps at MAP_SHIFT %u",
+                  plans[1]->desc.map_shift);
+    return checker.errors() == 0;
+  }
+
+  void finish(Bench &bench, hr_unit::Checker &checker) override {
+    RunProbe::finish(bench, checker);
+    for (size_t k = 0; k < plans_.size(); ++k) {
+      const FramePlan &plan = *plans_[k];
+
+      // Read the header, the records and statistics word 60
+      std::vector<uint8_t> bytes(plan.list_bytes());
+      bench.memory().read(plan.desc.list_address, bytes.data(), bytes.size());
+      const uint32_t header_clamps = word(bytes, 11);
+      const uint32_t stats_clamps = word(bytes, plan.stats_offset() / 4 + 60);
+      const uint32_t records = std::min(word(bytes, 3), plan.desc.list_capacity);
+      std::vector<Cell> cells;
+      for (uint32_t i = 0; i < records; ++i) {
+        const uint8_t *record = &bytes[64 + 16 * i];
+        if (record[10] & 1) continue;
+        cells.push_back({uint32_t(record[0] | record[1] << 8), uint32_t(record[2] | record[3] << 8)});
+      }
+
+      // Check the clamp count and every detection beside a strong target
+      const uint64_t clamps = plan.post_counts.map_clamp;
+      checker.check(header_clamps == clamps, "frame %zu: header word 11 is %u map clamp events, model %llu", k,
+                    header_clamps, static_cast<ull>(clamps));
+      checker.check(stats_clamps == clamps, "frame %zu: statistics word 60 is %u map clamp events, model %llu", k,
+                    stats_clamps, static_cast<ull>(clamps));
+      const std::vector<Cell> found = beside(cells, plan.desc.doppler());
+      uint32_t extra = 0;
+      for (const Cell &cell : found) {
+        if (std::find(model_beside_[k].begin(), model_beside_[k].end(), cell) != model_beside_[k].end()) continue;
+        ++extra;
+        checker.check(false, "frame %zu: detection at range %u, Doppler %u beside a strong target, not in the model",
+                      k, cell.range, cell.doppler);
+      }
+      checker.progress("frame %zu: design reports %u map clamp events (header) and %u (statistics), %zu detections "
+                       "beside strong targets, %u of them not in the model",
+                       k, header_clamps, stats_clamps, found.size(), extra);
+    }
+  }
+
+ private:
+  struct Cell {
+    uint32_t range;
+    uint32_t doppler;
+    bool operator==(const Cell &other) const { return range == other.range && doppler == other.doppler; }
+  };
+
+  // Q8.8 dB
+  static constexpr uint32_t kStrongSnr = 30 * 256;
+
+  static uint32_t word(const std::vector<uint8_t> &bytes, size_t index) {
+    return bytes[4 * index] | bytes[4 * index + 1] << 8 | bytes[4 * index + 2] << 16 |
+           uint32_t(bytes[4 * index + 3]) << 24;
+  }
+
+  // Cells within two bins of a strong cell in range and in Doppler, the strong cells themselves excluded
+  std::vector<Cell> beside(const std::vector<Cell> &cells, uint32_t doppler) const {
+    std::vector<Cell> found;
+    for (const Cell &cell : cells) {
+      if (std::find(strong_.begin(), strong_.end(), cell) != strong_.end()) continue;
+      for (const Cell &target : strong_) {
+        const uint32_t range_apart = cell.range > target.range ? cell.range - target.range : target.range - cell.range;
+        const uint32_t wrapped = (cell.doppler - target.doppler) % doppler;
+        const uint32_t doppler_apart = std::min(wrapped, doppler - wrapped);
+        if (range_apart <= 2 && doppler_apart <= 2) {
+          found.push_back(cell);
+          break;
+        }
+      }
+    }
+    return found;
+  }
+
+  std::vector<Cell> strong_;
+  std::vector<std::vector<Cell>> model_beside_;
+};
+
 // Model results of a scene for the accuracy and detection scripts, without a simulation
 class ModelDump : public Probe {
  public:
@@ -597,17 +709,45 @@ CaseSpec latency_rows() {
   return spec;
 }
 
+// The largest cube, 32 MB at T = 8, D = 128 and K = 512, in two frames so that ingest fills buffer B while post
+// reads buffer A right below it. The spare region sits far above both.
+CaseSpec full_cube() {
+  CaseSpec spec;
+  spec.name = "full-cube";
+  spec.seed = 290;
+  FrameSpec first = readout_frame(make_descriptor(kFullFamily, 9, 512, tx_slots(8), 7, 7, 0));
+  FrameSpec second = readout_frame(make_descriptor(kFullFamily, 9, 512, tx_slots(8), 7, 7, 1));
+  first.desc.list_capacity = 1024;
+  second.desc.list_capacity = 1024;
+  spec.frames = {first, second};
+  spec.cycle_limit = 16'000'000;
+  spec.cube_a = 0x1'0000'0000;
+  spec.cube_b = spec.cube_a + uint64_t{first.desc.kept_bins} * first.desc.channels() * first.desc.doppler() * 4;
+  spec.spare = 0x1'4000'0000;
+  spec.memory = grant_memory(0.5);
+  spec.skew = {0, 30, 60, 90};
+  spec.tables = [](hr::Tables &tables, uint32_t bank, const hr::Descriptor &d) {
+    set_antenna(tables, bank, d, wide_entry);
+  };
+  auto probe = std::make_shared<RunProbe>(spec.cube_a, spec.cube_b);
+  probe->min_groups_detected = first.desc.groups();
+  spec.probe = probe;
+  return spec;
+}
+
 // Accuracy and detection scenes: N = 256, K = 128, T = 4, D = 64, A = 32, one descriptor for input noise of
 // 4 to 64 LSB. RX calibration gains of 1.5 to 1.8 and the range shift put the noise at 8 LSB in the cube at
 // 4 LSB of input noise, and the Doppler shift puts it at 1.2 LSB in the Doppler output. That is as high as a
 // 60 dB target at 64 LSB of input noise allows without saturating the cube or the Doppler output. The gain
 // sits in the calibration because a window scaled below full scale rounds weak samples with a gain bias.
 // The angle shifts are those of the 16-column, 4-row table, because the angle engine scales every detection.
+// MAP_SHIFT is log2 V, so the map holds the sum of 64 full-scale powers (2**37), and the noise at 4 LSB, about
+// 2**7.6, stays above the bottom of the map.
 hr::Descriptor accuracy_descriptor() {
   hr::Descriptor desc = make_descriptor(kFullFamily, 8, 128, tx_slots(4), 6, 5, 0);
   desc.range_shift = 3;
   desc.doppler_shift = 5;
-  desc.map_shift = 0;
+  desc.map_shift = 6;
   desc.az_shift = 4;
   desc.el_shift = 2;
   desc.second_threshold = 0;
@@ -652,6 +792,21 @@ CaseSpec accuracy_rtl(const std::string &name, uint64_t seed) {
   return spec;
 }
 
+// Strong targets at 64 LSB of input noise, first with the accuracy descriptor and then with MAP_SHIFT 0, at which
+// the strongest cells clamp
+CaseSpec accuracy_strong() {
+  CaseSpec spec = accuracy_rtl("accuracy-rtl-strong", 212);
+  FrameSpec clamped = spec.frames[0];
+  clamped.desc.map_shift = 0;
+  clamped.desc.list_address += kFullFamily.list_stride;
+  clamped.desc.tag += 1;
+  spec.frames.push_back(clamped);
+  spec.cycle_limit = 3'500'000;
+  spec.check_observe = true;
+  spec.probe = std::make_shared<StrongProbe>(spec.cube_a, spec.cube_b);
+  return spec;
+}
+
 bool indexed(const std::string &name, const std::string &prefix, uint32_t *index) {
   if (name.size() <= prefix.size() || name.compare(0, prefix.size(), prefix) != 0) return false;
   const std::string digits = name.substr(prefix.size());
@@ -665,7 +820,8 @@ bool indexed(const std::string &name, const std::string &prefix, uint32_t *index
 std::vector<std::string> full_case_names() {
   return {"full-array",      "full-array-short", "full-range",   "full-doppler", "full-list",
           "full-steady",     "full-steady-short", "sustained",   "sustained-short", "latency-rows",
-          "accuracy-rtl",    "accuracy-rtl-noise<level>", "detection-rtl", "accuracy-<i>", "detection-<i>"};
+          "full-cube",       "accuracy-rtl",    "accuracy-rtl-noise<level>", "accuracy-rtl-strong",
+          "detection-rtl",   "accuracy-<i>",    "detection-<i>"};
 }
 
 bool find_full_case(const std::string &name, CaseSpec *spec) {
@@ -680,7 +836,9 @@ bool find_full_case(const std::string &name, CaseSpec *spec) {
   else if (name == "sustained") *spec = sustained(true);
   else if (name == "sustained-short") *spec = sustained(false);
   else if (name == "latency-rows") *spec = latency_rows();
+  else if (name == "full-cube") *spec = full_cube();
   else if (name == "accuracy-rtl") *spec = accuracy_rtl(name, 208);
+  else if (name == "accuracy-rtl-strong") *spec = accuracy_strong();
   else if (name.rfind("accuracy-rtl-noise", 0) == 0) *spec = accuracy_rtl(name, 209);
   else if (name == "detection-rtl") *spec = accuracy_rtl(name, 210);
   else if (indexed(name, "accuracy-", &index)) *spec = model_case(name, 300 + index);

@@ -131,6 +131,8 @@ CASES = {
                                           0.04, 0.2), layout="wide", seed=202)],
     "full-array-short": [Frame(6, 12, 4, spread([4.3, 11.6, 20.4, 27.1, 36.6, 43.2, 52.5, 59.4], 6, 1500, 211,
                                                 0.04, 0.2), layout="wide", seed=212)],
+    "full-cube": [Frame(9, 8, 7, spread([16 * g + 5.3 + (g % 5) * 1.7 for g in range(32)], 56, 400, 291 + k,
+                                        0.04, 0.2), layout="wide", seed=293 + k) for k in range(2)],
     "full-range": [Frame(10, 1, 4, spread([16 * g + 7.4 for g in range(0, 32, 3)], 6, 1000, 221), seed=222)],
     "full-doppler": [Frame(6, 2, 8, spread([6.3, 19.7, 33.2, 50.6], 110, 1500, 231), seed=232)],
     "full-list": [Frame(7, 1, 7, lattice_pairs(), noise=2.0, seed=242)],

@@ -17,14 +17,14 @@ TOP_CASES += full-array-short full-range full-doppler full-list full-steady-shor
 TOP_CASES += review-8
 TOP_CASES += random-1 random-2 random-3 saturation-edge chirp-deadline raw-back-to-back random-31
 TOP_CASES += write-error-decerr raw-error
-TOP_SLOW_CASES += latency-rows full-array full-steady sustained
+TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
 ACCURACY_NOISE := 4 16 64
-ACCURACY_RTL_CASES := accuracy-rtl accuracy-rtl-noise16 accuracy-rtl-noise64
+ACCURACY_RTL_CASES := accuracy-rtl accuracy-rtl-noise16 accuracy-rtl-noise64 accuracy-rtl-strong
 TOP_SLOW_CASES += $(ACCURACY_RTL_CASES) detection-rtl
 TOP_FULL_SCENES := full-array full-array-short full-range full-doppler full-list full-steady full-steady-short \
-	sustained sustained-short latency-rows
+	sustained sustained-short latency-rows full-cube
 
 TOP_CPP := $(wildcard $(TOP_TB_DIR)/*.cpp) dv/model/hr_model.cpp dv/model/hr_model_arith.cpp
 TOP_HEADERS := $(wildcard $(TOP_TB_DIR)/*.h) dv/model/hr_model.h dv/model/hr_model_arith.h \
@@ -127,8 +127,14 @@ latency: $(TOP_BUILD_DIR)/latency/status $(TOP_BUILD_DIR)/latency-rows/status
 	@[ "$$(cat $(TOP_BUILD_DIR)/latency/status)" = pass ] && [ "$$(cat $(TOP_BUILD_DIR)/latency-rows/status)" = pass ]
 
 # Full-size frames and the measured targets, each outside make test
-full: $(TOP_BUILD_DIR)/full-array/status $(TOP_BUILD_DIR)/full-steady/status
-	@[ "$$(cat $(TOP_BUILD_DIR)/full-array/status)" = pass ] && [ "$$(cat $(TOP_BUILD_DIR)/full-steady/status)" = pass ]
+FULL_CASES := full-array full-steady full-cube
+
+full: $(FULL_CASES:%=$(TOP_BUILD_DIR)/%/status)
+	@failed=0; \
+	for case in $(FULL_CASES); do \
+	  if [ "$$(cat $(TOP_BUILD_DIR)/$$case/status 2> /dev/null)" != pass ]; then echo "full: $$case failed"; failed=1; fi; \
+	done; \
+	[ $$failed -eq 0 ]
 
 sustained: $(TOP_BUILD_DIR)/sustained/status
 	@grep -E "sustained:|tready|window|covered" $(TOP_BUILD_DIR)/sustained/run.log | tail -8
