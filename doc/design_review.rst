@@ -67,8 +67,9 @@ First review
        region with its own base register, owned by the frame in post.
      - ``doppler`` unit test (writes only into slot ``g - 1`` or the spare
        region) and ``review-4`` of ``dv/top`` (A and B adjacent, ownership
-       checked on every access). ``review-4`` runs at N = 64 and K = 32, not
-       at the largest cube.
+       checked on every access). ``review-4`` runs at N = 64 and K = 32,
+       and ``full-cube`` (``make full``) makes the same placement at the
+       largest cube of 32 MB.
    * - 5
      - T = 4, D = 256, 1,024 chirps: 128 KB corner-turn halves gave
        one-beat bursts that needed 37 write slots, so the Doppler pass took
