@@ -102,3 +102,12 @@ puts "timing: buffering $buffering took [expr { [clock seconds] - $start }] s"
 if { $buffering != "none" } {
   report_stage buffered
 }
+
+# Write the unit as a timing model for make hier-timing
+# The model is written at the slow corner after buffering, because its arcs are the port-to-register
+# and port-to-port delays that the top level sees.
+if { [info exists ::env(HR_TIMING_MODEL)] } {
+  write_timing_model -scene $::env(CORNER) -cell_name $::env(HR_MODEL_CELL) \
+    -library_name $::env(HR_MODEL_CELL) $::env(HR_TIMING_MODEL)
+  puts "timing: model $::env(HR_MODEL_CELL) written"
+}

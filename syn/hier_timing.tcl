@@ -1,0 +1,208 @@
+# Hierarchical timing of hr_top
+
+# Read the settings of make hier-timing
+set step $::env(HR_HIER_STEP)
+set hier_dir $::env(HR_HIER_DIR)
+set glue_netlist $::env(HR_GLUE_NETLIST)
+set unit_modules $::env(HR_HIER_MODULES)
+
+# Read the unit instances of the glue netlist
+# Yosys writes every parameter of a black box, local ones included. Only the upper-case names are
+# module parameters (the house naming rule), so only those are passed on to the unit's build.
+proc read_glue { netlist modules } {
+  set units {}
+  set lines {}
+  set module ""
+  set file [open $netlist r]
+  while { [gets $file line] >= 0 } {
+    if { $module == "" } {
+      if { [regexp {^\s*(\S+) #\($} $line -> name] && [lsearch -exact $modules $name] >= 0 } {
+        set module $name
+        set params {}
+        continue
+      }
+      if { [regexp {^\s*(\S+) (\S+) \($} $line -> name instance]
+           && [lsearch -exact $modules $name] >= 0 } {
+        set cell [model_name $instance]
+        lappend units [list $cell $name {} $instance]
+        lappend lines "  $cell $instance ("
+        continue
+      }
+      lappend lines $line
+    } elseif { [regexp {^\s*\.(\w+)\((\d+)'b([01]+)\),?$} $line -> param width bits] } {
+      if { [regexp {^[A-Z][A-Z0-9_]*$} $param] } {
+        lappend params $param [expr "0b$bits"]
+      }
+    } elseif { [regexp {^\s*\) (\S+)\s+\($} $line -> instance] } {
+      set cell [model_name $instance]
+      lappend units [list $cell $module $params $instance]
+      lappend lines "  $cell $instance ("
+      set module ""
+    } else {
+      close $file
+      error "hier_timing: unparsed parameter line of $module: $line"
+    }
+  }
+  close $file
+  return [list $units $lines]
+}
+
+# Name a model after its instance path
+proc model_name { instance } {
+  set name [string trim [regsub -all {[^A-Za-z0-9]+} [string trimleft $instance "\\"] "_"] "_"]
+  return "hr_model_$name"
+}
+
+# List the source files of each module and of the modules it names
+# Every package goes with every unit. A module counts as used when its name appears in a file that
+# is used, which may take in a few files too many but never leaves one out.
+proc read_sources { file_list } {
+  set stream [open $file_list r]
+  set files [regexp -all -inline {\S+} [read $stream]]
+  close $stream
+  set packages {}
+  foreach file $files {
+    set stream [open $file r]
+    set text [regsub -all -line {//.*$} [read $stream] ""]
+    close $stream
+    set words($file) [lsort -unique [regexp -all -inline {\mhr_\w+} $text]]
+    foreach {match name} [regexp -all -line -inline {^\s*module\s+(\w+)} $text] {
+      set ::module_file($name) $file
+    }
+    if { [regexp -line {^\s*package\s} $text] } {
+      lappend packages $file
+    }
+  }
+  foreach name [array names ::module_file] {
+    set used [list $::module_file($name)]
+    for { set index 0 } { $index < [llength $used] } { incr index } {
+      foreach word $words([lindex $used $index]) {
+        if { [info exists ::module_file($word)] && [lsearch -exact $used $::module_file($word)] < 0 } {
+          lappend used $::module_file($word)
+        }
+      }
+    }
+    set ::module_sources($name) [concat $packages $used]
+  }
+}
+
+lassign [read_glue $glue_netlist $unit_modules] units lines
+
+# Print each unit with its parameters, and its sources to a second list
+# This step runs in tclsh before any unit is built. The rest of the script runs in sta.
+if { $step == "list" } {
+  read_sources $::env(HR_FILE_LIST)
+  set stream [open $hier_dir/sources.txt w]
+  foreach unit $units {
+    lassign $unit cell module params
+    puts "$cell $module $params"
+    puts $stream "$cell $::module_sources($module)"
+  }
+  close $stream
+  exit 0
+}
+
+# Write the glue netlist with the models in place of the units
+set models_netlist $hier_dir/hr_top_models.v
+set file [open $models_netlist w]
+puts $file [join $lines "\n"]
+close $file
+
+# Read the slow-corner libraries and every unit model
+foreach lib $::env(HR_LIB_FILES) {
+  read_liberty $lib
+}
+foreach unit $units {
+  set cell [lindex $unit 0]
+  set model $hier_dir/$cell/$cell.lib
+  if { ![file exists $model] } {
+    error "hier_timing: missing model $model"
+  }
+  read_liberty $model
+}
+read_verilog $models_netlist
+link_design -no_black_boxes hr_top
+read_sdc $::env(HR_SDC_FILE)
+
+# Leave reset out of the checks
+# Resets are unbuffered before placement, as in the unit runs, and the models hold no recovery
+# checks, so the paths from the reset port and the synchronizer output are cut here.
+set sta_recovery_removal_checks_enabled 0
+set_false_path -from [get_ports rst_n]
+set_false_path -through [get_pins u_reset_sync/rst_n_sync]
+
+# Report the worst slack, the 20 worst endpoints and their full paths
+set report_dir $hier_dir/reports
+file mkdir $report_dir
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format summary -digits 1 \
+  > $report_dir/hier_endpoints.txt
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout capacitance slew} -digits 1 > $report_dir/hier_paths.txt
+set worst [sta::time_sta_ui [sta::worst_slack_cmd max]]
+set tns [sta::time_sta_ui [sta::total_negative_slack_cmd max]]
+set failing [sta::endpoint_violation_count max]
+puts [format "hier-timing: worst slack %.1f ps, total negative slack %.1f ps, %d of %d endpoints failing" \
+  $worst $tns $failing [sta::endpoint_count]]
+puts "hier-timing: glue cells [llength [get_cells *]] with [llength $units] unit models"
+
+# Read a figure of a unit's own run
+proc unit_figure { file pattern } {
+  if { ![file exists $file] } {
+    return "missing"
+  }
+  set stream [open $file r]
+  set text [read $stream]
+  close $stream
+  set values [regexp -all -inline -line $pattern $text]
+  if { [llength $values] == 0 } {
+    return "missing"
+  }
+  return [lindex $values end]
+}
+
+# List each unit's own slack, run time and memory, and the worst top-level path through it
+foreach instance [get_cells *] {
+  set unit_instance([get_property $instance ref_name]) $instance
+}
+set table [open $report_dir/hier_units.txt w]
+puts $table [format "%-34s %11s %11s %9s %9s  %s" model alone through seconds "peak MB" \
+  "worst path through the model"]
+foreach unit $units {
+  lassign $unit cell module params instance
+  set alone [unit_figure $hier_dir/$cell/reports/asap7/$module/base/hr_synth_summary.txt \
+    {worst slack max (-?[\d.]+)$}]
+  set seconds 0.0
+  set peak 0
+  if { [file exists $hier_dir/$cell/time.txt] } {
+    set stream [open $hier_dir/$cell/time.txt r]
+    foreach line [split [read $stream] "\n"] {
+      if { [regexp {^([\d.]+) s (\d+) kB$} $line -> run_seconds run_kb] } {
+        set seconds [expr { $seconds + $run_seconds }]
+        set peak [expr { max($peak, $run_kb / 1024) }]
+      }
+    }
+    close $stream
+  }
+  set paths [find_timing_paths -path_delay max -through [get_pins -of_objects $unit_instance($cell)]]
+  if { [llength $paths] == 0 } {
+    set through "none"
+    set path_text "no constrained path"
+  } else {
+    set path [lindex $paths 0]
+    set through [format "%.1f" [get_property $path slack]]
+    set path_text "[get_full_name [get_property $path startpoint]] to\
+      [get_full_name [get_property $path endpoint]]"
+  }
+  puts $table [format "%-34s %11s %11s %9.0f %9d  %s" $cell $alone $through $seconds $peak $path_text]
+}
+close $table
+puts "hier-timing: units (slack in ps, alone after buffering and through the model at the top)"
+puts [exec cat $report_dir/hier_units.txt]
+puts "hier-timing: 20 worst endpoints"
+puts [exec cat $report_dir/hier_endpoints.txt]
+puts "hier-timing: full paths in $report_dir/hier_paths.txt"
+if { $worst < 0 } {
+  puts "hier-timing: FAILED, hr_top misses the clock"
+  exit 1
+}
+puts "hier-timing: pass"
