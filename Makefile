@@ -394,9 +394,11 @@ synth:
 # instance is then synthesized alone with the parameters that hr_top gives it, buffered and timed
 # by syn/timing.tcl, and written out as a timing model under build/hier/<model>. Last, sta times the
 # glue netlist at the slow corner with the models in place of the units, so that every path
-# between units is timed. A model is built again only when it is older than the unit's own RTL
-# or the scripts. HIER_LAST names the instances built after all others, HIER_ONLY limits a run to the
+# between units is timed. A unit is synthesized again only when its own RTL or the flow settings
+# are newer than its netlist, and its model is written again after that or a change of the
+# timing script. HIER_LAST names the instances built after all others, HIER_ONLY limits a run to the
 # instances it names, and HIER_SETTINGS adds flow settings to one instance (instance:setting).
+# HIER_ABSENT names instances that the top is timed without, as black boxes, which fails the run.
 
 HIER_DIR := $(abspath $(BUILD_DIR))/hier
 HIER_MODULES := hr_reset_sync hr_ingress hr_aligner hr_frag_map hr_conditioner hr_range_fft \
@@ -404,19 +406,20 @@ HIER_MODULES := hr_reset_sync hr_ingress hr_aligner hr_frag_map hr_conditioner h
 HIER_LAST ?= u_range_fft u_doppler u_angle
 HIER_ONLY ?=
 HIER_SETTINGS ?=
+HIER_ABSENT ?=
 HIER_GLUE := $(HIER_DIR)/top/results/asap7/hr_top/base/1_2_yosys.v
 HIER_ENV = HR_HIER_DIR=$(HIER_DIR) HR_GLUE_NETLIST=$(HIER_GLUE) HR_HIER_MODULES="$(HIER_MODULES)" \
-	HR_FILE_LIST=$(RTL_LIST)
+	HR_FILE_LIST=$(RTL_LIST) HR_HIER_ABSENT="$(HIER_ABSENT)"
 HIER_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	HR_ROOT=$(CURDIR) NUM_CORES=$(JOBS)
-HIER_TIME = /usr/bin/time -f "%e s %M kB" -a -o
+HIER_TIME = /usr/bin/time -f "%e s %M kB" -o
 
 .PHONY: hier-timing hier-models
 hier-timing: hier-models
 	@echo "hier-timing: hr_top with the unit models"
 	@libs=$$($(HIER_FLOW) DESIGN_NAME=hr_top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
 	$(HIER_ENV) HR_HIER_STEP=top HR_LIB_FILES="$$libs" HR_SDC_FILE=$(CURDIR)/syn/constraint.sdc \
-	  $(HIER_TIME) $(HIER_DIR)/top/time.txt sta -no_init -no_splash -exit syn/hier_timing.tcl \
+	  $(HIER_TIME) $(HIER_DIR)/top/sta.time sta -no_init -no_splash -exit syn/hier_timing.tcl \
 	  > $(HIER_DIR)/top/sta.log 2>&1; status=$$?; \
 	if grep -q '^hier-timing:' $(HIER_DIR)/top/sta.log; then sed -n '/^hier-timing:/,$$p' $(HIER_DIR)/top/sta.log; \
 	else tail -20 $(HIER_DIR)/top/sta.log; fi; exit $$status
@@ -426,7 +429,7 @@ hier-models:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "hier-timing: FLOW_HOME is not set"; exit 1; fi
 	@mkdir -p $(HIER_DIR)/top
 	@echo "synth: hr_top glue"
-	@TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/top/time.txt $(HIER_FLOW) WORK_HOME=$(HIER_DIR)/top DESIGN_NAME=hr_top \
+	@TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/top/synth.time $(HIER_FLOW) WORK_HOME=$(HIER_DIR)/top DESIGN_NAME=hr_top \
 	  SYNTH_HIERARCHICAL=0 ABC_AREA=1 SYNTH_BLACKBOXES="$(HIER_MODULES)" $(HIER_GLUE) \
 	  > $(HIER_DIR)/top/synth.log 2>&1 || { tail -20 $(HIER_DIR)/top/synth.log; exit 1; }
 	@$(HIER_ENV) HR_HIER_STEP=list tclsh syn/hier_timing.tcl > $(HIER_DIR)/instances.txt
@@ -434,21 +437,23 @@ hier-models:
 	order=$$(awk -v last="$$last" 'BEGIN {split(last, names); for (i in names) late[names[i]] = 1} \
 	  !($$1 in late) {print $$1} END {for (i = 1; i in names; i++) print names[i]}' $(HIER_DIR)/instances.txt); \
 	for cell in $$order; do \
+	  case " $(HIER_ABSENT) " in *" $${cell#hr_model_} "*) echo "model: $$cell left out"; continue;; esac; \
 	  read -r cell module params <<< "$$(grep "^$$cell " $(HIER_DIR)/instances.txt)"; \
 	  case " $(HIER_ONLY) " in "  " | *" $${cell#hr_model_} "*) ;; *) continue;; esac; \
 	  extra=; for entry in $(HIER_SETTINGS); do \
 	    [ "$${entry%%:*}" != "$${cell#hr_model_}" ] || extra="$$extra $${entry#*:}"; done; \
 	  model=$(HIER_DIR)/$$cell/$$cell.lib; \
 	  sources=$$(grep "^$$cell " $(HIER_DIR)/sources.txt | cut -d ' ' -f 2-); \
-	  if [ -f $$model ] && [ -z "$$(find $$sources syn/config.mk syn/constraint.sdc syn/timing.tcl \
-	      -newer $$model)" ]; then echo "model: $$cell up to date"; continue; fi; \
-	  echo "synth: $$cell ($$module $$params$$extra)"; \
-	  rm -rf $(HIER_DIR)/$$cell; mkdir -p $(HIER_DIR)/$$cell; \
+	  netlist=$(HIER_DIR)/$$cell/results/asap7/$$module/base/1_synth.odb; \
 	  flow="$(HIER_FLOW) WORK_HOME=$(HIER_DIR)/$$cell DESIGN_NAME=$$module $(SYN_SETTINGS) $$extra"; \
-	  TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/$$cell/time.txt $$flow VERILOG_TOP_PARAMS="$$params" synth \
-	    > $(HIER_DIR)/$$cell/synth.log 2>&1 || { tail -20 $(HIER_DIR)/$$cell/synth.log; exit 1; }; \
+	  if [ ! -f $$netlist ] || [ -n "$$(find $$sources syn/config.mk syn/constraint.sdc -newer $$netlist)" ]; then \
+	    echo "synth: $$cell ($$module $$params$$extra)"; \
+	    rm -rf $(HIER_DIR)/$$cell; mkdir -p $(HIER_DIR)/$$cell; \
+	    TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/$$cell/synth.time $$flow VERILOG_TOP_PARAMS="$$params" synth \
+	      > $(HIER_DIR)/$$cell/synth.log 2>&1 || { tail -20 $(HIER_DIR)/$$cell/synth.log; exit 1; }; \
+	  elif [ -f $$model ] && [ $$model -nt syn/timing.tcl ] && [ $$model -nt $$netlist ]; then echo "model: $$cell up to date"; continue; fi; \
 	  echo "model: $$cell"; \
-	  TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/$$cell/time.txt $$flow run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	  TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/$$cell/model.time $$flow run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	    RUN_LOG_NAME_STEM=hr_timing HR_TIMING_MODEL=$$model.tmp HR_MODEL_CELL=$$cell \
 	    > $(HIER_DIR)/$$cell/timing.log 2>&1 || { tail -20 $(HIER_DIR)/$$cell/timing.log; exit 1; }; \
 	  mv $$model.tmp $$model; \

@@ -112,16 +112,26 @@ close $file
 foreach lib $::env(HR_LIB_FILES) {
   read_liberty $lib
 }
+# An instance named in HR_HIER_ABSENT may go without a model. It is then linked as a black box,
+# its paths are not timed, and the run fails at the end however the rest fares.
+set absent {}
 foreach unit $units {
   set cell [lindex $unit 0]
   set model $hier_dir/$cell/$cell.lib
-  if { ![file exists $model] } {
+  if { [file exists $model] } {
+    read_liberty $model
+  } elseif { [lsearch -exact $::env(HR_HIER_ABSENT) [string range $cell 9 end]] >= 0 } {
+    lappend absent $cell
+  } else {
     error "hier_timing: missing model $model"
   }
-  read_liberty $model
 }
 read_verilog $models_netlist
-link_design -no_black_boxes hr_top
+if { [llength $absent] == 0 } {
+  link_design -no_black_boxes hr_top
+} else {
+  link_design hr_top
+}
 read_sdc $::env(HR_SDC_FILE)
 
 # Leave reset out of the checks
@@ -134,8 +144,13 @@ set_false_path -through [get_pins u_reset_sync/rst_n_sync]
 # Report the worst slack, the 20 worst endpoints and their full paths
 set report_dir $hier_dir/reports
 file mkdir $report_dir
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format summary -digits 1 \
-  > $report_dir/hier_endpoints.txt
+set table [open $report_dir/hier_endpoints.txt w]
+puts $table [format "%9s  %-52s  %s" slack startpoint endpoint]
+foreach path [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1] {
+  puts $table [format "%9.1f  %-52s  %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+close $table
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout capacitance slew} -digits 1 > $report_dir/hier_paths.txt
 set worst [sta::time_sta_ui [sta::worst_slack_cmd max]]
@@ -173,15 +188,19 @@ foreach unit $units {
     {worst slack max (-?[\d.]+)$}]
   set seconds 0.0
   set peak 0
-  if { [file exists $hier_dir/$cell/time.txt] } {
-    set stream [open $hier_dir/$cell/time.txt r]
-    foreach line [split [read $stream] "\n"] {
-      if { [regexp {^([\d.]+) s (\d+) kB$} $line -> run_seconds run_kb] } {
-        set seconds [expr { $seconds + $run_seconds }]
-        set peak [expr { max($peak, $run_kb / 1024) }]
-      }
+  foreach run {synth model} {
+    set file $hier_dir/$cell/$run.time
+    if { ![file exists $file] } {
+      error "hier_timing: no run time of the $run step of $cell"
     }
+    set stream [open $file r]
+    set text [read $stream]
     close $stream
+    if { ![regexp -line {^([\d.]+) s (\d+) kB$} $text -> run_seconds run_kb] } {
+      error "hier_timing: unparsed run time in $file"
+    }
+    set seconds [expr { $seconds + $run_seconds }]
+    set peak [expr { max($peak, $run_kb / 1024) }]
   }
   set paths [find_timing_paths -path_delay max -through [get_pins -of_objects $unit_instance($cell)]]
   if { [llength $paths] == 0 } {
@@ -201,6 +220,10 @@ puts [exec cat $report_dir/hier_units.txt]
 puts "hier-timing: 20 worst endpoints"
 puts [exec cat $report_dir/hier_endpoints.txt]
 puts "hier-timing: full paths in $report_dir/hier_paths.txt"
+if { [llength $absent] > 0 } {
+  puts "hier-timing: FAILED, no model for $absent, whose paths are not timed"
+  exit 1
+}
 if { $worst < 0 } {
   puts "hier-timing: FAILED, hr_top misses the clock"
   exit 1

@@ -91,7 +91,14 @@ if { [info exists ::env(HR_BUFFERING)] } {
   set buffering $::env(HR_BUFFERING)
 }
 
+# Buffer every port of a unit that is written out as a model
+# The top level connects the units port to port, so an input that fans out inside the unit would
+# load the driving unit with all its gates, and an output would drive the next unit from a gate
+# sized for no load. Layout buffers the ports as well.
 set start [clock seconds]
+if { [info exists ::env(HR_TIMING_MODEL)] } {
+  buffer_ports -inputs -outputs -buffer_cell BUFx2_ASAP7_75t_R
+}
 switch $buffering {
   pre_placement { repair_design -pre_placement -verbose }
   design { repair_design -verbose }
