@@ -1153,7 +1153,8 @@ Netlist checks
 --------------
 
 Two checks run on the netlist that ``make synth SYN_TOP=<unit>`` writes for
-one unit. Neither is part of CI, and the README gives their last results.
+one unit, and a third times the whole block from the netlists of its units.
+None is part of CI, and the README gives their last results.
 
 ``make gate SYN_TOP=<unit>`` builds the unit test of the range FFT, the cube
 writer or the angle engine with Verilator on the unit's netlist and the
@@ -1177,3 +1178,37 @@ also fails when the unit has no control output. The other outputs are taken
 as data, address and count buses. The run names those with unknown bits and
 counts the bits, but they do not fail it, so a multi-bit control field (a
 state or an owner carried in a bus) is not checked by this target.
+
+``make hier-timing`` times ``hr_top`` at the slow corner from its units. The
+full build is too large to buffer in one OpenROAD run, and a unit timed alone
+sees a third of the period outside each port, so a path that leaves one unit
+late and enters the next late is timed nowhere else. The target first
+synthesizes ``hr_top`` with every unit as a black box, which leaves the
+top-level glue. Each unit instance is then synthesized alone with the
+parameters that ``hr_top`` gives it and timed by ``syn/timing.tcl``, which
+buffers its ports and its nets and writes it out as a timing model with
+``write_timing_model``. Last, ``syn/hier_timing.tcl`` times the glue in sta
+with the models in place of the units. Every path between units is timed
+with the real drive and load on both sides, including the paths from an
+input to an output of a unit (the aligner's ``frag_beat`` to ``frag_ready``
+is one). Paths from reset are left out, as in the unit runs.
+
+The target prints the worst and total negative slack, the number of failing
+endpoints, the 20 worst endpoints with their start points, and a table with
+each unit's slack alone, the worst top-level path through it, and its run
+time and peak memory. A model has no registers of its own, so a path that
+starts at a model's output pin starts at a register inside that unit, and a
+path that ends at a model's input pin ends at one. The full paths are
+written to ``build/hier/reports/hier_paths.txt``. It fails on negative slack, on a
+missing model, and on a unit left out with ``HIER_ABSENT``, whose paths are
+then not timed. A unit is synthesized again only when its own sources or the
+flow settings change, and its model is written again when the timing script
+changes. The units run one at a time. ``HIER_LAST`` names the instances that
+run after all others (by default the range FFT, the Doppler engine and the
+angle engine), ``HIER_ONLY`` limits a run to the instances it names, and
+``HIER_SETTINGS`` adds flow settings to one instance, for example
+``HIER_SETTINGS=u_doppler:HR_BUFFERING=design``.
+
+You can run the reset check on a netlist written by ``make hier-timing`` by
+naming it, for example ``make reset-x SYN_TOP=hr_aligner
+RESET_X_NETLIST=build/hier/hr_model_u_aligner/results/asap7/hr_aligner/base/1_2_yosys.v``.
