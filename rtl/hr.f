@@ -12,9 +12,12 @@ rtl/common/hr_round_sat.sv
 rtl/common/hr_crc32_128.sv
 rtl/common/hr_log2.sv
 rtl/common/hr_div_pipe.sv
+rtl/common/hr_prefix_adder.sv
+rtl/common/hr_mul_csa.sv
 rtl/common/hr_mul_tree.sv
 rtl/common/hr_cmul3.sv
 rtl/common/hr_twiddle_rom.sv
+rtl/common/hr_twiddle_terms_rom.sv
 rtl/common/hr_fft_twiddle.sv
 rtl/common/hr_fft_delay.sv
 rtl/common/hr_fft_transform_count.sv
