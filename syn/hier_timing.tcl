@@ -184,6 +184,10 @@ puts $table [format "%-34s %11s %11s %9s %9s  %s" model alone through seconds "p
   "worst path through the model"]
 foreach unit $units {
   lassign $unit cell module params instance
+  if { [lsearch -exact $absent $cell] >= 0 } {
+    puts $table [format "%-34s %11s %11s %9s %9s  %s" $cell "not run" none - - "no model, paths not timed"]
+    continue
+  }
   set alone [unit_figure $hier_dir/$cell/reports/asap7/$module/base/hr_synth_summary.txt \
     {worst slack max (-?[\d.]+)$}]
   set seconds 0.0
