@@ -100,17 +100,21 @@ module hr_aligner_skew
     end
   end
 
+  // Reset the context with the valid, because it leaves the unit as a one-bit select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_valid_q <= 1'b0;
+      offset_ctx_q   <= '0;
     end else begin
       offset_valid_q <= valid_s1_q;
+      if (valid_s1_q) begin
+        offset_ctx_q <= ctx_s1_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s1_q) begin
-      offset_ctx_q    <= ctx_s1_q;
       offset_joined_q <= joined_s1_q;
       chirp_s2_q      <= chirp_s1_q;
       for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
