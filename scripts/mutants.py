@@ -27,7 +27,9 @@ MAX_WAIVED = 2
 
 # Units with their files and the test that must catch a fault in them
 UNITS = [
-    (["rtl/common/hr_fft_*.sv", "rtl/common/hr_cmul3.sv"], "fft_core/default"),
+    (["rtl/common/hr_fft_*.sv"], "fft_core/default"),
+    (["rtl/common/hr_cmul3.sv", "rtl/common/hr_mul_*.sv", "rtl/common/hr_prefix_adder.sv"],
+     "cmul/a24_b18"),
     (["rtl/common/hr_crc32_128.sv"], "crc32/default"),
     (["rtl/common/hr_log2.sv"], "log2/default"),
     (["rtl/common/hr_div_pipe.sv"], "div/a32_b16_q16"),
