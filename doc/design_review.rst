@@ -248,18 +248,20 @@ be shown.
        the model. The ``random`` cases accept either outcome, so no test
        shows it.
      - Medium
-     - Describe the stamp rule in the microarchitecture and build it in the
-       aligner. A waiting header of chirp ``c + 3`` or later lowers the
+     - Done: the stamp rule is described in the microarchitecture and built
+       in the aligner. A waiting header of chirp ``c + 3`` or later lowers the
        cutoff of chirp ``c`` to its stamp, the chirp closes once every
        port's stamp bound has passed the cutoff, and a fragment is kept only
        with its header and trailer stamped before the cutoff. Then remove the
        "good or cut" tolerance from the random cases, so that the model's
        stamp rule decides each fragment.
-     - Not yet covered. It needs an ``aligner`` unit case and a top-level
-       case built on the specification's example, with the later header
-       held in a skid behind 40 beats, trailers of chirp 5 at 4599 and 4620
-       on other ports and a header of chirp 5 at 4650, each checked against
-       the fragment map and late counts that the model gives.
+     - The aligner now closes such a chirp by the stamp rule, and the
+       top-level tracker predicts every fragment from the port stamps with
+       no either-outcome acceptance. ``random-31`` has six fragments in a
+       race with a later chirp's header, each checked against that
+       prediction, and the ``aligner`` unit test checks the rule against
+       its own reference. No case yet holds the later header behind 40 beats
+       of a skid as in the specification's example.
    * - 15
      - Frames N and N+1 use the same ``RAW_ADDRESS``. Frame N captures only
        its last chirp, in which the MMIC 0 fragment is missing, and frame N+1

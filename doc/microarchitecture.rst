@@ -624,12 +624,21 @@ the same way. The compare uses the low ``DEADLINE_WIDTH`` bits of each stamp,
 all 32 in the shipped build. The formal harness narrows it to 8 bits to keep
 its proofs small.
 
-A close by a later chirp that needs the slot, or by the frame-end timer, is
-not decided by stamps. It waits while a port holds a trailer of the chirp
-whose end report has not yet reached the builder (``port_builder_ending``),
-which takes at most seven cycles. Every fragment whose trailer the aligner
-took before such a close is therefore kept, as for the other closes, when it
-is good and met the deadline.
+Each slot also keeps a cut register, the earliest stamp of a waiting header
+of a chirp three or more places later, which is lowered the same way as the
+deadline. The cutoff of the oldest chirp is the earlier of the two, and the
+chirp closes once every port's bound has reached it. A fragment is kept only
+when its header and trailer stamps are both before the cutoff, and a joined
+header stamped at or after it is counted late at the close. A close because
+every fragment has ended waits until the bounds pass the latest trailer
+stamp, because a beat stamped before it may be a header that lowers the cut.
+That all-ended test is registered to keep the stamp compares off the close
+path.
+
+A close by the frame-end timer is not decided by stamps. It waits while a
+port holds a trailer of the chirp whose end report has not yet reached the
+builder (``port_builder_ending``), which takes at most seven cycles, and
+judges lateness against the cutoff held at the close.
 
 The ports' ``frag_ready`` does not depend on the close broadcast, so the
 builder's close decision stays off the ingress handshake. A payload beat or
