@@ -255,9 +255,11 @@ module hr_frame_seq_formal
           assert (tag_readable_prev_q[buffer ? TagCubeB : TagCubeA] && !post_busy_prev_q &&
                   !ingest_ctx_prev_q[buffer] && !abort_prev_q);
         end
+        // Release a frame in post by its completion, also during an abort, or by the abort's end
         if (owner_prev_q[buffer] == OwnerPost && buffer_owner[buffer] == OwnerFree) begin
-          assert (abort_prev_q ? (mem_idle_prev_q && units_idle_prev_q) : (doppler_seen_prev_q && report_seen_prev_q));
-          if (!abort_prev_q) begin
+          assert ((abort_prev_q && mem_idle_prev_q && units_idle_prev_q) ||
+                  (doppler_seen_prev_q && report_seen_prev_q));
+          if (!(abort_prev_q && mem_idle_prev_q && units_idle_prev_q)) begin
             for (int group = 0; group < int'(GroupsMax); group++) begin
               if (group < int'(kept_prev_q[KeptWidth-1:4])) begin
                 assert (tag_readable_prev_q[int'(TagGroupBase)+group]);

@@ -54,6 +54,7 @@ module hr_report
   localparam int unsigned StatsBeats = 8;
   localparam int unsigned HeaderBeats = 2;
   localparam int unsigned ChirpCountWidth = ChirpWidth + 2;
+  localparam int unsigned ResponseCycles = 3;
 
   typedef enum logic [2:0] {
     PhaseIdle     = 3'd0,
@@ -110,6 +111,8 @@ module hr_report
   logic                                     close_q;
   logic                                     done_q;
   logic                                     drained;
+  logic     [                          1:0] abort_age_q;
+  logic                                     header_wait;
 
   // Burst lengths for the beat sender
   logic                                     length_push_ready;
@@ -230,6 +233,23 @@ module hr_report
   // The FIFOs are empty once every beat of the frame has been accepted
   assign drained = !cmd_valid_q && !beat_pop_valid && length_fill == '0 && !fence_busy;
 
+  // Count the first cycles of an abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_age_q <= '0;
+    end else if (!abort_active) begin
+      abort_age_q <= '0;
+    end else if (abort_age_q != 2'(ResponseCycles)) begin
+      abort_age_q <= abort_age_q + 1'b1;
+    end
+  end
+
+  // Hold the header wait into an abort
+  // The tag's readable bit rises three cycles after the write response, so a response in the cycle
+  // before the abort is seen in the abort's third cycle. A later rise belongs to a response that
+  // the abort discards.
+  assign header_wait = abort_active && phase_q == PhaseDone && abort_age_q != 2'(ResponseCycles);
+
   // Step through records, tail, tag close, wait and header
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,13 +261,13 @@ module hr_report
       close_q          <= 1'b0;
       done_q           <= 1'b0;
     end else if (abort_active) begin
-      phase_q          <= PhaseIdle;
+      phase_q          <= header_wait && !report_tag_readable ? PhaseDone : PhaseIdle;
       cursor_q         <= '0;
       segment_issued_q <= '0;
       issued_total_q   <= '0;
       cmd_valid_q      <= 1'b0;
       close_q          <= 1'b0;
-      done_q           <= 1'b0;
+      done_q           <= header_wait && report_tag_readable;
     end else if (start) begin
       phase_q          <= PhaseRecords;
       cursor_q         <= cfg_list_address + BeatAddrWidth'(HeaderBeats);
@@ -390,7 +410,7 @@ module hr_report
       .busy           (fence_busy)
   );
 
-  assign frame_done = done_q && !abort_active;
+  assign frame_done = done_q;
   assign busy       = phase_q != PhaseIdle || fence_busy;
 
 endmodule

@@ -128,11 +128,12 @@ module hr_frame_seq_chk
   a_decision_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({load, skip, refuse}));
 
-  // Open nothing and finish nothing while an abort runs
+  // Open nothing while an abort runs
+  // A frame done can still follow, for a header answered before the abort.
   a_abort_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) abort_active && $past(
       abort_active
-  ) |-> ctx_open_pulse == '0 && !post_start && !frame_done);
+  ) |-> ctx_open_pulse == '0 && !post_start);
 
   // Finish the abort within the same bound, as a sequence property for simulation
   a_abort_within :

@@ -167,12 +167,13 @@ module hr_frame_seq_owner_chk
                      (tag_readable_prev_q[buffer ? TagCubeB : TagCubeA] && !post_busy_prev_q &&
                      !ingest_ctx_prev_q[buffer] && !abort_prev_q));
 
-    // Release from post after every group, read and the header, or at the end of an abort
+    // Release from post after every group, read and the header, also during an abort, or at the end
+    // of an abort
     a_release_post :
     assert property (@(posedge clk) disable iff (!rst_n)
                      !(owner_prev_q[buffer] == OwnerPost && owner[buffer] == OwnerFree) ||
-                     ((abort_prev_q && mem_idle_prev_q && units_idle_prev_q) || (!abort_prev_q &&
-                     doppler_seen_prev_q && report_seen_prev_q && groups_ready_prev)));
+                     ((abort_prev_q && mem_idle_prev_q && units_idle_prev_q) ||
+                     (doppler_seen_prev_q && report_seen_prev_q && groups_ready_prev)));
 
     a_release_ingest :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -25,6 +25,7 @@ module hr_report_chk
     input logic                       wr_beat_valid,
     input logic                       wr_beat_ready,
     input logic                       wr_beat_last,
+    input logic                       header_wait,
     input logic                       frame_done
 );
 
@@ -87,12 +88,13 @@ module hr_report_chk
   end
 
   // Track the tag close and the header of the frame
+  // An abort clears them once the wait for the header's response is over.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       closed_q      <= 1'b0;
       header_q      <= 1'b0;
       header_sent_q <= 1'b0;
-    end else if (start || abort_active) begin
+    end else if (start || (abort_active && !header_wait)) begin
       closed_q      <= 1'b0;
       header_q      <= 1'b0;
       header_sent_q <= 1'b0;
@@ -117,7 +119,21 @@ module hr_report_chk
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n) abort_active && $past(
       abort_active
+  ) && !$past(
+      header_wait
   ) && lengths_q == sents_q && beat_count_q == '0 |-> !busy);
+
+  // Wait for the header's response only in the first three cycles of an abort, and finish no frame
+  // later than the cycle after
+  a_abort_header_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) header_wait |-> abort_active && !$past(
+      abort_active, 3
+  ));
+
+  a_abort_frame_done :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_active && frame_done |-> !$past(
+      abort_active, 4
+  ));
 
   // Start only when idle and take records only while busy
   a_start_idle :

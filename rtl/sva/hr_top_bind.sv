@@ -449,6 +449,7 @@ bind hr_report hr_report_chk u_chk (
     .wr_beat_valid      (wr_beat_valid),
     .wr_beat_ready      (wr_beat_ready),
     .wr_beat_last       (wr_beat.last),
+    .header_wait        (header_wait),
     .frame_done         (frame_done)
 );
 

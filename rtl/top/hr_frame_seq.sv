@@ -234,8 +234,10 @@ module hr_frame_seq
   end
 
   // Release the post buffer once every group, read and the header are done
+  // An abort does not hold the release back. The report writer can signal a header answered before
+  // the abort as late as the abort's fourth cycle, and that frame is done.
   assign groups_ready = &(tag_readable[TagGroupBase+:GroupsMax] | ~group_mask_q);
-  assign release_post = !abort_q && post_valid_q && doppler_done_q && report_done_q && groups_ready;
+  assign release_post = post_valid_q && doppler_done_q && report_done_q && groups_ready;
 
   // Finish the abort once the port, the post units and the ingest lanes have been idle in one cycle
   // Both idle flags arrive two cycles late, and the age keeps that cycle after the units took

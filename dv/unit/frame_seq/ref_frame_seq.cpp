@@ -101,7 +101,8 @@ Decision SequencerModel::step(const Inputs &in) {
   for (uint32_t g = 0; g < post_groups && g < kGroupsMax; ++g) {
     groups_ready = groups_ready && in.readable[kTagGroupBase + g];
   }
-  const bool release = !abort_ && post_valid_ && doppler_done_ && report_done_ && groups_ready;
+  // A frame whose header was answered is done, even when an abort has started since
+  const bool release = post_valid_ && doppler_done_ && report_done_ && groups_ready;
   // The abort ends once the port and the post units were idle in one cycle, at least three
   // cycles after it started
   const bool abort_finish = abort_ && abort_age_ == 3 && mem_idle_q_ && units_idle_s2_q_;

@@ -25,6 +25,8 @@ constexpr int kStatMapClamp = 60;
 constexpr uint64_t kNever = ~uint64_t{0};
 // Cycles from the abort, or from the last write beat it still owed, until busy falls
 constexpr uint64_t kAbortIdleCycles = 2;
+// Cycles from a write response at the memory port to the tag's readable bit
+constexpr uint64_t kResponseCycles = 3;
 
 // One frame of the report writer
 struct Case {
@@ -46,6 +48,8 @@ struct Case {
   int response_latency = 20;
   uint64_t reset_after = 0;       // drop reset at this cycle of the frame, 0 for none
   uint64_t abort_after = 0;       // raise the abort at this cycle of the frame, 0 for none
+  bool abort_near_header = false;  // raise the abort relative to the header's response instead
+  int header_offset = 0;           // cycles from the header's readable bit to the abort
 };
 
 struct Burst {
@@ -117,6 +121,7 @@ class Bench {
     pending_cmds_ = 0;
     tag_closed_ = false;
     readable_ = false;
+    header_due_ = kNever;
 
     top_.cfg_list_address = test.list_address >> 5;
     top_.cfg_capacity = test.capacity;
@@ -148,6 +153,7 @@ class Bench {
     int header_responses = 0;
     int header_bursts = 0;
     int done_pulses = 0;
+    int abort_done_pulses = 0;
     bool aborting = false;
     uint64_t abort_cycle = 0;
     uint64_t settled = kNever;
@@ -165,7 +171,9 @@ class Bench {
         reset_pulse();
         return;
       }
-      if (test.abort_after != 0 && now == test.abort_after) {
+      const bool near_header = test.abort_near_header && !aborting && header_due_ != kNever &&
+                               static_cast<int64_t>(cycle_) == static_cast<int64_t>(header_due_) + test.header_offset;
+      if ((test.abort_after != 0 && now == test.abort_after) || near_header) {
         checker_.progress("%s: abort after %llu cycles, %zu records sent, %zu commands and %zu beats "
                           "accepted but unmatched, %zu responses due",
                           test.label.c_str(), static_cast<unsigned long long>(now), sent, bursts_.size(),
@@ -179,7 +187,20 @@ class Bench {
         if (settled == kNever && bursts_.empty() && pending_beats_.empty()) settled = cycle_;
         if (idle == kNever && !top_.busy) idle = cycle_;
         if (idle != kNever && settled != kNever && bursts_.empty() && all_responded()) {
-          finish_abort(test, abort_cycle, settled, idle);
+          // Expect the frame done when the header's response came back before the abort, which is
+          // kResponseCycles ahead of the readable bit that this bench drives
+          const bool answered = header_due_ != kNever && header_due_ < abort_cycle + kResponseCycles;
+          top_.eval();
+          if (top_.frame_done) abort_done_pulses++;
+          checker_.check(abort_done_pulses == (answered ? 1 : 0),
+                         "%s: %d frame-done pulses in the abort, header answered %s", test.label.c_str(),
+                         abort_done_pulses, answered ? "before it" : "after it or never");
+          if (test.abort_near_header) {
+            checker_.progress("%s: abort %d cycles after the header's readable bit, frame %s", test.label.c_str(),
+                              test.header_offset, abort_done_pulses != 0 ? "done" : "dropped");
+          }
+          const uint64_t header_wait = header_started ? abort_cycle + kResponseCycles + 1 : 0;
+          finish_abort(test, abort_cycle, settled, idle, header_wait);
           return;
         }
         if (cycle_ - abort_cycle > 100000) {
@@ -215,9 +236,12 @@ class Bench {
       top_.clk = 0;
       top_.eval();
       if (aborting) {
-        checker_.check((!top_.wr_cmd_valid || beats_ahead()) && !top_.tag_close_valid && !top_.frame_done,
-                       "%s: command other than that of a begun burst, tag close or frame done during the abort",
+        checker_.check((!top_.wr_cmd_valid || beats_ahead()) && !top_.tag_close_valid,
+                       "%s: command other than that of a begun burst or tag close during the abort",
                        test.label.c_str());
+        checker_.check(!top_.frame_done || cycle_ <= abort_cycle + kResponseCycles,
+                       "%s: frame done %llu cycles into the abort", test.label.c_str(),
+                       static_cast<unsigned long long>(cycle_ - abort_cycle));
       }
 
       // Answer a fragment-map read one cycle later
@@ -283,11 +307,15 @@ class Bench {
         pending_beats_.push_back({beat, top_.wr_beat_last != 0});
       }
       if (top_.frame_done) {
-        done_pulses++;
         checker_.check(header_responses == header_bursts && header_bursts > 0 &&
                            cycle_ > header_response_cycle,
                        "%s: frame done before the header response", test.label.c_str());
-        done = true;
+        if (aborting) {
+          abort_done_pulses++;
+        } else {
+          done_pulses++;
+          done = true;
+        }
       }
       top_.clk = 1;
       top_.eval();
@@ -320,6 +348,7 @@ class Bench {
         tag_count_++;
         responses_.push_back({cycle_ + test.response_latency + random_.below(8),
                               aw_queue_.front().second});
+        if (aw_queue_.front().second) header_due_ = responses_.back().first;
         aw_queue_.pop_front();
       }
       while (!responses_.empty() && cycle_ >= responses_.front().first) {
@@ -464,10 +493,12 @@ class Bench {
   }
 
   // Check the writer went idle in time, release the abort and check it stays idle
-  void finish_abort(const Case &test, uint64_t abort_cycle, uint64_t settled, uint64_t idle) {
+  // A writer that has sent its header may wait for the response until header_wait.
+  void finish_abort(const Case &test, uint64_t abort_cycle, uint64_t settled, uint64_t idle, uint64_t header_wait) {
     const uint64_t from = std::max(abort_cycle, settled);
-    checker_.check(idle <= from + kAbortIdleCycles, "%s: busy fell %llu cycles after the abort and its owed beats",
-                   test.label.c_str(), static_cast<unsigned long long>(idle - from));
+    checker_.check(idle <= std::max(from + kAbortIdleCycles, header_wait),
+                   "%s: busy fell %llu cycles after the abort and its owed beats", test.label.c_str(),
+                   static_cast<unsigned long long>(idle - from));
     checker_.check(pending_beats_.empty(), "%s: %zu beats beyond the accepted commands", test.label.c_str(),
                    pending_beats_.size());
     checker_.progress("%s: idle %llu cycles after the abort, %llu after its last owed beat, responses done "
@@ -523,6 +554,7 @@ class Bench {
   int tag_count_ = 0;
   bool tag_closed_ = false;
   bool readable_ = false;
+  uint64_t header_due_ = kNever;
   size_t burst_count_ = 0;
 };
 
@@ -679,6 +711,24 @@ int main(int argc, char **argv) {
     cases.push_back(c);
     c.label = "after-abort-" + std::to_string(abort_after);
     c.abort_after = 0;
+    cases.push_back(c);
+  }
+  // Abort around the header's response, from the cycle after the abort to the cycle of the frame done
+  for (int offset = -4; offset <= 1; ++offset) {
+    Case c;
+    const std::string name = (offset < 0 ? "-" : "+") + std::to_string(offset < 0 ? -offset : offset);
+    c.label = "abort-header" + name;
+    c.list_address = 0x12'3456'7800ull;
+    c.capacity = 64;
+    c.detections = 40;
+    c.tx_count = 2;
+    c.log2_doppler = 5;
+    c.response_latency = 30;
+    c.abort_near_header = true;
+    c.header_offset = offset;
+    cases.push_back(c);
+    c.label = "after-abort-header" + name;
+    c.abort_near_header = false;
     cases.push_back(c);
   }
   for (int i = 0; i < 12; ++i) {
