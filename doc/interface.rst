@@ -212,6 +212,11 @@ every frame in flight is dropped without a frame-done interrupt.
 number is ``EXPECTED_FRAME``. Counters, logs and histograms keep their
 values across an abort.
 
+A frame whose header write response returns no later than the cycle in which
+the ``CTRL.ABORT`` write completes is done and not in flight, so it sets
+``IRQ_STATUS.FRAME_DONE`` and is counted by the frames-done counter before
+``ABORT_DONE`` is set.
+
 The abort completes at most 2,048 cycles after the later of two events: the
 cycle in which the ``CTRL.ABORT`` write completes with ``pready``, and the
 last response to a transaction that the block issued. Writing 1 to

@@ -123,6 +123,17 @@ abort. The units themselves need no minimum length, because they are cleared
 at every clock edge of the abort and run normally from the first edge after
 it falls.
 
+The report writer's wait for the header's write response is the exception.
+The tag's readable bit rises three cycles after the response, so a response
+that returned in the cycle before the abort is seen in the abort's third
+cycle. The writer therefore keeps waiting through the first three cycles of
+the abort and signals the frame done if the bit rises in that time. The
+sequencer releases the frame in post on that signal even while the abort
+runs, so the frame-done pulse comes before the abort ends. A later rise
+belongs to a response that the abort discards, and the writer clears as the
+other units do. The wait keeps its ``busy`` high for at most three more
+cycles.
+
 Memories
 --------
 

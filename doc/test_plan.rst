@@ -119,7 +119,10 @@ Unit tests
      - ``hr_report``
      - Capacity below the record count with two-peak detections, 4 KB
        splits, header last and only after every other response, statistics
-       block words from the event collector and the writer's own words
+       block words from the event collector and the writer's own words, and
+       aborts from four cycles before to one cycle after the header's
+       readable bit, where the frame is done when the header's response came
+       back before the abort
    * - ``mem_port``
      - ``hr_mem_port``
      - Random bursts of every requester, tag counts and readable bits,
