@@ -1564,7 +1564,7 @@ They count since reset.
      - Range saturation events (range FFT and cube conversion, without the
        calibration)
    * - 0x0168
-     - Doppler saturation events
+     - Doppler saturation events (map clamp events are not counted here)
    * - 0x016C
      - List overflow: records dropped plus detections not forwarded by CFAR
    * - 0x0170

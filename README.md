@@ -297,16 +297,17 @@ fast corner with the fast-corner delay of the arc.
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
 | Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
 | Aligner lane and deadline proofs bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule and the ring slot rule by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The lane readout holds only to 30 cycles, with one frame of two chirps and fragments on MMIC 0 only, and the first watched sample leaves lane 0 at cycle 25, so no whole chirp passes a lane within the bound. The chirp deadline holds to 18 cycles, and its first chirp closed by the deadline with a fragment received comes at cycle 17, the last of the bound. No induction invariants were written for either. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
-| Third review findings without tests | The review of the per-buffer raw tags, the stamp deadline, the close by a later chirp and the floating accumulator found three faults (rows 14 to 16 of `doc/design_review.rst`): the microarchitecture still closes a chirp needed by a later chirp by arrival while the specification decides it by stamps, the order of one frame's raw zero rows against the next frame's samples is specified two ways, and a late fragment with a CRC or length fault can be counted two ways. None of them has a test yet |
-| Closes by a later chirp bounded by a reading | The specification leaves the fragments cut by a close by a later chirp to internal timing. The top-level tracker accepts either outcome only for a fragment whose trailer was accepted after, or at most 64 cycles before, a header on another port of a chirp three or more places later, and expects every other fragment decided. The bound assumes the same ingress pipeline delay on every port and holds only for fragments longer than the 64-beat skid (N of 64 and more), so at N of 16 and 32 it may expect a fragment good that the block may cut. The cases that check logs and histograms fail on a cut fragment that may also have been late at the aligner, because the logs cannot tell the two apart (`dv/top/README.rst`, Readings and limits) |
+| Two findings of the third review without a fix or test | The review of the per-buffer raw tags, the stamp deadline, the close by a later chirp and the floating accumulator found three faults (rows 14 to 16 of `doc/design_review.rst`). Row 14 is fixed: the aligner closes such a chirp by the stamps and the testbench predicts it exactly. Row 15 (the order of one frame's raw zero rows against the next frame's samples, specified two ways) and row 16 (a late fragment with a CRC or length fault, counted two ways) have neither a specification fix nor a test |
+| Later-chirp close proved only in simulation | The aligner decides a close by a later chirp by the ingress stamps, and the top-level tracker predicts every fragment from the port stamps. The aligner's deadline proof runs one frame of two chirps, so it never reaches such a close, and the cutoff is checked in simulation only. A close by the frame-end timer is still decided by arrival, as the specification says, and the tracker does not predict it. The late pulse that the builder carries to the next cycle relies on a port's header decisions being at least three cycles apart, which `a_late_owed` checks in simulation only. No case holds the later header behind a full skid as in the specification's example |
 | SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
-| Map accumulator saturated by strong targets at 64 LSB of input noise | With `ACC_PRESHIFT` 0, which the map needs at 4 LSB, targets above about 49 dB saturate their cell's accumulator at 64 LSB, and CFAR forwards extra detections on the saturated neighbours (6 to 14 detections for 6 targets). No preshift serves both ends of the 24 dB span, and the accumulator saturation is not counted |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
 | Coverage points and bins not reached | `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). The other 37 are cases that no test produces yet: DECERR on raw, Doppler and report writes and SLVERR on report writes, aborts while CFAR, the angle engine or the last responses hold post, stalls of the table requests, of the angle and Doppler reads and of the cube, raw and report writes, six crosses of descriptor sizes, and late or length errors on three ports. For the stalls it was not shown whether the block can produce them. The run was made before the last top-level changes of this build and has not been repeated. `make coverage` is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,206 s (103 minutes) while other jobs kept the load average at 13 to 32 on its eight cores. It used 6,505 s of CPU time, which is 54 minutes of two busy cores, but that is not a run on a 2-core machine, so the requirement is not shown. The largest steps are the elaboration of the two `hr_top` builds (most of the 1,002 s of `make elab`) and the two `hr_top` harness builds (about 760 s each). No test was dropped to shorten it. On six cores of the same machine, at a load average of 10 to 17, the last clean-clone run took 2,872 s |
 | Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes, and so did ABC's signal correspondence followed by `abc pdr` after 15 minutes. No k-induction invariant was written. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
-| Largest cube not run | The largest cube run end to end is the 25 MB cube of `full-array`; a 32 MB buffer has not run |
-| Handshake assertions repeated in the angle and FFT checkers | The other units bind the shared stream checker `hr_stream_chk`, but `hr_angle_chk`, `hr_fft_sdf_chk` and `hr_range_fft_chk` still carry their own hold, stability and reset assertions |
+| Surviving mutant rows M73 and M75 | Of the 11 rows drawn on the rewritten FFT, multiplier, accumulator and aligner files (M72 to M82), M73 (`hr_fft_sdf`, the context pipe of a single-context core) and M75 (`hr_aligner_builder`, the open-chirp test) survived their unit tests. Single-context cores tie their context input low, which makes M73 look equivalent, but neither row is proved or killed yet, so both are listed in `dv/known_issues.txt` and `make mutants` reports them without failing |
+| Abort window assumes a fixed response delay | A frame whose header response returns up to the cycle in which the abort write completes is counted as done. The report writer waits three cycles into the abort for the response to reach its tag tracker, which relies on exactly three cycles from the AXI response to the readable bit, and no assertion ties the two units together. By reading the RTL, a frame finished inside that window can lose its `LIST_OVERFLOW` status, because the abort clears the dropped-record count. No test checks it. The top-level case `abort-after-header` runs one lag (4 cycles), and the `report` unit test runs the window's edges |
+| Hierarchical timing incomplete | `make hier-timing` timed 17 of the 18 instances of `hr_top` as buffered unit models, with the glue and 15 units taken from the RTL before the multiplier, FFT and accumulator changes and the range FFT and Doppler engine after them. The angle engine was not synthesized for it, so its paths are not timed and the target reports a failure. The models assume that layout buffers each unit's ports, as the model step does, which `make synth` does not |
+| Some stream checks cannot fail | The angle, FFT and range FFT checkers now bind the shared `hr_stream_chk`. In the angle checker its hold checks of the table response and the end-of-detections stream cannot fail, because their ready is tied high, and the hold check of the read beats repeats another assertion, so only their reset checks add anything. The input reset check of `hr_fft_sdf_chk` tests `in_ready && enable` and so checks nothing while `enable` is low |
