@@ -106,20 +106,27 @@ failing `make test` or `make mutants`. Other targets:
   chirp-trigger count), CRC-32, sequence-gap, late and duplicate detection,
   and a cycle stamp on every accepted beat.
 - Chirp aligner with a three-chirp ring, event building with a chirp
-  deadline taken from the ingress stamps of the first header and the
-  trailers, a frame-end timer, two ingest contexts and per-frame fragment
-  maps.
+  deadline and a close by a later chirp both decided by the ingress stamps
+  of the headers and trailers, a frame-end timer, two ingest contexts and
+  per-frame fragment maps.
 - DC removal, RX calibration, ADC-saturation and interference screening
   with zeroing and taper, and window on two lanes, two range FFT paths of
   run-time length 16 to 1,024 that charge each saturation event to the frame
   of its own transform, a cube writer with tile addressing, register-file bin
   buffers and write tags, and raw capture of selected chirps with its own
   FIFO and a write tag per cube buffer.
-- Doppler engine with corner turns, two FFT paths of length 16 to 256,
-  non-coherent integration and the log2 map.
+- Doppler engine with corner turns, two FFT lanes of length 16 to 256 in one
+  core, non-coherent integration in floating accumulator cells (28-bit
+  mantissa, 4-bit exponent) and a log2 map with a run-time shift and a count
+  of clamped cells.
+- Complex multipliers built from radix-4 Booth rows with one carry-save tree
+  per output, and FFT twiddle stages that form each product with three
+  multipliers from a table of twiddle sums and differences. Lockstep FFT
+  paths share one control and one twiddle generator.
 - OS and CA CFAR with the 3x3 peak test at two cells per cycle, angle engine
   with a block exponent per detection, TDM-MIMO phase correction, 2D FFT,
   two-peak search, parabolic interpolation and a count of every saturation,
+  skipping grid halves that hold no channel,
   and a report writer with capacity and overflow handling.
 - AXI4 memory port with beat-counted write arbitration, reserved ingest
   slots and per-tag write tracking, frame sequencer with descriptor ring and
@@ -158,9 +165,10 @@ writer and angle engine that this build contains.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
-| Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,734 cycles (546,702 before this build) | `make latency` |
-| Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 568,002 cycles with the block-scaled angle engine (567,985 before) | `make latency` (`latency-rows`) |
-| Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 | `make test` (`angle` unit test) |
+| Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,718 cycles | `make latency` |
+| Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 568,004 cycles | `make latency` (`latency-rows`) |
+| Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 (255.97 in steady state) | `make test` (`angle` unit test) |
+| Angle engine with a 4-row antenna table, empty grid halves skipped | no requirement (the unit test bounds it at 160) | 155.1 (155.5 in steady state) | `make test` (`angle` unit test) |
 | Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.04 % with two-beat rows | `make test` (`mem_port` unit test) |
 | Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 98.9 % | `make test` (`doppler` unit test) |
 | Doppler reads per range group at full size, V = 192, D = 64, 50 % grant, 144-cycle latency | compute rate | 97.0 %, before this build | `make full` (`full-array`) |
@@ -168,7 +176,10 @@ writer and angle engine that this build contains.
 | Steady-state frames, 1,024 chirps of 256 samples at D = 256, back to back at full duty | no frame skipped | four frames, none skipped, all bit-exact; each post stage 2.66 M cycles of the 3.81 M-cycle frame, before this build | `make full` (`full-steady`) |
 | Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB integrated SNR at input noise of 4, 16 and 64 LSB (noise floor moved by 24.06 dB), one descriptor (model) | 0.5 dB or less | worst 0.319 dB, mean 0.286 dB at 4 LSB; 0.021 dB and 0.019 dB at 16 LSB; 0.001 dB at 64 LSB | `make accuracy` |
 | Angle against the float model, same targets and descriptor (model) | within 0.05 bin | worst 0.031 bin at 4 LSB (elevation, at 12.1 dB), 0.011 bin at 16 LSB, 0.004 bin at 64 LSB; no angle saturation event | `make accuracy` |
-| First accuracy scene of each noise level through the design | bit-exact with the model | `accuracy-rtl`, `accuracy-rtl-noise16` and `accuracy-rtl-noise64` pass | `make accuracy` |
+| First accuracy scene of each noise level through the design | bit-exact with the model | `accuracy-rtl`, `accuracy-rtl-noise16` and `accuracy-rtl-noise64` pass, the last with 6 detections for 6 targets (6 to 14 before the floating accumulator) | `make accuracy` |
+| Strong targets at 64 LSB of input noise, six targets of 35 to 60 dB, `MAP_SHIFT` 6 and then 0 | bit-exact with the model, no detection beside a strong target that the model does not give | `accuracy-rtl-strong` passes: 6 detections and no clamp at shift 6, 7 clamped cells counted in header word 11 and statistics word 60 at shift 0 | `make accuracy` |
+| Map range over the accuracy scenes, `MAP_SHIFT` 6 (model) | no clamp | no cell clamped at either end at 4, 16 or 64 LSB; noise cells map to 1,632 to about 3,500 at 4 LSB and the strongest target to 60,501 at 64 LSB | `make accuracy` |
+| Largest cube, two frames of a 32 MB cube (T = 8, D = 128, K = 512), buffer B right after A, spare region 1 GB above | bit-exact, no ownership error | both frames bit-exact, Doppler at 96.4 % and 97.0 % of compute rate, 13.0 M cycles | `make full` (`full-cube`) |
 | Detection, 750 targets at 15 dB integrated SNR (interface specification, CFAR) at 4 LSB of input noise (model) | at least 98 % | 100 % (one-sided 95 % lower bound 99.60 %), no miss, no detection away from a target | `make detection` |
 | False alarms with the detection descriptor, 25 noise-only frames of 8,192 cells (model) | none | 0 per frame, 0 per cell (one-sided 95 % upper bound 1.5e-5 per cell) | `make detection` |
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
@@ -185,6 +196,63 @@ writer and angle engine that this build contains.
 | On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories), about 942 KB before the buffers that the plan left out were added | 1,233 KB of macro capacity (272 fakeram_512x8, 257 fakeregfile_128x64, 64 fakeram7_2048x39, 48 fakeregfile_64x64, 24 fakeram7_256x256) and 14.3 KB of flop arrays of 4,096 bits or less, 1,247 KB in all, from the same full build before this build's memory changes. The unit runs above remove 66 KB of macro capacity (CFAR verdict slots 48 KB, accumulator 16 KB, angle calibration table 2 KB), and the full build has not been synthesized again with them | `make synth` |
 | Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
 | Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. Not run on the aligner, the angle engine or the full build | `make reset-x SYN_TOP=<unit>` |
+
+## Datapath area
+
+Each figure below is the synthesized netlist of one module alone, timed at
+the slow corner before placement. "Default" is the setting of `make synth`
+(`SYNTH_HIERARCHICAL=1 ABC_AREA=1`, the flow's area script), "speed" is the
+flow's default script without hierarchy (`SYN_SETTINGS=""`).
+
+One `hr_cmul3` at 24 x 18 bits, `make synth SYN_TOP=hr_cmul3` with the
+settings named:
+
+| Multiplier | Default cells | Default slack | Speed cells | Area script flat cells |
+| --- | --- | --- | --- | --- |
+| Before: four row-level 3:2 trees, each with its own adder | 22,861 | +1,613.8 ps | 10,660 | 20,754 |
+| Plain `*` | 24,965 | +1,613.8 ps | 11,911 | 24,257 |
+| Yosys `booth` pass | 19,939 | +1,612.0 ps | 12,256 | 18,345 |
+| Four separate radix-4 Booth trees | 12,928 | +1,586.7 ps | | |
+| After: radix-4 Booth rows of both products of an output in one carry-save tree, one Brent-Kung adder per output | 13,691 | +1,698.9 ps | 10,691 | 12,835 |
+
+The old tree was large mainly under the area script, which mapped the same
+logic to about twice the cells of the speed script (20,754 against 10,660
+flat). Full-width rows and constant bits cost nothing, because Yosys removes
+them before mapping. The worst path of every variant starts at the `enable`
+port, and the worst from a register of the new design has +1,760.9 ps.
+`hr_mul_tree` alone went from 5,027 to 3,209 cells.
+
+One FFT path without its multipliers, part by part, before and after the
+three-multiplier twiddle, the register-file delay lines of 8 and 16 words and
+the shared control, measured before the new multiplier was merged (so the
+multiplier rows still hold the old `hr_mul_tree`). The 128-point path is a
+synthesis-only wrapper of `hr_fft_sdf` at `LOG2_MAX=7`, the 1,024-point path
+is `make synth SYN_TOP=hr_range_fft_path`, both hierarchical with the area
+script:
+
+| Part | 128-point before | 128-point after | 1,024-point before | 1,024-point after |
+| --- | --- | --- | --- | --- |
+| Butterflies with scaling, rounding, clamp and stage counters, and delay lines | 30,614 | 25,262 | 44,488 | 36,995 |
+| Twiddle data path outside the multipliers, with product rounding and clamp | 12,284 | 14,145 | 16,358 | 18,600 |
+| Twiddle tables | 2,463 | 4,944 | 3,314 | 6,579 |
+| Core control | 2,896 | 1,919 | 5,609 | 5,149 |
+| Path glue | 2 | 2 | 2,063 | 2,165 |
+| Without multipliers | 48,259 | 46,272 | 71,832 | 69,488 |
+| Multipliers (count) | 63,416 (12) | 45,034 (9) | 80,746 (16) | 61,690 (12) |
+| Worst slack | +662.1 ps | +618.5 ps | +369.4 ps | +401.5 ps |
+
+The cuts outside the multipliers are small. The table of twiddle sums and
+differences costs about 2,500 cells per 128-point path, more than the
+multiplier it saves outside the multiplier count, and the sum `a_re + a_im`
+and its register grew the twiddle data path. Two 128-point lanes in one core
+are 172,743 cells against 182,612 for two single-lane cores.
+
+Angle engine sub-units, `make synth SYN_TOP=<module> SYN_SETTINGS="ABC_AREA=1"`,
+before the changes of this build: search 89,625 cells, profile 56,351,
+elevation 53,830, correction 28,000, record 16,655 (13,229 after its two
+dividers became one), gather 14,727, grid 7,265, tables 1,301. Every one
+meets 2,778 ps alone. The search, the profile's 16 squarers and the
+elevation stage were not cut.
 
 ## Place and route
 
