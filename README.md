@@ -241,10 +241,10 @@ script:
 | Multipliers (count) | 63,416 (12) | 45,034 (9) | 80,746 (16) | 61,690 (12) |
 | Worst slack | +662.1 ps | +618.5 ps | +369.4 ps | +401.5 ps |
 
-The cuts outside the multipliers are small. The table of twiddle sums and
-differences costs about 2,500 cells per 128-point path, more than the
-multiplier it saves outside the multiplier count, and the sum `a_re + a_im`
-and its register grew the twiddle data path. Two 128-point lanes in one core
+The cuts outside the multipliers are small. In the 128-point path the
+three-multiplier form removed 18,382 cells of multipliers, while the table of
+twiddle sums and differences added 2,481 and the sum `a_re + a_im` with its
+register added 1,861 to the twiddle data path. Two 128-point lanes in one core
 are 172,743 cells against 182,612 for two single-lane cores.
 
 Angle engine sub-units, `make synth SYN_TOP=<module> SYN_SETTINGS="ABC_AREA=1"`,
