@@ -308,8 +308,8 @@ Equivalence proofs
 ------------------
 
 A row marked ``equivalent`` has its proof in ``dv/mutants/proofs/<id>/``, a
-SymbiYosys file ``<id>.sby`` and the Yosys script ``miter.ys`` that it runs,
-both written by ``python3 scripts/mutant_miter.py <id>``. The ``reason``
+SymbiYosys file ``<id>.sby`` and, for a miter, the Yosys script ``miter.ys``
+that it runs, both written by ``python3 scripts/mutant_miter.py <id>``. The ``reason``
 column begins with the path of the ``.sby`` file. On every run the script
 copies the unchanged ``rtl/`` to ``build/mutants/<id>/gold/`` and the faulty
 one to ``build/mutants/<id>/gate/`` and runs ``sby -f <id>.sby`` there. The
@@ -330,8 +330,8 @@ the same engine returned a counterexample at step 4.
 
 A proof runs at smaller parameters than the row's test when its reason does
 not depend on the size, and the row's reason then names the parameters and
-says why. M06, M07 and M25 run at the sizes of the reduced build, and M65
-with a single rank stage.
+says why. M06, M07 and M25 run at the sizes of the reduced build, M65
+with a single rank stage, and M73 with an FFT core of at most 16 points.
 
 A large unit is cut to keep the proof small, and every cut is sound:
 
@@ -344,6 +344,14 @@ A large unit is cut to keep the proof small, and every cut is sound:
   covers any power-up value of these flops. A flat proof with ``cut=False``
   keeps these flops, for a fault whose effect on them is undone a few cycles
   later.
+- A flat proof can name flops whose power-up value is left open (``free`` in
+  the script). They are kept when the other flops without a reset are cut,
+  and they get no zero start value, so the solver may start them at any
+  value. M73 needs this because its fault reads the twiddle stage's context
+  pipe, which has no reset, and with a zero start both copies would agree
+  trivially. A trial run whose faulty copy also added that pipe's output to
+  its saturation count failed at step 2, which shows that the open start
+  value reaches the outputs.
 - A proof can also take a wrapper of its own from its folder, read into both
   copies unchanged. The proof of M06 connects the Doppler reader and feeder
   as the engine does and leaves every other input free, which covers every
@@ -355,6 +363,34 @@ A large unit is cut to keep the proof small, and every cut is sound:
   and that a row starts at sample 0 after a flush. The same proof without the
   assumptions fails within two cycles, which shows that the fault is visible
   to the miter.
+
+A fault that only the traffic of a whole unit keeps harmless can be proved
+with an invariant in place of a miter. Such a row is listed in
+``INVARIANTS`` in the script, and its folder holds the ``.sby`` file and a
+small checker bound into the faulty module. The proof reads the faulty copy
+alone with the unit's harness from ``dv/formal`` and proves the checker's
+assertion, together with every assertion of the harness, by k-induction. The
+checker states that the faulty line gives its old value wherever its result
+is used. Both copies then make the same step from every reachable state, so
+they are equivalent from reset, for the traffic that the harness allows.
+
+M75 uses the aligner harness with the defines and cut points of its
+``received`` task (two MMICs, frames of two to six chirps, two-sample
+fragments). Its checker ``open.sv`` asserts that no pending header wants to
+open a chirp while the builder has no current frame
+(``cur_valid_q || wants_open == '0``). ``open_exists`` is read only by
+``open_fire``, which also needs ``wants_open``, so the fault cannot change
+an open. A cover run of the same harness reaches a state with
+``cur_valid_q`` low and the faulty expression high at step 7, so the fault
+does change ``open_exists`` itself. The proof relies on the harness rule
+that every header names a chirp below its context's trigger count, which the
+ingress checker enforces. A header for a chirp at or above the chirp count
+of the current frame would stay pending after that frame's last close, and
+the faulty copy can then open a slot with no current frame. The harness
+also ties ``discard`` low, so the proof does not cover a discard. In the RTL
+a discard clears ``pend_q`` and ``cur_valid_q`` together, and a header that
+arrives while no frame is current gets a negative distance and is answered
+late.
 
 A cut can fail a true equivalence, when a cut input differs only in a cycle
 where the submodule or flop ignores it. Such a row needs a larger proof. The
