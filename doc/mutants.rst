@@ -165,15 +165,26 @@ Current table
      - 2
      - 0
      - 1
+   * - Seeds 4 and 5
+     - 11
+     - 5
+     - 9
+     - 2
+     - 0
+     - 0
    * - All
+     - 81
+     - 48
      - 70
-     - 43
-     - 61
-     - 6
+     - 8
      - 2
      - 1
 
-The rows of seeds 2 and 3 that first survived got a test or a proof: M42
+Seeds 4 and 5 drew rows on the files rewritten for area and for the stamp
+close: the FFT core and twiddle stage, the multiplier's carry-save tree, the
+accumulator and the aligner's builder. M73 and M75 survived their tests and
+are proved equivalent (``dv/mutants/proofs``). The rows of seeds 2 and 3 that
+first survived got a test or a proof: M42
 (the memory-port arbiter alone against a round-robin reference in the
 ``mem_port`` test), M56 (two frames of zero rows entering raw capture with
 the memory held, in the ``cube_writer`` test), M40 and M65 (equivalence

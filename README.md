@@ -186,7 +186,7 @@ writer and angle engine that this build contains.
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
 | Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100, with the aligner change that keeps fragments ended before a slot close and the testbench's prediction of such closes, before the memory, coverage and top-level changes of this build were merged. Before that aligner change seeds 31 and 99 failed | `make random SEEDS=100` |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
-| Mutant table, 70 rows | every row killed or proved equivalent, at most two waived | 61 killed, 6 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue) | `make mutants` |
+| Mutant table, 81 rows | every row killed or proved equivalent, at most two waived | 70 killed, 8 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue). The 11 rows drawn on the rewritten files (M72 to M82) ran on this build: 9 killed, M73 and M75 proved equivalent | `make mutants` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,452 ps as synthesized, before buffering (total -52,615,656 ps), the 20 worst endpoints all `u_aligner.u_builder/deadline_q`, synthesized from the RTL before this build's aligner change, which brought the aligner alone to +791 ps. The buffered figure was not reached, and the full build has not been timed with this build's RTL | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
 | Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
@@ -375,7 +375,7 @@ fast corner with the fast-corner delay of the arc.
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,206 s (103 minutes) while other jobs kept the load average at 13 to 32 on its eight cores. It used 6,505 s of CPU time, which is 54 minutes of two busy cores, but that is not a run on a 2-core machine, so the requirement is not shown. The largest steps are the elaboration of the two `hr_top` builds (most of the 1,002 s of `make elab`) and the two `hr_top` harness builds (about 760 s each). No test was dropped to shorten it. On six cores of the same machine, at a load average of 10 to 17, the last clean-clone run took 2,872 s |
 | Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes, and so did ABC's signal correspondence followed by `abc pdr` after 15 minutes. No k-induction invariant was written. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
-| Surviving mutant rows M73 and M75 | Of the 11 rows drawn on the rewritten FFT, multiplier, accumulator and aligner files (M72 to M82), M73 (`hr_fft_sdf`, the context pipe of a single-context core) and M75 (`hr_aligner_builder`, the open-chirp test) survived their unit tests. Single-context cores tie their context input low, which makes M73 look equivalent, but neither row is proved or killed yet, so both are listed in `dv/known_issues.txt` and `make mutants` reports them without failing |
+| Mutant M75 proved for the harness's traffic only | M75 is proved equivalent with an invariant (no header wants to open a chirp while no frame is current) by k-induction under the aligner's formal harness. It holds because the ingress checker passes only headers whose chirp is below the frame's chirp count, and the harness ties `discard` low, so a discard is not covered by the proof |
 | Abort window assumes a fixed response delay | A frame whose header response returns up to the cycle in which the abort write completes is counted as done. The report writer waits three cycles into the abort for the response to reach its tag tracker, which relies on exactly three cycles from the AXI response to the readable bit, and no assertion ties the two units together. By reading the RTL, a frame finished inside that window can lose its `LIST_OVERFLOW` status, because the abort clears the dropped-record count. No test checks it. The top-level case `abort-after-header` runs one lag (4 cycles), and the `report` unit test runs the window's edges |
 | Hierarchical timing incomplete | `make hier-timing` timed 17 of the 18 instances of `hr_top` as buffered unit models, with the glue and 15 units taken from the RTL before the multiplier, FFT and accumulator changes and the range FFT and Doppler engine after them. The angle engine was not synthesized for it, so its paths are not timed and the target reports a failure. The models assume that layout buffers each unit's ports, as the model step does, which `make synth` does not |
 | Some stream checks cannot fail | The angle, FFT and range FFT checkers now bind the shared `hr_stream_chk`. In the angle checker its hold checks of the table response and the end-of-detections stream cannot fail, because their ready is tied high, and the hold check of the read beats repeats another assertion, so only their reset checks add anything. The input reset check of `hr_fft_sdf_chk` tests `in_ready && enable` and so checks nothing while `enable` is low |
