@@ -286,21 +286,25 @@ which the ingress checker exceeded, so `syn/pnr_hold.tcl` raises the limit to
 ### Unit results
 
 The ingress checker is the one unit routed to the end. Its figures are those
-that `scripts/pnr_report.py` printed for `make pnr SYN_TOP=hr_ingress`, which
-fails on its hold slack at the fast corner.
+that `scripts/pnr_report.py` printed for `make pnr SYN_TOP=hr_ingress`, with
+a hold margin of 25 ps for the resizer (`HOLD_SLACK_MARGIN` in the unit block
+of `syn/config.mk`). The run before it, without the margin, missed hold at
+the fast corner by 1.6 ps on one endpoint (the skid read pointer into a
+register-file read address), with setup at +595.1 ps and +781.2 ps.
 
 | Check | Result |
 | --- | --- |
-| Setup, slow corner | +595.1 ps |
-| Hold, fast corner | -1.6 ps on one endpoint, total negative slack -1.6 ps (see known issues) |
-| Hold, slow corner | +56.8 ps |
-| Setup, fast corner | +781.2 ps |
-| Cells, without taps and fillers | 19,035, with 3 fakeregfile_64x64 |
-| Core area and utilization | 7,160.2 um^2, 45.0 % |
+| Setup, slow corner | +503.6 ps |
+| Hold, fast corner | +21.9 ps |
+| Hold, slow corner | +80.7 ps |
+| Setup, fast corner | +740.3 ps |
+| Cells, without taps and fillers | 19,694, with 3 fakeregfile_64x64 |
+| Core area and utilization | 7,160.2 um^2, 45.6 % |
 | Router DRC and antenna violations | none, every net routed |
-| Run time and peak memory | 158.6 minutes, 6.4 GB, at a machine load of about 15 to 30 on 8 cores |
+| Run time and peak memory | 157.3 minutes, 6.5 GB, at a machine load of about 10 to 40 on 8 cores |
 
-The detailed router left 3,737 violations after its first pass, about 70 %
+In the run without the margin, the detailed router left 3,737 violations
+after its first pass, about 70 %
 of them end-of-line keep-out and recheck markers on M2, and then 391, 170, 5,
 4, 4 and none. Global routing had used 13.7 % of the routing resources with
 no overflow, so these point to pin access next to the cells rather than to
@@ -312,7 +316,7 @@ netlist as the synthesis step of `make pnr`.
 
 | Unit | Cells after synthesis | Macros | State |
 | --- | --- | --- | --- |
-| `hr_ingress` | 15,014 | 3 fakeregfile_64x64 | Routed, hold misses by 1.6 ps at the fast corner |
+| `hr_ingress` | 15,014 | 3 fakeregfile_64x64 | Routed, meets setup and hold at both corners |
 | `hr_frame_seq` | 12,266 | none | Not run on this build |
 | `hr_report` | 15,728 | 4 fakeregfile_64x64 | Not run on this build |
 | `hr_regs` | 23,463 | none | Not run |
@@ -360,8 +364,7 @@ fast corner with the fast-corner delay of the arc.
 | Multipliers dominate the area | An `hr_cmul3` maps to about 20,000 to 24,000 cells, about 60 % of the range FFT. The angle engine holds 27 of the 43 complex multipliers. The eight azimuth paths run in lockstep and could share their twiddle generation. A three-multiplier complex multiply or Booth recoding was not tried |
 | On-chip RAM above the plan's budget | The last full build held 1,242 KB, before this build. The plan's budget of about 942 KB left out the memory-port write buffers (16 KB), the CFAR verdict slots (25.5 KB), the cube writer's raw FIFOs and the second copy of the fragment maps, and underestimated the angle engine buffers (37 KB against 24 KB) and the tables, so the Memories table now gives about 1,004 KB with the reasons. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files (32 KB for 16 KB) because its accumulation pass can read one entry while it writes another that would share its word if entries were packed (found by reading the grid, not by a test), and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The full build has not been synthesized again, so its total after this build is not measured |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
-| Ingress layout misses hold by 1.6 ps | `make pnr SYN_TOP=hr_ingress` routed every net with no DRC or antenna violation (the detailed router went from 3,737 violations after its first pass to 391, 170, 5, 4, 4 and 0), and meets setup by +595.1 ps at the slow corner and +781.2 ps at the fast one and hold by +56.8 ps at the slow corner. Hold at the fast corner misses by 1.6 ps on one endpoint: the skid FIFO read pointer (`read_pointer_q[2]`) to `raddr_in[2]` of a `fakeregfile_64x64`, whose `rclk` arrives at 153 ps against the macro's 50 ps hold time. Global routing had estimated +6.8 ps there. This was the second layout of the ingress checker. A hold margin for the resizer (`HOLD_SLACK_MARGIN` in the unit block of `syn/config.mk`) was not tried, because a layout of this unit takes about 2 h 40 min here |
-| Units not laid out | `hr_frame_seq` (12,223 cells), `hr_report` (15,728) and `hr_regs` (22,465) were not run on this build, because the ingress layout took 158.6 minutes and one layout runs at a time on this machine. `hr_conditioner` (58,869) and `hr_mem_port` (65,054) were not started, because each needs about 18 GB and a full-build synthesis of up to 14 GB ran on the same 23 GB machine. `hr_aligner` (105,471) is beyond that memory |
+| Units not laid out | Only the ingress checker has been laid out. The second ingress layout took 157 minutes of this build, and one layout runs at a time here, so `hr_frame_seq` (12,266 cells), `hr_report` (15,728), `hr_regs` (23,463), the cube writer, `hr_conditioner` and `hr_mem_port` were not run. The range FFT, Doppler engine, CFAR, aligner and angle engine need a reduced size or their sub-units one at a time, and none has been laid out |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
 | Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
 | Aligner lane and deadline proofs bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule and the ring slot rule by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The lane readout holds only to 30 cycles, with one frame of two chirps and fragments on MMIC 0 only, and the first watched sample leaves lane 0 at cycle 25, so no whole chirp passes a lane within the bound. The chirp deadline holds to 18 cycles, and its first chirp closed by the deadline with a fragment received comes at cycle 17, the last of the bound. No induction invariants were written for either. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
