@@ -149,7 +149,7 @@ also a line of the known issues.
 | --- | --- | --- |
 | Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met, in 2,872 s on six cores of a shared machine | `.ci/run` |
 | `.ci/run` within 60 minutes on two cores | Not shown, 103 minutes on two shared cores of a loaded machine | `.ci/run` |
-| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker is routed with no violation but misses hold by 1.6 ps at the fast corner, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
+| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker is routed with no violation and meets setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. No top-level case has run on a netlist. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=<unit>` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on ten units and was not run on the aligner, the angle engine or the full build | `make reset-x SYN_TOP=<unit>` |
 | The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not met. The full build was synthesized before this build's changes and misses by 2,452 ps before buffering, and its buffered slack is not known | `make synth` |
