@@ -151,7 +151,7 @@ also a line of the known issues.
 | `.ci/run` within 60 minutes on two cores | Not shown, 103 minutes on two shared cores of a loaded machine | `.ci/run` |
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker is routed with no violation and meets setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. No top-level case has run on a netlist. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=<unit>` |
-| The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on ten units and was not run on the aligner, the angle engine or the full build | `make reset-x SYN_TOP=<unit>` |
+| The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, the aligner among them after its arrival-offset context got a reset, and was not run on the angle engine or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
 | The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not met. The full build was synthesized before this build's changes and misses by 2,452 ps before buffering, and its buffered slack is not known | `make synth` |
 | 90 % of lines and branches, every cover point and bin hit or listed | Met for lines (99.4 %) and branches (99.2 %). 27 of 30 cover points and 117 of 156 bins are hit, and the others are listed with their reasons, most of them as cases not yet written | `make coverage` |
 | Aligner no loss and no duplication proved | Proved unbounded for record order, the received rule and ring slots. Lane readout and the chirp deadline are bounded at 30 and 18 cycles | `make formal` |
@@ -195,7 +195,7 @@ writer and angle engine that this build contains.
 | Cells, flops, area and macros, full build | none | 2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros, synthesized from the RTL before this build's aligner, memory and top-level changes. Per unit: angle engine 1,210,840 cells (azimuth 886,759), Doppler 348,519, range FFT 306,669, CFAR 182,570, aligner 148,739, `hr_frag_map` 93,093, conditioner 87,125, ingress (four) 65,912, cube writer 59,916, memory port 69,288, top-level events 29,703, registers 26,934, report writer 17,181, frame sequencer 14,320, other glue 1,622 | `make synth` |
 | On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories), about 942 KB before the buffers that the plan left out were added | 1,233 KB of macro capacity (272 fakeram_512x8, 257 fakeregfile_128x64, 64 fakeram7_2048x39, 48 fakeregfile_64x64, 24 fakeram7_256x256) and 14.3 KB of flop arrays of 4,096 bits or less, 1,247 KB in all, from the same full build before this build's memory changes. The unit runs above remove 66 KB of macro capacity (CFAR verdict slots 48 KB, accumulator 16 KB, angle calibration table 2 KB), and the full build has not been synthesized again with them | `make synth` |
 | Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
-| Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. Not run on the aligner, the angle engine or the full build | `make reset-x SYN_TOP=<unit>` |
+| Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. The aligner (14 control outputs, hierarchical netlist with the area script) failed first on `offset_ctx`, a one-bit output without reset, and passes since that register is reset. Not run on the angle engine or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
 
 ## Datapath area
 
