@@ -96,6 +96,7 @@ failing `make test` or `make mutants`. Other targets:
 | `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 17 minutes on 6 jobs |
 | `make pnr SYN_TOP=<unit>` | Synthesis, floorplan, macro placement, placement, clock tree, routing and final reports of one unit with the same flow, then timing at both corners (see Place and route) |
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). `syn/timing.tcl` times the netlist as synthesized, buffers it and times it again, and writes for each stage the 50 worst endpoints with their start points (`hr_synth_paths_<stage>.json`), the 10 worst full paths and the 5 worst from a register with the fanout, load and slew of every net (`.txt`). `HR_BUFFERING` picks the buffering: `pre_placement` (default, `repair_design -pre_placement`), `design` (plain `repair_design`) or `none`, for example `SYN_SETTINGS="ABC_AREA=1 HR_BUFFERING=design"`. Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it |
+| `make hier-timing` | Hierarchical timing of `hr_top`: the glue is synthesized with every unit as a black box, each unit instance is synthesized alone with the parameters `hr_top` gives it, its ports buffered, `repair_design` run and a timing model written (`syn/timing.tcl`), and OpenSTA then times the glue at the slow corner with the models in place of the units (`syn/hier_timing.tcl`), so that every path between units is timed. A model is rebuilt only when its unit's sources change. It fails when a unit has no model. About 100 minutes on two cores. Not run by CI |
 | `make gate SYN_TOP=<unit>` | The unit test of the range FFT, cube writer or angle engine on that unit's netlist from `make synth`, flattened by Yosys onto the cell functions of the ASAP7 Liberty files, with the project's macro models (`GATE_FROM=hr_top` takes the unit from the full-build netlist). Not run by CI |
 | `make reset-x SYN_TOP=<unit>` | Icarus Verilog on that unit's netlist from `make synth` with the ASAP7 cell models, every flop starting unknown: after 16 cycles of reset every control output must be known for 32 cycles (Test plan, Netlist checks). Not run by CI |
 | `make format-check` | Verible formatting of `rtl/` |
@@ -187,6 +188,7 @@ writer and angle engine that this build contains.
 | Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100, with the aligner change that keeps fragments ended before a slot close and the testbench's prediction of such closes, before the memory, coverage and top-level changes of this build were merged. Before that aligner change seeds 31 and 99 failed | `make random SEEDS=100` |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
 | Mutant table, 81 rows | every row killed or proved equivalent, at most two waived | 70 killed, 8 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue). The 11 rows drawn on the rewritten files (M72 to M82) ran on this build: 9 killed, M73 and M75 proved equivalent | `make mutants` |
+| Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | +1,033.7 ps worst, no failing endpoint of 20,350, without the angle engine, whose model was not built. The 20 worst endpoints are the top-level inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input) and `u_frame_seq/ctx_info` into the range FFT (+1,165.0 ps and up). The aligner's `frag_beat` to `frag_ready` path has +2,124.7 ps. Before the model step buffered each unit's ports, the aligner's `map_write_bits` into the events unit and the fragment map failed by up to -642.3 ps on 160 fF of unbuffered input load. The glue and 15 units are from the RTL before the multiplier, FFT and accumulator changes of this build, the range FFT and Doppler engine after them. Each unit alone after buffering: ingress +818.7 ps, aligner +711.9, CFAR +664.7, conditioner +776.6, cube writer +584.7, Doppler +528.2, events +368.5, fragment map +1,403.5, frame sequencer +1,223.2, memory port +803.7, range FFT +259.1 (216,451 cells), registers +856.8, report writer +567.9, reset synchronizer +1,735.6 | `make hier-timing` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,452 ps as synthesized, before buffering (total -52,615,656 ps), the 20 worst endpoints all `u_aligner.u_builder/deadline_q`, synthesized from the RTL before this build's aligner change, which brought the aligner alone to +791 ps. The buffered figure was not reached, and the full build has not been timed with this build's RTL | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
 | Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
