@@ -53,34 +53,45 @@ The test command is:
 make check
 ```
 
-It runs `make ci`, then `make formal` and `make mutants` side by side.
-`make ci` runs `make lint` (Verilator `-Wall` and slang on every unit and on
-`hr_top` at the full and the reduced build), `make elab` (Yosys: no latch,
-combinational loop, undriven or multiply driven net, at both builds) and
-`make test` (every unit testbench, the model self-tests and the top-level
-cases, with assertions on and random initial state). `make formal` runs the
-SymbiYosys proofs of `dv/formal`, and `make mutants` applies every row of the
-mutant table to its own copy of the tree and runs its test or its equivalence
-proof. `.ci/run` installs what these need, runs `make check` and stamps each
-line of its output with the seconds since the start.
+It runs lint, elaboration, the tests and the proofs in one parallel make,
+counts each, and then runs `make mutants`. `make lint` runs Verilator `-Wall`
+and slang on every unit and on `hr_top` at the full and the reduced build,
+`make elab` runs Yosys on the same tops (no latch, combinational loop,
+undriven or multiply driven net), `make test` runs every unit testbench, the
+model self-tests and the top-level cases, with assertions on and random
+initial state, and `make formal` runs the SymbiYosys proofs of `dv/formal`.
+`make mutants` applies every row of the mutant table to its own copy of the
+tree and runs its test or its equivalence proof, with the results of
+`make test` as its baseline. `.ci/run` installs what these need, runs
+`make check` and stamps each line of its output with the seconds since the
+start.
 
-Lint and elaboration run their 28 tops in parallel. The test builds compile
-the evaluation code, the Verilator runtime and the testbenches at `-O1`, and
-the constructors and initial code (the `__Slow` files, about 40 % of the
-generated C++) at `-O0`. `make test` starts the two `hr_top` builds before
-the unit tests and runs the longest top-level cases first. The mutant rows
-compile into the same `ccache` folder as `make test`, and the equivalence
-proofs run ABC's signal correspondence before `abc pdr` (`doc/mutants.rst`).
+The scenes of the top-level cases are written first, then the full `hr_top`
+elaboration, its harness build and the proofs start, then the tests run
+longest first, with the short lint and elaboration runs last, so that no
+step waits for the slowest run of the step before it. The test builds
+compile the evaluation code, the Verilator runtime and the testbenches at
+`-O1`, and the constructors and initial code (the `__Slow` files, about 40 %
+of the generated C++) at `-O0`. The mutant rows compile into the same
+`ccache` folder as `make test`, and the equivalence proofs run ABC's signal
+correspondence before `abc pdr` (`doc/mutants.rst`).
 
-On a clean clone with an empty home folder, limited to two cores with
-`taskset -c 0,1`, `.ci/run` (`make check`) passed in 6,206 s (103 minutes) of
-wall time. Other jobs shared the machine's eight cores at a load average of
-13 to 32 (23 on average), and the run used 6,505 s of CPU time (6,144 s user,
-361 s system), which would be 54 minutes with both cores kept busy. From the
-start of `make check`, lint took 243 s, elaboration 1,002 s, `make test`
-3,500 s (each `hr_top` harness build about 760 s) and `make formal` beside
-`make mutants` 1,457 s, in which the six equivalence proofs took 4 to 106 s
-each. The 60-minute requirement is therefore not shown (see Known issues).
+On a clean clone with an empty home folder, on all eight cores of a machine
+that also ran a full-build synthesis, the top-level random seeds on four jobs
+and, for its first ten minutes, a layout (load average 10 to 17), `.ci/run`
+passed in 1,997 s. The proofs had all passed by 1,310 s, lint (31 runs),
+elaboration (31) and the tests (94) were counted at 1,364 s, and the 81
+mutant rows took the remaining 633 s. That run had M73 and M75 among the
+known issues, and both were proved equivalent after it (`doc/mutants.rst`).
+
+On two cores (`taskset -c 0,1`, empty home folder), the one run with this
+run order, made before the aligner's stamp close and at a load average of 28
+to 32 from other jobs, passed in 6,411 s of wall time and 6,036 s of CPU time
+(5,731 s user, 305 s system). Alone, the Yosys elaboration of the full
+`hr_top` took 288 s of CPU time, of the reduced one 225 s, and the two harness
+builds 348 s and 265 s, where `read_slang` is about 70 % of each elaboration
+and g++ most of each build. No step was made cheaper, so the 60-minute
+requirement on two cores is not shown (see Known issues).
 
 Tests and mutant rows listed in `dv/known_issues.txt` run and report without
 failing `make test` or `make mutants`. Other targets:
@@ -89,7 +100,7 @@ failing `make test` or `make mutants`. Other targets:
 | --- | --- |
 | `make random SEEDS=N` | The random top-level case on seeds 1 to N, or from `FIRST_SEED` on if given (`make test` runs seeds 1, 2, 3 and 31 beside the original `random`) |
 | `make latency` | The frame-latency cases of the top-level testbench (about four minutes each on a busy machine) |
-| `make full` | The full-size runs: 12 TX at N = K = 512, and four frames of 1,024 chirps at D = 256 back to back |
+| `make full` | The full-size runs: 12 TX at N = K = 512, four frames of 1,024 chirps at D = 256 back to back, and two frames of a 32 MB cube with adjacent buffers (`full-cube`, about 47 minutes) |
 | `make sustained` | The sustained-ingest target (about five minutes) |
 | `make accuracy` | The accuracy target at input noise of 4, 16 and 64 LSB: model against a float64 chain, one scene of each level through the design |
 | `make detection` | The detection target and false alarms on noise-only frames through the model, one scene through the design |
@@ -148,8 +159,8 @@ also a line of the known issues.
 
 | Condition | State | Make target |
 | --- | --- | --- |
-| Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met, in 2,872 s on six cores of a shared machine | `.ci/run` |
-| `.ci/run` within 60 minutes on two cores | Not shown, 103 minutes on two shared cores of a loaded machine | `.ci/run` |
+| Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met, in 1,997 s on eight cores of a shared machine | `.ci/run` |
+| `.ci/run` within 60 minutes on two cores | Not shown, 6,411 s on two cores of a machine at a load of 28 to 32 | `.ci/run` |
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker is routed with no violation and meets setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. No top-level case has run on a netlist. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=<unit>` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, the aligner among them after its arrival-offset context got a reset, and was not run on the angle engine or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
@@ -378,7 +389,7 @@ fast corner with the fast-corner delay of the arc.
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
 | Coverage points and bins not reached | `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). The other 37 are cases that no test produces yet: DECERR on raw, Doppler and report writes and SLVERR on report writes, aborts while CFAR, the angle engine or the last responses hold post, stalls of the table requests, of the angle and Doppler reads and of the cube, raw and report writes, six crosses of descriptor sizes, and late or length errors on three ports. For the stalls it was not shown whether the block can produce them. The run was made before the last top-level changes of this build and has not been repeated. `make coverage` is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
-| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,206 s (103 minutes) while other jobs kept the load average at 13 to 32 on its eight cores. It used 6,505 s of CPU time, which is 54 minutes of two busy cores, but that is not a run on a 2-core machine, so the requirement is not shown. The largest steps are the elaboration of the two `hr_top` builds (most of the 1,002 s of `make elab`) and the two `hr_top` harness builds (about 760 s each). No test was dropped to shorten it. On six cores of the same machine, at a load average of 10 to 17, the last clean-clone run took 2,872 s |
+| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,411 s with 6,036 s of CPU time while other jobs kept the load average at 28 to 32, which is not a run on an idle 2-core machine, so the requirement is not shown. `make check` now starts the longest runs first in one parallel make, but no build was made cheaper: the two `hr_top` elaborations (about 510 s of CPU, 70 % of it in `read_slang`), the two harness builds (about 610 s) and the 81 mutant rows remain. No test was dropped to shorten it |
 | Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes, and so did ABC's signal correspondence followed by `abc pdr` after 15 minutes. No k-induction invariant was written. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
 | Mutant M75 proved for the harness's traffic only | M75 is proved equivalent with an invariant (no header wants to open a chirp while no frame is current) by k-induction under the aligner's formal harness. It holds because the ingress checker passes only headers whose chirp is below the frame's chirp count, and the harness ties `discard` low, so a discard is not covered by the proof |
 | Abort window assumes a fixed response delay | A frame whose header response returns up to the cycle in which the abort write completes is counted as done. The report writer waits three cycles into the abort for the response to reach its tag tracker, which relies on exactly three cycles from the AXI response to the readable bit, and no assertion ties the two units together. By reading the RTL, a frame finished inside that window can lose its `LIST_OVERFLOW` status, because the abort clears the dropped-record count. No test checks it. The top-level case `abort-after-header` runs one lag (4 cycles), and the `report` unit test runs the window's edges |
