@@ -374,7 +374,7 @@ fast corner with the fast-corner delay of the arc.
 | Full-build figures predate this build | The full-build netlist of 2,662,431 cells was made from the RTL before this build's aligner, memory and top-level changes. It has not been synthesized again, because Yosys alone takes about two hours of the machine |
 | Gate-level runs limited | Verilator did not finish reading the range FFT netlist on the platform's Verilog cell models (stopped after 15 minutes, like the 360,948-cell full-netlist run before it), because its build time grows much faster than the cell count (15,700 and 23,500 cells took 29 s and 70 s to lint). `make gate` therefore flattens the netlist with Yosys onto the cell functions of the ASAP7 Liberty files and compiles the model unoptimized. The Verilog cell models themselves, with their UDPs and timing checks, run only in `make reset-x`. The angle engine (1.4 M cells) and the `smoke` case on the full netlist were not tried. The gate-level cases run only the unit tests' default variants at the unit's default parameters |
 | `hr_twiddle_rom` warning explained by reading Yosys's output only | Every sine of the octant is below 2^16, so bit 16 of the old sine table was constant. Yosys dropped that ROM lane and merged the output register into the read port, which left the rest of the register reading `table_sine[15:0]` with no driver until it was trimmed. A Yosys run of the ROM alone gave the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. No simulation settled it, and the angle engine's hierarchical run above still had the old table |
-| Multipliers dominate the area | An `hr_cmul3` maps to about 20,000 to 24,000 cells, about 60 % of the range FFT. The angle engine holds 27 of the 43 complex multipliers. The eight azimuth paths run in lockstep and could share their twiddle generation. A three-multiplier complex multiply or Booth recoding was not tried |
+| Multipliers still a large share of the area | One `hr_cmul3` went from 22,861 to 13,691 cells with the default settings, and the FFT twiddle stages use three multipliers (see Datapath area). The area script of the default settings maps the same multiplier to about twice the cells of the flow's speed script, and the full build was not synthesized with the speed script in this build (a run was started and stopped for time). The angle engine's search (89,625 cells), profile (56,351) and elevation stage (53,830) were not cut |
 | On-chip RAM above the plan's budget | The last full build held 1,242 KB, before this build. The plan's budget of about 942 KB left out the memory-port write buffers (16 KB), the CFAR verdict slots (25.5 KB), the cube writer's raw FIFOs and the second copy of the fragment maps, and underestimated the angle engine buffers (37 KB against 24 KB) and the tables, so the Memories table now gives about 1,004 KB with the reasons. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files (32 KB for 16 KB) because its accumulation pass can read one entry while it writes another that would share its word if entries were packed (found by reading the grid, not by a test), and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The full build has not been synthesized again, so its total after this build is not measured |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
 | Units not laid out | Only the ingress checker has been laid out. The second ingress layout took 157 minutes of this build, and one layout runs at a time here, so `hr_frame_seq` (12,266 cells), `hr_report` (15,728), `hr_regs` (23,463), the cube writer, `hr_conditioner` and `hr_mem_port` were not run. The range FFT, Doppler engine, CFAR, aligner and angle engine need a reduced size or their sub-units one at a time, and none has been laid out |
@@ -387,7 +387,7 @@ fast corner with the fast-corner delay of the arc.
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
-| Coverage points and bins not reached | `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). The other 37 are cases that no test produces yet: DECERR on raw, Doppler and report writes and SLVERR on report writes, aborts while CFAR, the angle engine or the last responses hold post, stalls of the table requests, of the angle and Doppler reads and of the cube, raw and report writes, six crosses of descriptor sizes, and late or length errors on three ports. For the stalls it was not shown whether the block can produce them. The run was made before the last top-level changes of this build and has not been repeated. `make coverage` is not run by `.ci/run` |
+| Coverage points and bins not reached | The last complete `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins, before the last top-level changes of the previous build. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). Four new top-level cases (`response-errors`, `abort-phases`, `abort-after-header`, `mem-throttle`) reach 24 of the other 37, measured by running each case alone in the coverage build and reading its own counts: DECERR on raw, Doppler and report writes, SLVERR on report writes, late and length errors on ports 1 and 2, aborts while CFAR, the angle engine or the last responses hold post, the six allowed descriptor-size crosses and the Doppler window table request stall. The other 13 are stalls (angle to report, AXI R, read beats, the angle read command, four table requests, cube, raw and report write beats and the report write command) that `mem-throttle` tried for and did not reach, and it was not shown whether the block can produce them. `make coverage` was not run to the end on this build, and it is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,411 s with 6,036 s of CPU time while other jobs kept the load average at 28 to 32, which is not a run on an idle 2-core machine, so the requirement is not shown. `make check` now starts the longest runs first in one parallel make, but no build was made cheaper: the two `hr_top` elaborations (about 510 s of CPU, 70 % of it in `read_slang`), the two harness builds (about 610 s) and the 81 mutant rows remain. No test was dropped to shorten it |
 | Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes, and so did ABC's signal correspondence followed by `abc pdr` after 15 minutes. No k-induction invariant was written. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
