@@ -165,7 +165,7 @@ also a line of the known issues.
 | The synthesized netlist passes one top-level test | Not met. No top-level case has run on a netlist. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=<unit>` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, the aligner among them after its arrival-offset context got a reset, and was not run on the angle engine or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
 | The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not met. The full build was synthesized before this build's changes and misses by 2,452 ps before buffering, and its buffered slack is not known | `make synth` |
-| 90 % of lines and branches, every cover point and bin hit or listed | Met for lines (99.4 %) and branches (99.2 %). 27 of 30 cover points and 117 of 156 bins are hit, and the others are listed with their reasons, most of them as cases not yet written | `make coverage` |
+| 90 % of lines and branches, every cover point and bin hit or listed | Met for lines (99.4 %) and branches (99.2 %) in the last complete run, before this build. 27 of 30 cover points and 117 of 156 bins were hit, and four new cases reach 24 of the 37 that no test produced (measured case by case). The others are listed with their reasons, 13 of them stalls that were not shown to be reachable | `make coverage` |
 | Aligner no loss and no duplication proved | Proved unbounded for record order, the received rule and ring slots. Lane readout and the chirp deadline are bounded at 30 and 18 cycles | `make formal` |
 
 ## Measured results
