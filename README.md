@@ -196,7 +196,7 @@ writer and angle engine that this build contains.
 | False alarms with the detection descriptor, 25 noise-only frames of 8,192 cells (model) | none | 0 per frame, 0 per cell (one-sided 95 % upper bound 1.5e-5 per cell) | `make detection` |
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
-| Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build, with the stamp close of the aligner and the exact prediction of the testbench, in 41 minutes on four jobs of a shared machine | `make random SEEDS=100` |
+| Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build, with the stamp close of the aligner and the exact prediction of the testbench, in about 34 minutes on four jobs of a shared machine | `make random SEEDS=100` |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
 | Mutant table, 81 rows | every row killed or proved equivalent, at most two waived | 70 killed, 8 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue). The 11 rows drawn on the rewritten files (M72 to M82) ran on this build: 9 killed, M73 and M75 proved equivalent | `make mutants` |
 | Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | +1,033.7 ps worst, no failing endpoint of 20,350, without the angle engine, whose model was not built. The 20 worst endpoints are the top-level inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input) and `u_frame_seq/ctx_info` into the range FFT (+1,165.0 ps and up). The aligner's `frag_beat` to `frag_ready` path has +2,124.7 ps. Before the model step buffered each unit's ports, the aligner's `map_write_bits` into the events unit and the fragment map failed by up to -642.3 ps on 160 fF of unbuffered input load. The glue and 15 units are from the RTL before the multiplier, FFT and accumulator changes of this build, the range FFT and Doppler engine after them. Each unit alone after buffering: ingress +818.7 ps, aligner +711.9, CFAR +664.7, conditioner +776.6, cube writer +584.7, Doppler +528.2, events +368.5, fragment map +1,403.5, frame sequencer +1,223.2, memory port +803.7, range FFT +259.1 (216,451 cells), registers +856.8, report writer +567.9, reset synchronizer +1,735.6 | `make hier-timing` |
