@@ -164,7 +164,7 @@ also a line of the known issues.
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker is routed with no violation and meets setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. No top-level case has run on a netlist. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=<unit>` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, the aligner among them after its arrival-offset context got a reset, and was not run on the angle engine or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
-| The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not met. The full build was synthesized before this build's changes and misses by 2,452 ps before buffering, and its buffered slack is not known | `make synth` |
+| The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not met. The full build misses by 531.9 ps before buffering, on the abort broadcast into CFAR, and its buffered slack is not known. Timed from buffered unit models, `hr_top` meets by +1,033.7 ps without the angle engine | `make synth`, `make hier-timing` |
 | 90 % of lines and branches, every cover point and bin hit or listed | Met for lines (99.4 %) and branches (99.2 %) in the last complete run, before this build. 27 of 30 cover points and 117 of 156 bins were hit, and four new cases reach 24 of the 37 that no test produced (measured case by case). The others are listed with their reasons, 13 of them stalls that were not shown to be reachable | `make coverage` |
 | Aligner no loss and no duplication proved | Proved unbounded for record order, the received rule and ring slots. Lane readout and the chirp deadline are bounded at 30 and 18 cycles | `make formal` |
 
@@ -200,13 +200,13 @@ writer and angle engine that this build contains.
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
 | Mutant table, 81 rows | every row killed or proved equivalent, at most two waived | 70 killed, 8 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue). The 11 rows drawn on the rewritten files (M72 to M82) ran on this build: 9 killed, M73 and M75 proved equivalent | `make mutants` |
 | Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | +1,033.7 ps worst, no failing endpoint of 20,350, without the angle engine, whose model was not built. The 20 worst endpoints are the top-level inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input) and `u_frame_seq/ctx_info` into the range FFT (+1,165.0 ps and up). The aligner's `frag_beat` to `frag_ready` path has +2,124.7 ps. Before the model step buffered each unit's ports, the aligner's `map_write_bits` into the events unit and the fragment map failed by up to -642.3 ps on 160 fF of unbuffered input load. The glue and 15 units are from the RTL before the multiplier, FFT and accumulator changes of this build, the range FFT and Doppler engine after them. Each unit alone after buffering: ingress +818.7 ps, aligner +711.9, CFAR +664.7, conditioner +776.6, cube writer +584.7, Doppler +528.2, events +368.5, fragment map +1,403.5, frame sequencer +1,223.2, memory port +803.7, range FFT +259.1 (216,451 cells), registers +856.8, report writer +567.9, reset synchronizer +1,735.6 | `make hier-timing` |
-| Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -2,452 ps as synthesized, before buffering (total -52,615,656 ps), the 20 worst endpoints all `u_aligner.u_builder/deadline_q`, synthesized from the RTL before this build's aligner change, which brought the aligner alone to +791 ps. The buffered figure was not reached, and the full build has not been timed with this build's RTL | `make synth` |
+| Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -531.9 ps as synthesized, before buffering (total -2,178,367 ps), against -2,452 ps in the previous build. The worst endpoints are the abort broadcast `u_frame_seq/abort_active` into the flop FIFOs of the CFAR verdict lanes (`u_cfar/u_emit`), a net of many loads that only buffering can judge. The buffering step was stopped unfinished for time, so the buffered figure is not known | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
 | Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
 | Cells and macros, units synthesized alone (flat, area script) | none | in this build: range FFT 184,061 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 56,378, 8 fakeregfile_128x64 and 8 fakeregfile_64x64; CFAR 149,494, 256 fakeram_512x8 and 48 fakeregfile_128x64; conditioner 71,240 and 16 fakeram_512x8; memory port 64,784 and 16 fakeregfile_128x64; ingress 15,014 and 3 fakeregfile_64x64; report writer 15,728 and 4 fakeregfile_64x64; registers 23,463; frame sequencer 12,266; Doppler 243,786 with 64 fakeram7_2048x39, 51 fakeregfile_128x64 and 4 fakeregfile_64x64 (677.9 KB, where the accumulator alone had 32 register files before). Before it: angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
 | RAM of the memories changed in this build, each synthesized alone (flat, area script) | none | Doppler window table (`hr_doppler_window`) 1 fakeregfile_128x64 and 655 cells, where two banks of 4,096 bits were flops; accumulator (`hr_doppler_accumulate`) 16 fakeregfile_128x64 (32 before), 19,725 cells, slack +975 ps; CFAR verdict slots (`hr_cfar_emit`) 48 fakeregfile_128x64 (96 before), 12,258 cells, slack +755 ps; angle tables (`hr_angle_tables`) 3 fakeregfile_128x64, where the calibration table had 4 and the antenna table 4,608 bits of flops; fragment maps (`hr_frag_map`) 3 fakeregfile_128x64 and 853 cells, where 16,384 bits of flops took 93,111 cells in the last full build | `make synth SYN_TOP=<module> SYN_SETTINGS=ABC_AREA=1` |
-| Cells, flops, area and macros, full build | none | 2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros, synthesized from the RTL before this build's aligner, memory and top-level changes. Per unit: angle engine 1,210,840 cells (azimuth 886,759), Doppler 348,519, range FFT 306,669, CFAR 182,570, aligner 148,739, `hr_frag_map` 93,093, conditioner 87,125, ingress (four) 65,912, cube writer 59,916, memory port 69,288, top-level events 29,703, registers 26,934, report writer 17,181, frame sequencer 14,320, other glue 1,622 | `make synth` |
-| On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories), about 942 KB before the buffers that the plan left out were added | 1,233 KB of macro capacity (272 fakeram_512x8, 257 fakeregfile_128x64, 64 fakeram7_2048x39, 48 fakeregfile_64x64, 24 fakeram7_256x256) and 14.3 KB of flop arrays of 4,096 bits or less, 1,247 KB in all, from the same full build before this build's memory changes. The unit runs above remove 66 KB of macro capacity (CFAR verdict slots 48 KB, accumulator 16 KB, angle calibration table 2 KB), and the full build has not been synthesized again with them | `make synth` |
+| Cells, flops, area and macros, full build | none | 1,930,865 cells, 180,171 flops, 636,347 um^2 and 633 macros on this build (2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros in the previous one). Per unit, cells, flops, area in um^2 and macros: angle engine 794,813, 46,249, 111,732, 90 (1,210,840 cells before, its azimuth bank 527,337 against 886,759); Doppler 224,326, 14,220, 258,808, 126 (348,519 cells before); range FFT 216,844, 11,984, 30,657, 22 (306,669); CFAR 183,175, 32,950, 84,004, 304; aligner 148,858, 22,748, 86,992, 24; conditioner 74,853, 7,521, 12,316, 16 (87,125); memory port 69,312, 12,250, 14,004, 16; ingress (four) 66,681, 10,944, 12,173, 12; cube writer 60,284, 10,325, 12,287, 16; top-level events 30,396, 3,682, 3,814, 0; registers 26,827, 3,471, 3,626, 0; report writer 17,552, 2,437, 3,195, 4; frame sequencer 14,278, 1,254, 1,617, 0; fragment map 1,030, 133, 982, 3 (93,093 cells before); glue 1,634. Yosys took 86 minutes and 4.0 GB on a shared machine | `make synth` |
+| On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories) | 1,183.8 KB on this build: 9,625,344 bits of macro capacity (64 fakeram7_2048x39, 24 fakeram7_256x256, 272 fakeram_512x8, 196 fakeregfile_128x64, 41 fakeregfile_64x64, 36 fakeregfile_32x46) and 72,668 bits of flop arrays of 4,096 bits or less, against 1,247 KB in the previous build. The Doppler engine holds 5,551,040 bits of it, the aligner 1,572,864 and CFAR 1,441,792 | `make synth` |
 | Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
 | Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. The aligner (14 control outputs, hierarchical netlist with the area script) failed first on `offset_ctx`, a one-bit output without reset, and passes since that register is reset. Not run on the angle engine or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
 
@@ -369,13 +369,12 @@ fast corner with the fast-corner delay of the arc.
 
 | Item | Reason |
 | --- | --- |
-| Full-build timing not closed | The full build was synthesized again from the RTL before this build's aligner, memory and top-level changes (Yosys 1 h 59 min, 5.3 GB peak, on a machine at a load of about 25): 2,662,431 cells, 227,812 flops and 736,467 um^2 as one netlist with kept hierarchy and the area script. As synthesized it misses 2,778 ps by 2,452 ps (total -52,615,656 ps), and the 20 worst endpoints are the deadline register `u_aligner.u_builder/deadline_q` of the aligner's event builder. The aligner's close and deadline paths have since been shortened, and the aligner alone now meets +791 ps before and after buffering, but the full build has not been synthesized again with that change, so its slack is not known. The run's `repair_design` was stopped before it finished, to keep memory for other work, so the buffered full-build slack is not known either. A list of the 20,000 worst endpoints of that netlist, before buffering, has every one of them failing, so the whole count is not known. The worst per unit are the aligner event builder (-2,452 ps), CFAR (-2,057 ps, the read enable of a verdict-slot macro, before the write-mask change of this build), the aligner ports (-1,703 ps), the aligner lanes (-1,688 ps), the memory-port read arbiter (-1,645 ps), the ingress checkers (-1,569 ps) and every other unit between -1,214 and -1,485 ps, among them the delay-line counters of the FFT stages. Most of these paths end on nets of hundreds of loads that only buffering can judge |
+| Full-build timing not closed | The full build of this build, synthesized hierarchically with the area script (1,930,865 cells), misses 2,778 ps by 531.9 ps before buffering (total -2,178,367 ps). Its worst endpoints are the flop FIFOs of the CFAR verdict lanes, reached from `u_frame_seq/abort_active`, which fans out to every unit. The buffering step was stopped unfinished for time, so the buffered slack of the full build is not known. `make hier-timing` times the paths between units with buffered unit models and finds none failing, but it models each unit's ports as buffered and it lacks the angle engine. Whether the abort broadcast needs a register stage per unit is not shown |
 | Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s, which does not extrapolate to a usable run time on 3.3 M cells, and a plain `repair_design` of the Doppler engine was stopped unfinished after 8 minutes to leave memory for the full build. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
-| Full-build figures predate this build | The full-build netlist of 2,662,431 cells was made from the RTL before this build's aligner, memory and top-level changes. It has not been synthesized again, because Yosys alone takes about two hours of the machine |
 | Gate-level runs limited | Verilator did not finish reading the range FFT netlist on the platform's Verilog cell models (stopped after 15 minutes, like the 360,948-cell full-netlist run before it), because its build time grows much faster than the cell count (15,700 and 23,500 cells took 29 s and 70 s to lint). `make gate` therefore flattens the netlist with Yosys onto the cell functions of the ASAP7 Liberty files and compiles the model unoptimized. The Verilog cell models themselves, with their UDPs and timing checks, run only in `make reset-x`. The angle engine (1.4 M cells) and the `smoke` case on the full netlist were not tried. The gate-level cases run only the unit tests' default variants at the unit's default parameters |
 | `hr_twiddle_rom` warning explained by reading Yosys's output only | Every sine of the octant is below 2^16, so bit 16 of the old sine table was constant. Yosys dropped that ROM lane and merged the output register into the read port, which left the rest of the register reading `table_sine[15:0]` with no driver until it was trimmed. A Yosys run of the ROM alone gave the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. No simulation settled it, and the angle engine's hierarchical run above still had the old table |
 | Multipliers still a large share of the area | One `hr_cmul3` went from 22,861 to 13,691 cells with the default settings, and the FFT twiddle stages use three multipliers (see Datapath area). The area script of the default settings maps the same multiplier to about twice the cells of the flow's speed script, and the full build was not synthesized with the speed script in this build (a run was started and stopped for time). The angle engine's search (89,625 cells), profile (56,351) and elevation stage (53,830) were not cut |
-| On-chip RAM above the plan's budget | The last full build held 1,242 KB, before this build. The plan's budget of about 942 KB left out the memory-port write buffers (16 KB), the CFAR verdict slots (25.5 KB), the cube writer's raw FIFOs and the second copy of the fragment maps, and underestimated the angle engine buffers (37 KB against 24 KB) and the tables, so the Memories table now gives about 1,004 KB with the reasons. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files (32 KB for 16 KB) because its accumulation pass can read one entry while it writes another that would share its word if entries were packed (found by reading the grid, not by a test), and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The full build has not been synthesized again, so its total after this build is not measured |
+| On-chip RAM above the plan's budget | The full build holds 1,183.8 KB against the plan's budget of about 1,004 KB in the Memories table, which already adds the buffers the plan left out. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files, and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The FFT delay lines of 8 and 16 words moved from flops into register files in this build |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
 | Units not laid out | Only the ingress checker has been laid out. The second ingress layout took 157 minutes of this build, and one layout runs at a time here, so `hr_frame_seq` (12,266 cells), `hr_report` (15,728), `hr_regs` (23,463), the cube writer, `hr_conditioner` and `hr_mem_port` were not run. The range FFT, Doppler engine, CFAR, aligner and angle engine need a reduced size or their sub-units one at a time, and none has been laid out |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
