@@ -205,7 +205,7 @@ writer and angle engine that this build contains.
 | Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
 | Cells and macros, units synthesized alone (flat, area script) | none | in this build: range FFT 184,061 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 56,378, 8 fakeregfile_128x64 and 8 fakeregfile_64x64; CFAR 149,494, 256 fakeram_512x8 and 48 fakeregfile_128x64; conditioner 71,240 and 16 fakeram_512x8; memory port 64,784 and 16 fakeregfile_128x64; ingress 15,014 and 3 fakeregfile_64x64; report writer 15,728 and 4 fakeregfile_64x64; registers 23,463; frame sequencer 12,266; Doppler 243,786 with 64 fakeram7_2048x39, 51 fakeregfile_128x64 and 4 fakeregfile_64x64 (677.9 KB, where the accumulator alone had 32 register files before). Before it: angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
 | RAM of the memories changed in this build, each synthesized alone (flat, area script) | none | Doppler window table (`hr_doppler_window`) 1 fakeregfile_128x64 and 655 cells, where two banks of 4,096 bits were flops; accumulator (`hr_doppler_accumulate`) 16 fakeregfile_128x64 (32 before), 19,725 cells, slack +975 ps; CFAR verdict slots (`hr_cfar_emit`) 48 fakeregfile_128x64 (96 before), 12,258 cells, slack +755 ps; angle tables (`hr_angle_tables`) 3 fakeregfile_128x64, where the calibration table had 4 and the antenna table 4,608 bits of flops; fragment maps (`hr_frag_map`) 3 fakeregfile_128x64 and 853 cells, where 16,384 bits of flops took 93,111 cells in the last full build | `make synth SYN_TOP=<module> SYN_SETTINGS=ABC_AREA=1` |
-| Cells, flops, area and macros, full build | none | 1,930,865 cells, 180,171 flops, 636,347 um^2 and 633 macros on this build (2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros in the previous one). Per unit, cells, flops, area in um^2 and macros: angle engine 794,813, 46,249, 111,732, 90 (1,210,840 cells before, its azimuth bank 527,337 against 886,759); Doppler 224,326, 14,220, 258,808, 126 (348,519 cells before); range FFT 216,844, 11,984, 30,657, 22 (306,669); CFAR 183,175, 32,950, 84,004, 304; aligner 148,858, 22,748, 86,992, 24; conditioner 74,853, 7,521, 12,316, 16 (87,125); memory port 69,312, 12,250, 14,004, 16; ingress (four) 66,681, 10,944, 12,173, 12; cube writer 60,284, 10,325, 12,287, 16; top-level events 30,396, 3,682, 3,814, 0; registers 26,827, 3,471, 3,626, 0; report writer 17,552, 2,437, 3,195, 4; frame sequencer 14,278, 1,254, 1,617, 0; fragment map 1,030, 133, 982, 3 (93,093 cells before); glue 1,634. Yosys took 86 minutes and 4.0 GB on a shared machine | `make synth` |
+| Cells, flops, area and macros, full build | none | 1,930,865 cells, 180,171 flops, 636,347 um^2 and 633 macros on this build, synthesized before its last aligner, report-writer and sequencer changes (the stamp close, the arrival-offset reset and the abort window) (2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros in the previous one). Per unit, cells, flops, area in um^2 and macros: angle engine 794,813, 46,249, 111,732, 90 (1,210,840 cells before, its azimuth bank 527,337 against 886,759); Doppler 224,326, 14,220, 258,808, 126 (348,519 cells before); range FFT 216,844, 11,984, 30,657, 22 (306,669); CFAR 183,175, 32,950, 84,004, 304; aligner 148,858, 22,748, 86,992, 24; conditioner 74,853, 7,521, 12,316, 16 (87,125); memory port 69,312, 12,250, 14,004, 16; ingress (four) 66,681, 10,944, 12,173, 12; cube writer 60,284, 10,325, 12,287, 16; top-level events 30,396, 3,682, 3,814, 0; registers 26,827, 3,471, 3,626, 0; report writer 17,552, 2,437, 3,195, 4; frame sequencer 14,278, 1,254, 1,617, 0; fragment map 1,030, 133, 982, 3 (93,093 cells before); glue 1,634. Yosys took 86 minutes and 4.0 GB on a shared machine | `make synth` |
 | On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories) | 1,183.8 KB on this build: 9,625,344 bits of macro capacity (64 fakeram7_2048x39, 24 fakeram7_256x256, 272 fakeram_512x8, 196 fakeregfile_128x64, 41 fakeregfile_64x64, 36 fakeregfile_32x46) and 72,668 bits of flop arrays of 4,096 bits or less, against 1,247 KB in the previous build. The Doppler engine holds 5,551,040 bits of it, the aligner 1,572,864 and CFAR 1,441,792 | `make synth` |
 | Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
 | Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. The aligner (14 control outputs, hierarchical netlist with the area script) failed first on `offset_ctx`, a one-bit output without reset, and passes since that register is reset. Not run on the angle engine or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
