@@ -125,6 +125,27 @@ def check_table(cosine, sine):
     return mismatches
 
 
+def case_table(name, values, width, content):
+    # One combinational lookup of the octant entries below the diagonal
+    half_entries = OCTANT_ENTRIES - 1
+    low_width = ADDRESS_WIDTH - 1
+    label_width = len(f"{low_width}'d{half_entries - 1}:")
+    lines = [
+        f"  // Look up {content} for k below 128",
+        "  always_comb begin",
+        f"    unique case (read_address[{low_width - 1}:0])",
+    ]
+    for k in range(half_entries):
+        label = f"{low_width}'d{k}:".ljust(label_width)
+        lines.append(f"      {label} {name} = {width}'d{values[k]};")
+    lines += [
+        "    endcase",
+        "  end",
+        "",
+    ]
+    return lines
+
+
 def render(cosine, sine):
     # Split the table so each half stays a 128-word ROM, and give the last
     # entry (k = 128, where cosine and sine are equal) its own constant.
@@ -153,25 +174,9 @@ def render(cosine, sine):
         f"  logic [{SINE_WIDTH - 1}:0] table_sine;",
         "",
     ]
-    tables = (
-        ("table_cosine", cosine, "cos", MAGNITUDE_WIDTH),
-        ("table_sine", sine, "sin", SINE_WIDTH),
-    )
-    for name, values, label, width in tables:
-        lines += [
-            f"  // Look up round(65536 {label}(2 pi k / 1024)) for k below 128",
-            "  always_comb begin",
-            f"    unique case (read_address[{low_width - 1}:0])",
-        ]
-        label_width = len(f"{low_width}'d{half_entries - 1}:")
-        for k in range(half_entries):
-            label = f"{low_width}'d{k}:".ljust(label_width)
-            lines.append(f"      {label} {name} = {width}'d{values[k]};")
-        lines += [
-            "    endcase",
-            "  end",
-            "",
-        ]
+    lines += case_table("table_cosine", cosine, MAGNITUDE_WIDTH,
+                        "round(65536 cos(2 pi k / 1024))")
+    lines += case_table("table_sine", sine, SINE_WIDTH, "round(65536 sin(2 pi k / 1024))")
     lines += [
         "  // Register the table output",
         "  // Address 128 is the only one with the top bit set.",
@@ -211,25 +216,10 @@ def render_terms(total, difference):
         f"  logic [{MAGNITUDE_WIDTH - 1}:0] table_difference;",
         "",
     ]
-    tables = (
-        ("table_sum", total, "(cos + sin)"),
-        ("table_difference", difference, "(cos - sin)"),
-    )
-    for name, values, label in tables:
-        lines += [
-            f"  // Look up round(65536 cos) {'+' if name == 'table_sum' else '-'} round(65536 sin) of 2 pi k / 1024 for k below 128",
-            "  always_comb begin",
-            f"    unique case (read_address[{low_width - 1}:0])",
-        ]
-        label_width = len(f"{low_width}'d{half_entries - 1}:")
-        for k in range(half_entries):
-            label_text = f"{low_width}'d{k}:".ljust(label_width)
-            lines.append(f"      {label_text} {name} = {MAGNITUDE_WIDTH}'d{values[k]};")
-        lines += [
-            "    endcase",
-            "  end",
-            "",
-        ]
+    lines += case_table("table_sum", total, MAGNITUDE_WIDTH,
+                        "round(65536 cos) + round(65536 sin) of 2 pi k / 1024")
+    lines += case_table("table_difference", difference, MAGNITUDE_WIDTH,
+                        "round(65536 cos) - round(65536 sin) of 2 pi k / 1024")
     lines += [
         "  // Register the table output",
         "  always_ff @(posedge clk) begin",
