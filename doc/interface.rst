@@ -295,8 +295,8 @@ Checks and outcomes
 -------------------
 
 The ingress checker of each port applies the checks in this order. The first
-failing check decides the outcome. Every outcome is counted in the port's
-counters.
+failing check decides the port's outcome, and every outcome is counted in the
+port's counters.
 
 .. list-table::
    :header-rows: 1
@@ -319,16 +319,21 @@ counters.
    * - CRC mismatch
      - CRC error. The fragment is marked bad and logged with its frame and
        chirp numbers.
-   * - Header stamped at or after the cutoff of its chirp, or the chirp
-       already closed by the frame-end timer (see Event building)
-     - Late. Counted and dropped by the aligner.
+
+Lateness is not one of these checks. The aligner decides it at the header, from
+the header's stamp and the cutoff of its chirp, or because the frame-end timer
+has already closed the chirp (see Event building), whatever the port finds
+later in the fragment. A late fragment is counted as late at the aligner and
+dropped there. If its length or CRC check also fails, the port still counts it
+as that error, and a CRC error is logged as for any other fragment, so the
+fragment is counted once at its port and once at the aligner.
 
 The next expected index of a port starts at 0 for each context and becomes
 ``c + 1`` when a header with index ``c`` is accepted, whatever happens later
 to the rest of that fragment. A fragment that arrives after its frame's
 context has closed fails the frame-number check and counts as a bad header. A fragment marked bad
-is treated as missing: its channels are not read out and its fragment-map bit
-stays 0.
+and not late at the aligner is treated as missing: its channels are not read
+out and its fragment-map bit stays 0.
 
 Skid FIFO
 ---------
@@ -437,9 +442,10 @@ that stamp:
 ``X(c) = min(D(c), H(c))``
 
 ``X(c)`` is ``D(c)`` while no such header has been accepted on any port. Every
-first fragment of a (chirp, MMIC) that passes the ingress checks has exactly
-one of the outcomes below. Bits and counters follow from the stamps alone and
-not from the order in which the aligner sees the ports.
+first fragment of a (chirp, MMIC) whose header passes the ingress checks (it
+is neither a bad header nor late or duplicate at the port) has exactly one of
+the outcomes below. Bits and counters follow from the stamps alone and not
+from the order in which the aligner sees the ports.
 
 .. list-table::
    :header-rows: 1
@@ -448,7 +454,8 @@ not from the order in which the aligner sees the ports.
      - Outcome
    * - Header at or after ``X(c)``
      - Late at the aligner. Dropped and counted as late, and its header does
-       not join the chirp.
+       not join the chirp. This holds also when the fragment has a length or
+       CRC error, which its port counts as well.
    * - Header and trailer before ``X(c)``, fragment complete with a good CRC
      - Good. Its fragment-map bit is set.
    * - Header before ``X(c)``, trailer at or after ``X(c)`` or fragment
@@ -475,7 +482,9 @@ later. The cutoff of chirp 5 is 4600. A trailer of chirp 5 accepted at stamp
 4599 on any port can still be good, and one accepted at stamp 4600 is
 missing. A header of chirp 5 accepted at stamp 4650 on port 1 is late at the
 aligner, also when port 3's skid FIFO holds the header of chirp 8 until after
-port 1's header has reached the aligner.
+port 1's header has reached the aligner. If that fragment's payload then fails
+the CRC, it is counted as a CRC error of port 1 and logged in port 1's
+CRC-error log, and it is counted as late at the aligner as well.
 
 Frame end
 ---------
@@ -998,10 +1007,10 @@ rows of a chirp once it has moved past that chirp.
 Raw writes have the lowest write priority and a FIFO of their own, which
 holds per lane 64 beats of samples, 16 bursts and 16 chirps of zero rows. A
 lane starts a burst only when its FIFO has room for the whole burst, and
-queues the zero rows of a chirp only when it has room for them. Queued
-samples are written ahead of zero rows. When it has no room, the capture of that chirp ends on both lanes: the
-bursts already started are completed and written, no later burst or zero row
-of that chirp is written, its bit in ``RAW_STATUS.INCOMPLETE`` is set and
+queues the zero rows of a chirp only when it has room for them. When it has
+no room, the capture of that chirp ends on both lanes: the bursts already
+started are completed and written, no later burst or zero row of that chirp
+is written, its bit in ``RAW_STATUS.INCOMPLETE`` is set and
 ``IRQ_STATUS.RAW_INCOMPLETE`` is set. Capture never stalls the lanes. The
 FIFO drains whenever the memory port takes a raw burst and never waits for a
 write response, of its own frame or of another (section Write tags).
@@ -1009,6 +1018,15 @@ write response, of its own frame or of another (section Write tags).
 reaches the raw writer, and bit 3 of the frame header status is set when any
 capture of the frame ended early. An abort discards every raw write that has
 not been issued.
+
+Raw writes are issued frame by frame. Every raw write of a frame, zero rows
+included, is issued before any raw write of the next frame. Within one frame,
+queued samples are written ahead of queued zero rows. The next frame's
+samples wait in the FIFO until the previous frame's last raw write has been
+issued. If the FIFO fills meanwhile, the capture of the next frame's chirp
+that finds no room ends early and is flagged as above. Two frames can therefore capture to the same
+addresses, and the later frame's samples are never overwritten by the earlier
+frame's zero rows.
 
 Detection list
 --------------
@@ -1259,10 +1277,10 @@ tag of a buffer is therefore readable exactly when every raw write of the
 frame that holds the buffer has its response, and it stays readable until
 the next frame takes the buffer.
 
-The raw writer never waits for a write response. The raw writes of a frame
-are issued in order behind those of the previous frame, each on its own
-frame's tag, so a capture at the start of a frame is not held back by raw
-writes of the previous frame that are still outstanding.
+The raw writer never waits for a write response. Every raw write of a frame,
+zero rows included, is issued before any raw write of the next frame, each
+on its own frame's tag, so a capture at the start of a frame waits for the
+previous frame's raw writes to be issued but not for their responses.
 
 A region is readable only when its tag is closed and its count is zero. The
 Doppler engine starts reading a buffer only after this holds for the
@@ -1322,8 +1340,10 @@ Where requests meet
    * - Raw capture writes and any other traffic
      - Separate region, so the order is free.
    * - Raw capture writes of two frames
-     - Issued in order on one ID. The header of each frame waits only for
-       the responses of its own raw writes.
+     - Every raw write of the earlier frame, zero rows included, is issued
+       on ID 1 before any raw write of the later frame. Samples go ahead of
+       zero rows only within one frame. The header of each frame waits only
+       for the responses of its own raw writes.
    * - Two writes of one requester
      - Issued and completed in issue order (one ID).
 
