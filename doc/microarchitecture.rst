@@ -563,13 +563,18 @@ Raw capture
 The raw writer of the cube writer taps both readout lanes ahead of the
 conditioner. Each lane gathers eight samples into a beat, reserves a whole
 eight-beat burst in its FIFO at the burst's first sample, and queues the
-zero rows of a chirp once the lane has left that chirp. The issue stage
-sends queued samples ahead of zero rows and alternates the lanes burst by
-burst. Each burst carries the raw tag of its frame's cube buffer, which the
-frame sequencer opens with the buffer tag. At each frame end the issue stage
-closes that tag and goes straight on with the next frame's bursts, so it never
-waits for a write response. The header of a frame waits until the raw tag of
-its buffer is readable.
+zero rows of a chirp once the lane has left that chirp. Each lane keeps its
+bursts and its zero rows in two queues, and a frame end enters both. The
+issue stage sends queued samples ahead of zero rows and alternates the lanes
+burst by burst, but a queue whose head is a frame end offers nothing until
+both lanes have issued every burst and zero row of that frame. The next
+frame's bursts wait behind the frame end, so they can never overtake the
+previous frame's zero rows, which matters when both frames capture to the
+same addresses. Each burst carries the raw tag of its frame's cube buffer,
+which the frame sequencer opens with the buffer tag. At each frame end the
+issue stage closes that tag and goes straight on with the next frame's
+bursts, so it never waits for a write response. The header of a frame waits
+until the raw tag of its buffer is readable.
 
 Abort flush
 -----------

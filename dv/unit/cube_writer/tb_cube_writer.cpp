@@ -5,6 +5,7 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <set>
 #include <vector>
 
 #include "Vtb.h"
@@ -36,6 +37,7 @@ struct FrameSetup {
   int raw_count;
   double all_good;
   int good_mask = -1;  // MMICs good in every chirp, or random per chirp when negative
+  int region = -1;     // raw region of an earlier frame to capture into, or its own when negative
 };
 
 // A frame in flight and the raw image it must leave
@@ -47,6 +49,7 @@ struct Frame {
   std::vector<uint32_t> image;  // expected words, capture-major as in DRAM
   std::vector<bool> written;
   bool closed = false;
+  bool issued = false;  // a raw command of the frame has been taken
 };
 
 struct Burst {
@@ -144,6 +147,10 @@ class Bench {
     checker_.progress("zero rows: two frames enter with every raw write held and every MMIC missing");
     hold_zero_rows();
 
+    checker_.progress("same address: the raw writes of a frame with a missing MMIC go ahead of the next frame's");
+    same_address(4);
+    same_address(6);
+
     checker_.progress("abort in mid-capture, then a clean frame");
     abort_frame({0, 9, 8, 0, 8, 0.7});
     run_frame({1, 6, 6, 0, 6, 0.6}, true);
@@ -192,7 +199,8 @@ class Bench {
     Frame frame;
     frame.setup = setup;
     frame.number = frames_started_++;
-    frame.raw_address = (uint64_t{0x4000} << 12) + kRegionSpacing * static_cast<uint64_t>(frame.number);
+    const int region = setup.region < 0 ? frame.number : setup.region;
+    frame.raw_address = (uint64_t{0x4000} << 12) + kRegionSpacing * static_cast<uint64_t>(region);
     frame.buffer = setup.ctx;
     const int length = 1 << setup.log2n;
 
@@ -293,6 +301,63 @@ class Bench {
     finish_frames(false);
   }
 
+  // Capture the last chirp of one frame, with MMIC 0 missing, and chirp 0 of the next frame, complete,
+  // at the same raw address, with the memory held until both frames have passed the lanes. Lane 0
+  // then holds the zero rows of the first frame when the second frame's samples arrive, and the
+  // zero rows must still be written first. At N = 64 the second frame's bursts do not fit behind the
+  // first frame's, so its capture must end early and be flagged.
+  void same_address(int log2n) {
+    const int length = 1 << log2n;
+    const bool must_fit = log2n == 4;
+    hold_ = true;
+    truncated_seen_ = false;
+    queue_frame({0, log2n, 4, 3, 1, 1.0, 0xE});
+    const int first = frames_.back().number;
+    const std::vector<uint32_t> first_image = frames_.back().image;
+    FrameSetup next{1, log2n, 4, 0, 1, 1.0, 0xF};
+    next.region = first;
+    queue_frame(next);
+    const uint64_t address = frames_.back().raw_address;
+    const std::vector<uint32_t> next_image = frames_.back().image;
+    while (!lanes_[0].empty() || !lanes_[1].empty()) tick();
+    for (int cycle = 0; cycle < 200; ++cycle) tick();
+    next_written_.clear();
+    memory_.clear();
+    track_next_ = frames_.back().number;
+    hold_ = false;
+    status_frame_ = track_next_;
+    finish_frames(true);
+    status_frame_ = -1;
+    track_next_ = -1;
+
+    // Expect the second frame's words where it wrote them and the first frame's everywhere else
+    size_t mismatches = 0, from_next = 0;
+    for (size_t word = 0; word < next_image.size(); ++word) {
+      const bool next_wrote = next_written_.count(address + 4 * word) != 0;
+      const uint32_t want = next_wrote ? next_image[word] : first_image[word];
+      from_next += next_wrote;
+      const auto found = memory_.find(address + 4 * word);
+      if (found == memory_.end() || found->second != want) {
+        if (mismatches++ < 8) {
+          checker_.check(false, "N=%d: raw word rx %zu sample %zu reads 0x%08x, expected 0x%08x from frame %s", length,
+                         word / length, word % length, found == memory_.end() ? 0u : found->second, want,
+                         next_wrote ? "N+1" : "N");
+        }
+      }
+    }
+    checker_.check(mismatches == 0, "N=%d: %zu raw words of the shared region hold the wrong frame's value", length,
+                   mismatches);
+    if (must_fit) {
+      checker_.check(from_next == next_image.size() && !truncated_seen_,
+                     "N=%d: frame N+1 wrote %zu of %zu words of its capture", length, from_next, next_image.size());
+    } else {
+      checker_.check(from_next < next_image.size() && truncated_seen_,
+                     "N=%d: frame N+1 fit behind frame N's held raw writes, so its capture was not cut", length);
+    }
+    checker_.progress("N=%d: frame N+1 holds %zu of %zu words of the shared region", length, from_next,
+                      next_image.size());
+  }
+
   // Cut a frame short with an abort and check that nothing is written after it
   void abort_frame(const FrameSetup &setup) {
     queue_frame(setup);
@@ -332,7 +397,10 @@ class Bench {
     if (top_->raw_incomplete_event) truncated_seen_ = true;
     if (top_->cube_cmd_valid && top_->cube_cmd_ready) {
       cube_commands_.push_back(top_->cube_cmd_address);
-      if (check_rows_) row_commands_.push_back(top_->cube_cmd_address);
+      if (check_rows_) {
+        row_commands_.push_back(top_->cube_cmd_address);
+        pair_rows();
+      }
     }
     if (check_rows_ && top_->cube_beat_valid && top_->cube_beat_ready) on_row_beat();
     for (int lane = 0; lane < kLanes; ++lane) {
@@ -454,11 +522,17 @@ class Bench {
     cube_commands_.clear();
   }
 
-  // Pair each row command with its two beats and compare them with the row expected there
+  // Collect a beat of the row writes
   void on_row_beat() {
     std::vector<uint32_t> data(8);
     for (int word = 0; word < 8; ++word) data[word] = top_->cube_beat_data[word];
     row_beats_.push_back({std::move(data), top_->cube_beat_last != 0});
+    pair_rows();
+  }
+
+  // Pair each row command with its two beats and compare them with the row expected there
+  // A command can be taken after its beats, so pairing runs on both.
+  void pair_rows() {
     while (!row_commands_.empty() && row_beats_.size() >= 2) {
       const uint64_t address = row_commands_.front();
       row_commands_.pop_front();
@@ -588,12 +662,24 @@ class Bench {
                    "raw command at 0x%llx with %u beats and tag %d", static_cast<unsigned long long>(address),
                    static_cast<unsigned>(top_->raw_cmd_beats_minus_one) + 1, tag);
     const int buffer = tag == kTagRawA + 1 ? 1 : 0;
-    const Frame *frame = frame_at(address);
+    Frame *frame = frame_at(address, buffer);
+    const Frame *other = frame_at(address, 1 - buffer);
+    if (frame == nullptr && other != nullptr) {
+      checker_.check(false, "frame %d: raw command at 0x%llx on tag %d, expected %d", other->number,
+                     static_cast<unsigned long long>(address), tag, kTagRawA + other->buffer);
+    }
     if (frame != nullptr) {
-      checker_.check(tag == kTagRawA + frame->buffer, "frame %d: raw command at 0x%llx on tag %d, expected %d",
-                     frame->number, static_cast<unsigned long long>(address), tag, kTagRawA + frame->buffer);
       checker_.check(!frame->closed, "frame %d: raw command at 0x%llx after the close of its tag", frame->number,
                      static_cast<unsigned long long>(address));
+
+      // Every raw write of a frame goes ahead of the next frame's
+      for (const Frame &later : frames_) {
+        if (later.number > frame->number && later.issued) {
+          checker_.check(false, "frame %d: raw command at 0x%llx after frame %d issued its first", frame->number,
+                         static_cast<unsigned long long>(address), later.number);
+        }
+      }
+      frame->issued = true;
     }
     if (outstanding_[1 - buffer] > 0) overlap_seen_ = true;
     commands_.push_back({address, buffer, aborting_});
@@ -619,8 +705,9 @@ class Bench {
     checker_.check(aborting_, "raw close of buffer %d with no frame open", buffer);
   }
 
-  Frame *frame_at(uint64_t address) {
+  Frame *frame_at(uint64_t address, int buffer) {
     for (Frame &frame : frames_) {
+      if (frame.buffer != buffer) continue;
       const uint64_t size = static_cast<uint64_t>(frame.setup.raw_count) * 16 * (uint64_t{1} << frame.setup.log2n) * 4;
       if (address >= frame.raw_address && address < frame.raw_address + size) return &frame;
     }
@@ -644,7 +731,7 @@ class Bench {
         checker_.check(last == (beat == kBurstBeats - 1), "raw beat %d of the burst at 0x%llx has last %d", beat,
                        static_cast<unsigned long long>(burst.address), last);
         if (!burst.drop) {
-          for (int word = 0; word < 8; ++word) store(burst.address + 32 * beat + 4 * word, data[word]);
+          for (int word = 0; word < 8; ++word) store(burst.address + 32 * beat + 4 * word, data[word], burst.buffer);
         }
         beats_.pop_front();
       }
@@ -661,11 +748,14 @@ class Bench {
   }
 
   // Check a raw word against the frame whose region holds it
-  void store(uint64_t address, uint32_t value) {
+  void store(uint64_t address, uint32_t value, int buffer) {
+    if (track_next_ >= 0) memory_[address] = value;
     for (Frame &frame : frames_) {
+      if (frame.buffer != buffer) continue;
       const uint64_t length = 1ull << frame.setup.log2n;
       const uint64_t size = static_cast<uint64_t>(frame.setup.raw_count) * 16 * length * 4;
       if (address < frame.raw_address || address >= frame.raw_address + size) continue;
+      if (frame.number == track_next_) next_written_.insert(address);
       const size_t word = static_cast<size_t>((address - frame.raw_address) / 4);
       ++words_checked_;
       checker_.check(!frame.written[word], "raw word at 0x%llx written twice", static_cast<unsigned long long>(address));
@@ -692,7 +782,8 @@ class Bench {
     const bool flagged = top_->raw_buffer_incomplete >> frame.buffer & 1;
     checker_.check(flagged == (incomplete != 0), "frame %d: header bit %d, %s capture left short", frame.number,
                    flagged, incomplete ? "a" : "no");
-    if (check_status) {
+    // RAW_STATUS follows the newest frame that began a capture
+    if (check_status && (status_frame_ < 0 || frame.number == status_frame_)) {
       checker_.check(top_->raw_incomplete == incomplete || frame.setup.raw_count == 0,
                      "frame %d: RAW_STATUS 0x%04x, captures left short 0x%04x", frame.number,
                      static_cast<unsigned>(top_->raw_incomplete), incomplete);
@@ -742,6 +833,10 @@ class Bench {
   uint64_t stall_every_ = 0;
   uint64_t stall_length_ = 0;
   bool hold_ = false;
+  std::map<uint64_t, uint32_t> memory_;
+  std::set<uint64_t> next_written_;
+  int track_next_ = -1;
+  int status_frame_ = -1;
   uint64_t quiet_ = 0;
   uint64_t words_checked_ = 0;
   uint64_t bursts_ = 0;
