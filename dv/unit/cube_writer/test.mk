@@ -1,5 +1,6 @@
 # Cube rows against the values sent, and raw capture: layout and zero rows against an image built from the
-# samples sent, truncation when the memory holds the raw FIFO full, raw tags per buffer and an abort.
+# samples sent, truncation when the memory holds the raw FIFO full, raw tags per buffer, the frame order
+# of raw writes to a shared address and an abort.
 # The macros variant runs the RAMs on the ASAP7 macro stand-ins.
 TEST_TOP := tb_cube_writer
 TEST_CPP := tb_cube_writer.cpp ../../model/hr_model_arith.cpp
