@@ -645,7 +645,10 @@ of a chirp three or more places later, which is lowered the same way as the
 deadline. The cutoff of the oldest chirp is the earlier of the two, and the
 chirp closes once every port's bound has reached it. A fragment is kept only
 when its header and trailer stamps are both before the cutoff, and a joined
-header stamped at or after it is counted late at the close. A close because
+header stamped at or after it is counted late at the close. Both late
+decisions look at the header alone and never at the trailer's good bit, so a
+late fragment that also fails its CRC or length check is counted late here
+and as that error by its ingress port. A close because
 every fragment has ended waits until the bounds pass the latest trailer
 stamp, because a beat stamped before it may be a header that lowers the cut.
 That all-ended test is registered to keep the stamp compares off the close

@@ -1428,6 +1428,71 @@ std::vector<Case> build_cases() {
     cases.push_back(test);
   }
 
+  // Fragments late at the aligner whose CRC or length check also fails. In the first frame the
+  // header of chirp 5 on port 1 (CRC fault) and of chirp 10 on port 2 (short payload) come after the
+  // first header three chirps later. In the second frame the header of chirp 6 on port 3 (CRC fault)
+  // and of chirp 10 on port 0 (short payload, so the deadline runs from port 1's header) are stamped
+  // at the deadline, and a bad fragment of
+  // chirp 3 on port 2 is stamped one cycle before it. The trailer never changes the late count.
+  {
+    Case test;
+    test.name = "late_bad";
+    test.beat_cycles = 4;
+    test.lane_ready = 0.8;
+    Desc reuse{4, 1, 4, 2500, 8000, 0, 0};
+    Desc deadline{4, 1, 4, 1000, 8000, 0, 0};
+    test.frames.push_back(regular_frame(reuse, 10, 40, 600));
+    test.frames.push_back(regular_frame(deadline, test.frames[0].triggers.back() + 3000, 40, 600));
+    add_fragments(test, 0, {{0, 20, 40, 60}});
+    add_fragments(test, 1, {{0, 20, 40, 60}});
+    const std::vector<int64_t> &first = test.frames[0].triggers;
+    const std::vector<int64_t> &second = test.frames[1].triggers;
+    fragment_of(test, 0, 5, 1).start = first.at(8) + 300;
+    fragment_of(test, 0, 5, 1).bad = true;
+    fragment_of(test, 0, 10, 2).start = first.at(13) + 300;
+    fragment_of(test, 0, 10, 2).payload = 9;
+    fragment_of(test, 1, 6, 3).start = second.at(6) + deadline.chirp_timeout;
+    fragment_of(test, 1, 6, 3).bad = true;
+    fragment_of(test, 1, 10, 0).start = second.at(10) + 20 + deadline.chirp_timeout;
+    fragment_of(test, 1, 10, 0).payload = 7;
+    fragment_of(test, 1, 3, 2).start = second.at(3) + deadline.chirp_timeout - 1;
+    fragment_of(test, 1, 3, 2).bad = true;
+    for (int chirp = 6; chirp <= 8; chirp++) remove_fragment(test, 0, chirp, 1);
+    for (int chirp = 11; chirp <= 13; chirp++) remove_fragment(test, 0, chirp, 2);
+    for (int chirp = 7; chirp <= 8; chirp++) remove_fragment(test, 1, chirp, 3);
+    for (int chirp = 11; chirp <= 12; chirp++) remove_fragment(test, 1, chirp, 0);
+    for (int chirp = 4; chirp <= 5; chirp++) remove_fragment(test, 1, chirp, 2);
+    test.intents = {{0, 5, 1, Outcome::Late},    {0, 10, 2, Outcome::Late}, {1, 6, 3, Outcome::Late},
+                    {1, 10, 0, Outcome::Late},   {1, 3, 2, Outcome::Missing}, {0, 5, 0, Outcome::Good},
+                    {0, 14, 2, Outcome::Good},   {1, 9, 3, Outcome::Good},  {1, 13, 0, Outcome::Good}};
+    cases.push_back(test);
+  }
+
+  // The worked example of the close by a later chirp with a CRC fault. Port 3 sends chirp 7 at one
+  // beat per cycle into a skid that drains at about half that rate, so its header of chirp 8, the
+  // earliest of chirp 8, waits behind the rest of chirp 7. The header of chirp 5 on port 1 is stamped just
+  // after it and reaches the aligner first, so it joins chirp 5 and must be counted late at the
+  // close, bad trailer and all.
+  {
+    Case test;
+    test.name = "late_bad_held";
+    test.beat_cycles = 4;
+    test.lane_ready = 0.9;
+    test.input_gap = 0.4;
+    Desc desc{6, 1, 4, 3500, 12000, 0, 0};
+    test.frames.push_back(regular_frame(desc, 10, 40, 900));
+    add_fragments(test, 0, {{150, 150, 150, 0}});
+    const std::vector<int64_t> &triggers = test.frames[0].triggers;
+    fragment_of(test, 0, 7, 3).start = triggers.at(8) - 70;
+    fragment_of(test, 0, 7, 3).beat_cycles = 1;
+    fragment_of(test, 0, 5, 1).start = triggers.at(8) + 5;
+    fragment_of(test, 0, 5, 1).bad = true;
+    for (int chirp = 6; chirp <= 7; chirp++) remove_fragment(test, 0, chirp, 1);
+    test.intents = {{0, 5, 1, Outcome::Late}, {0, 5, 0, Outcome::Good}, {0, 8, 3, Outcome::Good},
+                    {0, 8, 1, Outcome::Good}};
+    cases.push_back(test);
+  }
+
   for (size_t i = 0; i < cases.size(); i++) seed_fragments(cases[i], i + 1);
   return cases;
 }
