@@ -1462,17 +1462,17 @@ std::vector<Case> build_cases() {
     for (int chirp = 7; chirp <= 8; chirp++) remove_fragment(test, 1, chirp, 3);
     for (int chirp = 11; chirp <= 12; chirp++) remove_fragment(test, 1, chirp, 0);
     for (int chirp = 4; chirp <= 5; chirp++) remove_fragment(test, 1, chirp, 2);
-    test.intents = {{0, 5, 1, Outcome::Late},    {0, 10, 2, Outcome::Late}, {1, 6, 3, Outcome::Late},
-                    {1, 10, 0, Outcome::Late},   {1, 3, 2, Outcome::Missing}, {0, 5, 0, Outcome::Good},
-                    {0, 14, 2, Outcome::Good},   {1, 9, 3, Outcome::Good},  {1, 13, 0, Outcome::Good}};
+    test.intents = {{0, 5, 1, Outcome::Late},  {0, 10, 2, Outcome::Late},    {1, 6, 3, Outcome::Late},
+                    {1, 10, 0, Outcome::Late}, {1, 3, 2, Outcome::Missing},  {0, 5, 0, Outcome::Good},
+                    {0, 14, 2, Outcome::Good}, {1, 9, 3, Outcome::Good},     {1, 13, 0, Outcome::Good}};
     cases.push_back(test);
   }
 
   // The worked example of the close by a later chirp with a CRC fault. Port 3 sends chirp 7 at one
   // beat per cycle into a skid that drains at about half that rate, so its header of chirp 8, the
-  // earliest of chirp 8, waits behind the rest of chirp 7. The header of chirp 5 on port 1 is stamped just
-  // after it and reaches the aligner first, so it joins chirp 5 and must be counted late at the
-  // close, bad trailer and all.
+  // earliest of chirp 8, waits behind the rest of chirp 7. The header of chirp 5 on port 1 is
+  // stamped just after it and reaches the aligner first, so it joins chirp 5 and must be counted
+  // late at the close, bad trailer and all.
   {
     Case test;
     test.name = "late_bad_held";
