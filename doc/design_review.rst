@@ -276,15 +276,26 @@ be shown.
        in place. The two readings differ in the AW order on ID 1, in the
        raw region and in ``RAW_STATUS``.
      - Medium
-     - State that every raw write of a frame, zero rows included, is issued
-       before any raw write of the next frame, and that samples go ahead of
-       zero rows only within one frame. The next frame's samples queue in
-       the FIFO meanwhile, and its capture ends early and is flagged if the
-       FIFO fills.
-     - Not yet covered. ``raw-frames`` and ``raw-back-to-back`` capture
-       complete chirps at different addresses. The new top-level case needs
-       the setup above and checks the order of the raw AWs on ID 1 and that
-       the raw region after N+1's frame-done holds N+1's samples.
+     - Done: the raw capture section, the write-tag section and the request
+       table now state that every raw write of a frame, zero rows included,
+       is issued before any raw write of the next frame, and that samples go
+       ahead of zero rows only within one frame. The next frame's samples
+       queue in the FIFO meanwhile, and its capture ends early and is
+       flagged if the FIFO fills. The raw writer already behaved this way,
+       because a frame end enters both queues of each lane and holds the
+       next frame's bursts until both lanes have issued the frame's last
+       burst and zero row, so its RTL is unchanged.
+     - ``cube_writer`` unit test, phase ``same address``, with the setup
+       above and the memory held until both frames have passed the lanes.
+       At N = 16 both captures must be complete and the shared region must
+       end with N+1's samples. At N = 64 N+1's bursts do not fit behind N's,
+       so its capture must end early and be flagged, and every word N+1
+       wrote must still hold N+1's value. Every phase of the test now fails
+       a raw command of a frame taken after the next frame's first. A copy
+       of the raw writer without the frame end in the burst queue fails the
+       phase. The top-level cover is ``raw-frame-order`` of ``dv/top``,
+       which checks the order of the raw AWs on ID 1 and that the raw region
+       after N+1's frame-done holds N+1's samples.
    * - 16
      - The header of a chirp 5 fragment on port 1 is stamped at 4650, after
        the cutoff of 4600, and its payload fails the CRC. The checks table
@@ -298,11 +309,29 @@ be shown.
        counter at 0x0150 differ between the readings, and so does a length
        error in place of the CRC error.
      - Low
-     - Take the late row out of the first-failing-check order. The aligner
-       decides lateness at the header, whatever the port finds later, and a
-       late fragment whose CRC or length also fails is counted and logged at
-       its port as that error and counted at the aligner as late.
-     - Not yet covered. The ``ingress-faults`` case needs a fragment stamped
-       after its chirp's cutoff with a CRC fault and one with a length
-       fault, with the port and aligner counters, the CRC-error log and the
-       statistics block compared with the model.
+     - Done: the late row is out of the checks table, whose first failing
+       check now decides only the port's outcome. The aligner decides
+       lateness at the header, whatever the port finds later, and a late
+       fragment whose CRC or length also fails is counted and logged at its
+       port as that error and counted at the aligner as late. The outcome
+       table of the close by a later chirp and its worked example say the
+       same. The RTL already counted this way, because the ingress checker
+       counts its errors ahead of the skid FIFO and neither late decision
+       of the aligner looks at the trailer's good bit, so it is unchanged.
+     - ``aligner`` unit cases ``late_bad`` and ``late_bad_held``, checked
+       against the unit's reference with the late count of each port. In
+       ``late_bad`` a fragment with a CRC fault and one with a short payload
+       are stamped after the first header three chirps later, and one of
+       each at the chirp deadline itself, and all must be late. A bad
+       fragment stamped one cycle before the deadline must be missing.
+       ``late_bad_held`` is the worked example with a CRC fault: the later
+       header waits behind its own port's skid, so the late header joins
+       its chirp and must be counted late at the close. A copy of the
+       aligner that counts a joined late header only with a good trailer
+       fails ``late_bad_held`` and passes every other case. The ``ingress``
+       unit test counts and logs CRC and length faults at the port, which
+       does not see the cutoff. The top-level cover is the
+       extended ``ingress-faults`` case of ``dv/top``, with a fragment
+       stamped after its chirp's cutoff with a CRC fault and one with a
+       length fault, and the port and aligner counters, the CRC-error log
+       and the statistics block compared with the model.

@@ -53,7 +53,9 @@ Unit tests
        early, one MMIC dead for a frame with the skids never full, skew
        histograms and arrival-time logs at seven ``SKEW_SHIFT`` values with
        offsets across the stamp wrap, at the edge of the last bin and past
-       the 16-bit log field
+       the 16-bit log field, and late fragments with a CRC fault or a short
+       payload, stamped at the deadline or after a later chirp's header,
+       also with that header held behind its own port's skid
    * - ``conditioner``
      - ``hr_conditioner``
      - Bit-exact against the model with random tables in both banks, two
@@ -85,8 +87,11 @@ Unit tests
        memory stalls matching ``RAW_STATUS`` and the header bit, each burst
        and close on the raw tag of its frame's buffer, two frames back to
        back under a write latency longer than a frame with every capture
-       complete, an abort in mid-capture, a flush with cube rows and cut
-       channels held, idle lanes after it
+       complete, two frames capturing to the same address with the memory
+       held across the frame boundary, the first frame's zero rows written
+       before the second frame's samples, every raw command of a frame
+       ahead of the next frame's, an abort in mid-capture, a flush with cube
+       rows and cut channels held, idle lanes after it
    * - ``doppler``
      - ``hr_doppler``
      - Doppler output, map and addresses bit-exact at D of 16, 64 and 256
