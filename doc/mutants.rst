@@ -162,9 +162,9 @@ Current table
      - 40
      - 28
      - 37
-     - 2
+     - 3
      - 0
-     - 1
+     - 0
    * - Seeds 4 and 5
      - 11
      - 5
@@ -176,9 +176,9 @@ Current table
      - 81
      - 48
      - 70
-     - 8
+     - 9
      - 2
-     - 1
+     - 0
 
 Seeds 4 and 5 drew rows on the files rewritten for area and for the stamp
 close: the FFT core and twiddle stage, the multiplier's carry-save tree, the
@@ -188,42 +188,15 @@ first survived got a test or a proof: M42
 (the memory-port arbiter alone against a round-robin reference in the
 ``mem_port`` test), M56 (two frames of zero rows entering raw capture with
 the memory held, in the ``cube_writer`` test), M40 and M65 (equivalence
-proofs). M36 still survives. Its fault adds writes to the odd-bin bank of the
-accumulator: a stage-4 item held by a stall writes its sum before the stall
-ends, the last item held in stage 4 writes its sum again while no item
-follows it, and a flush item writes the cell that it has just drained. Read
-from the RTL, each extra write either repeats the item's own write or fills a
-cell that the first channel of the next group or frame writes before any item
-reads it. An abort (``clear``) restarts the feeder at the first channel of
-group 0, which reads no cell.
-
-``dv/mutants/proofs/M36/`` holds a miter of the accumulator alone for this
-row. Its wrapper ``cells.sv`` assumes the feeder's order: an item reads only
-cells that a first-channel item has written since the last abort and since
-the last flush item at that cell, and never a cell whose write is still in
-stages 2 to 4. It also drives each sample part with 0 or 1 and the output
-and map shifts with zero. Without the assumption, ``abc bmc3`` finds a
-difference at step 12, where an item reads a cell that no first channel has
-written. With the
-assumption, ``abc pdr`` was stopped undecided after 6 minutes at
-``DOPPLER_LEN_MAX`` 2, and so were trial runs of up to 10 minutes with the bin
-pair limited to two values or to one. A bounded run with the assumption
-(``abc bmc3``) found no difference in its first 16 steps, which is too short
-to rule one out. With ABC's signal correspondence ahead of PDR, the engine
-that every miter now uses, the proof was stopped undecided after 15 minutes
-in frame 21 of PDR on a loaded machine. The floating accumulator cell left
-the faulty line unchanged. A strengthened wrapper was then tried, which
-showed each copy's written cells and pipeline registers with the parts that
-may differ cleared, and which checked that its own record of the items
-matched the accumulator's flags. Its base case passed, but the induction step
-of ``smtbmc`` at depth 2 still failed, and PDR on two earlier versions of it
-was stopped undecided after 10 and 14 minutes, so it is not part of the
-wrapper. The row therefore has no proof and its status stays ``survived``.
-It is listed as ``mutant/M36`` in ``dv/known_issues.txt``, so
-``make mutants`` prints it as a known issue without failing, in the same way
-as ``make test`` treats a listed test. The table does not meet its rule while
-the row stays there, because M36 is neither killed, proved nor one of the
-two waived rows.
+proofs) and M36 (an invariant proof). M36 adds writes to the odd-bin bank of
+the accumulator: a stage-4 item held by a stall writes its sum before the
+stall ends, the last item held in stage 4 writes its sum again while no item
+follows it, and a flush item writes the cell that it has just drained. Each
+extra write either repeats the item's own write or fills a cell that the
+first channel of the next group or frame writes before any item reads it. An
+abort (``clear``) restarts the feeder at the first channel of group 0, which
+reads no cell. No test can see these writes, so the row is proved, as
+described under Equivalence proofs.
 
 Running the table
 -----------------
@@ -378,12 +351,13 @@ A large unit is cut to keep the proof small, and every cut is sound:
 A fault that only the traffic of a whole unit keeps harmless can be proved
 with an invariant in place of a miter. Such a row is listed in
 ``INVARIANTS`` in the script, and its folder holds the ``.sby`` file and a
-small checker bound into the faulty module. The proof reads the faulty copy
-alone with the unit's harness from ``dv/formal`` and proves the checker's
-assertion, together with every assertion of the harness, by k-induction. The
-checker states that the faulty line gives its old value wherever its result
-is used. Both copies then make the same step from every reachable state, so
-they are equivalent from reset, for the traffic that the harness allows.
+small checker bound into the faulty module, or a harness of its own. The
+proof reads the faulty copy alone with the unit's harness from ``dv/formal``
+or the local one and proves the checker's assertion, together with every
+assertion of the harness, by k-induction. The checker states that the faulty
+line gives its old value wherever its result is used. Both copies then make
+the same step from every reachable state, so they are equivalent from reset,
+for the traffic that the harness allows.
 
 M75 uses the aligner harness with the defines and cut points of its
 ``received`` task (two MMICs, frames of two to six chirps, two-sample
@@ -402,6 +376,37 @@ also ties ``discard`` low, so the proof does not cover a discard. In the RTL
 a discard clears ``pend_q`` and ``cur_valid_q`` together, and a header that
 arrives while no frame is current gets a negative distance and is answered
 late.
+
+M36 uses a harness of its own, ``cells.sv``, which drives the accumulator at
+``DOPPLER_LEN_MAX`` 2 with free samples, tags, configuration, stalls,
+aborts and resets, and reads the faulty copy's odd-bin bank by hierarchical
+reference. Beside it, the harness keeps the bank of the unchanged copy, an
+array written with the original write enable. The fault touches only that
+bank's write enable, so the two copies make the same step as long as every
+read of the bank returns the same value from both. The harness assumes the
+feeder's order: an item reads an odd-bin cell only if a first-channel item
+has written it since the last abort and the last flush item at that cell,
+and only if no item in stages 2 to 4 holds the same cell. Under this
+assumption it asserts that every read returns the unchanged bank's value,
+together with three invariants that make the proof inductive:
+
+- Every written cell holds the same value in both banks, except the cell of
+  a valid item in stage 4.
+- That cell holds, in the faulty bank, either the unchanged value or the
+  sum that the item is about to write.
+- While stage 4 is empty and its last item was no flush item, the unchanged
+  bank holds that item's sum at its cell, if the cell is marked written.
+
+``smtbmc`` with Bitwuzla proves all four at depth 2 in about 30 seconds. The
+same proof at ``DOPPLER_LEN_MAX`` 16 passed in 4 minutes 20 seconds on a
+shared machine. Three trial runs show that the checks can fail. Without the
+feeder assumption a bounded run fails at step 3. With the assumption but a
+different fault in place of M36, which drops the last channel's odd-bin
+write, it fails at step 7. A cover run reaches a read of a drained cell that
+was written earlier at step 7, and a state where the two banks differ at a
+written cell in stage 4 at step 8, so the fault does change the bank. The
+proof reads the flop model of the RAM wrappers, not the ``HR_ASAP7_MACROS``
+part.
 
 A cut can fail a true equivalence, when a cut input differs only in a cycle
 where the submodule or flop ignores it. Such a row needs a larger proof. The

@@ -35,9 +35,6 @@ PROOFS = {
                 boxes="hr_doppler_reader hr_doppler_window hr_doppler_feeder "
                       "hr_doppler_transform hr_doppler_accumulate hr_doppler_corner_out "
                       "hr_doppler_writer hr_write_fence hr_ram_1r1w".split()),
-    "M36": dict(top="hr_doppler_accumulate_cells",
-                files=[DOPPLER[0], "rtl/post/hr_doppler_accumulate.sv"], local=["cells.sv"],
-                params="-G DOPPLER_LEN_MAX=2", boxes=[], flat=True, cut=False),
     "M40": dict(top="hr_raw_lane_rows", files=["rtl/ingest/hr_cube_writer_raw_pkg.sv",
                                                "rtl/ingest/hr_cube_writer_raw_lane.sv"],
                 local=["rows.sv"], params="", boxes=["hr_fifo"], flat=True, cut=False),
@@ -50,6 +47,9 @@ PROOFS = {
 # Invariant proofs run the named formal harness on the faulty copy alone by k-induction.
 # A passing invariant shows that the faulty line gives the old value in every reachable state.
 INVARIANTS = {
+    "M36": dict(top="hr_doppler_accumulate_cells",
+                files=COMMON + [DOPPLER[0], "rtl/post/hr_doppler_accumulate.sv"],
+                local=["cells.sv"], depth=2, defines="-G DOPPLER_LEN_MAX=2", cuts=[]),
     "M75": dict(top="hr_aligner_formal", files=ALIGNER, harness="dv/formal/hr_aligner_formal.sv",
                 local=["open.sv"], depth=4,
                 defines="-D HR_FORMAL_SHORT -D HR_FORMAL_RECEIVED -D HR_FORMAL_FRAMES "
@@ -106,14 +106,16 @@ gate
 
 def invariant_sby(proof):
     # Take the harness from the tree, three levels above the run folder build/mutants/<id>
-    harness = pathlib.Path(proof["harness"]).name
-    sources = " ".join([f"gate/{path}" for path in proof["files"]] + [harness] + proof["local"])
+    harness = [pathlib.Path(proof["harness"]).name] if "harness" in proof else []
+    sources = " ".join([f"gate/{path}" for path in proof["files"]] + harness + proof["local"])
     lines = ["[options]", "mode prove", f"depth {proof['depth']}", "", "[engines]",
              "smtbmc bitwuzla", "", "[script]",
              f"read_slang {proof['defines']} {sources} --top {proof['top']}",
-             f"prep -flatten -top {proof['top']}", "cutpoint " + " ".join(proof["cuts"]),
+             f"prep -flatten -top {proof['top']}"] + [
+                 "cutpoint " + " ".join(proof["cuts"])] * bool(proof["cuts"]) + [
              "opt_clean", "memory_map", "opt -full", "techmap", "opt -fast", "setundef -anyseq",
-             "", "[files]", "gate", f"{harness} ../../../{proof['harness']}"] + proof["local"]
+             "", "[files]", "gate"] + [f"{name} ../../../{proof['harness']}" for name in harness] + \
+        proof["local"]
     return "\n".join(lines) + "\n"
 
 
