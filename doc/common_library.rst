@@ -479,6 +479,14 @@ The ``withdraw`` input excuses a dropped or changed offer in the cycle
 after it is high. A unit whose abort empties a stream ties it to the abort,
 and every other binding ties it low.
 
+Bind the stream checker only to a stream that can be refused. With
+``ready`` tied high, or with another assertion that requires ``ready``
+whenever ``valid`` is high, its hold checks can never fail. Such a stream
+gets a reset property of its own in the unit's checker instead. The angle
+checker does this for the read beats, the table responses and the end of
+detections, and the FFT core's checker tests its own ``in_ready`` in reset,
+because the stream checker sees that ready only together with ``enable``.
+
 Verification
 ------------
 

@@ -25,7 +25,6 @@ module hr_angle_chk
     input rd_cmd_t                            rd_cmd,
     input logic                               rd_beat_valid,
     input logic                               rd_beat_ready,
-    input rd_beat_t                           rd_beat,
     input logic                               table_req_valid,
     input logic                               table_req_ready,
     input table_req_t                         table_req,
@@ -128,8 +127,9 @@ module hr_angle_chk
   // Check the handshakes with the shared stream checker
   // The reset of this checker also covers an abort, so the stream checkers get the block reset
   // back and excuse every abort cycle and the cycle after it through withdraw. A unit loads its
-  // reset values at the edge that ends a single-cycle abort, when the abort is already low. A
-  // stream without a ready ties it high.
+  // reset values at the edge that ends a single-cycle abort, when the abort is already low. The
+  // read beats, table responses and end of detections are always taken, so they get only the
+  // reset checks below.
   assign stream_rst_n = rst_n || abort_active;
   assign stream_withdraw = abort_active || abort_q;
 
@@ -162,18 +162,6 @@ module hr_angle_chk
   );
 
   hr_stream_chk #(
-      .WIDTH      ($bits(rd_beat_t)),
-      .RESET_READY(1'b1)
-  ) u_rd_beat_stream_chk (
-      .clk     (clk),
-      .rst_n   (stream_rst_n),
-      .valid   (rd_beat_valid),
-      .ready   (rd_beat_ready),
-      .data    (rd_beat),
-      .withdraw(stream_withdraw)
-  );
-
-  hr_stream_chk #(
       .WIDTH      ($bits(table_req_t)),
       .RESET_READY(1'b1)
   ) u_table_req_stream_chk (
@@ -182,18 +170,6 @@ module hr_angle_chk
       .valid   (table_req_valid),
       .ready   (table_req_ready),
       .data    (table_req),
-      .withdraw(stream_withdraw)
-  );
-
-  hr_stream_chk #(
-      .RESET_VALID(1'b1),
-      .STREAMS    (2)
-  ) u_pulse_stream_chk (
-      .clk     (clk),
-      .rst_n   (stream_rst_n),
-      .valid   ({detections_end, table_rsp_valid}),
-      .ready   (2'b11),
-      .data    (2'b00),
       .withdraw(stream_withdraw)
   );
 
@@ -230,6 +206,30 @@ module hr_angle_chk
       .data    (item),
       .withdraw(stream_withdraw)
   );
+
+  // Present no read beat and take none in block reset
+  property p_beat_reset;
+    @(posedge clk) !stream_rst_n |-> !rd_beat_valid && !rd_beat_ready;
+  endproperty
+  a_beat_reset :
+  assert property (p_beat_reset)
+  else $error("read beat in reset");
+
+  // Answer no table read in block reset
+  property p_table_rsp_reset;
+    @(posedge clk) !stream_rst_n |-> !table_rsp_valid;
+  endproperty
+  a_table_rsp_reset :
+  assert property (p_table_rsp_reset)
+  else $error("table response in reset");
+
+  // Signal no end of detections in reset or during an abort
+  property p_end_reset;
+    @(posedge clk) !rst_n |-> !detections_end;
+  endproperty
+  a_end_reset :
+  assert property (p_end_reset)
+  else $error("end of detections in reset or abort");
 
   // Keep each gather burst aligned and within one 4 KB page
   property p_rd_cmd_page;

@@ -102,9 +102,7 @@ module hr_fft_sdf_chk #(
   // Check the input and output handshakes with the shared stream checker
   // A first sample also holds its configuration, tag and context while it is refused.
   hr_stream_chk #(
-      .WIDTH        ($bits({in_first, in_data})),
-      .RESET_READY  (1'b1),
-      .RESET_AT_EDGE(1'b1)
+      .WIDTH($bits({in_first, in_data}))
   ) u_in_stream_chk (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -137,6 +135,17 @@ module hr_fft_sdf_chk #(
       .data    ({out_first, out_last, out_bin, out_data, out_tag, sat_event_count}),
       .withdraw(1'b0)
   );
+
+  // Refuse input in reset and clear, from the second cycle of a clear taken at an edge
+  // This checks in_ready alone, because the stream checker sees it only together with enable.
+  property p_in_ready_reset;
+    @(posedge clk) !rst_n && $past(
+        !rst_n
+    ) |-> !in_ready;
+  endproperty
+  a_in_ready_reset :
+  assert property (p_in_ready_reset)
+  else $error("in_ready high in reset");
 
   // Mark exactly the first sample of each transform
   property p_in_first_marks_start;

@@ -347,7 +347,6 @@ bind hr_angle hr_angle_chk #(
     .rd_cmd                 (rd_cmd),
     .rd_beat_valid          (rd_beat_valid),
     .rd_beat_ready          (rd_beat_ready),
-    .rd_beat                (rd_beat),
     .table_req_valid        (table_req_valid),
     .table_req_ready        (table_req_ready),
     .table_req              (table_req),
