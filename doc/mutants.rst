@@ -397,14 +397,16 @@ together with three invariants that make the proof inductive:
 - While stage 4 is empty and its last item was no flush item, the unchanged
   bank holds that item's sum at its cell, if the cell is marked written.
 
-``smtbmc`` with Bitwuzla proves all four at depth 2 in about 30 seconds. The
-same proof at ``DOPPLER_LEN_MAX`` 16 passed in 4 minutes 20 seconds on a
-shared machine. Three trial runs show that the checks can fail. Without the
-feeder assumption a bounded run fails at step 3. With the assumption but a
-different fault in place of M36, which drops the last channel's odd-bin
-write, it fails at step 7. A cover run reaches a read of a drained cell that
-was written earlier at step 7, and a state where the two banks differ at a
-written cell in stage 4 at step 8, so the fault does change the bank. The
+``smtbmc`` with Bitwuzla proves all four at depth 2, in 31 seconds under
+``python3 scripts/mutants.py run M36``. A trial run of the same ``.sby``
+file at ``DOPPLER_LEN_MAX`` 16, started by hand, passed in 4 minutes 20
+seconds on a loaded machine. Two more trial runs show that the checks can
+fail. Without the feeder assumption a bounded run fails at step 3. With the
+assumption but a different fault in place of M36, which drops the last
+channel's odd-bin write, it fails at step 7. A cover run shows that the
+checks are not vacuous. It reaches a read of a drained cell that was written
+earlier at step 7, and a state where the two banks differ at a written cell
+in stage 4 at step 8, so the fault does change the bank. The
 proof reads the flop model of the RAM wrappers, not the ``HR_ASAP7_MACROS``
 part.
 
