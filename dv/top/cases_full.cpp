@@ -24,6 +24,7 @@ constexpr uint32_t kLinkRateX16 = 230;
 
 constexpr uint64_t kProbeInterval = 250'000;
 
+constexpr uint16_t kRegMemReserved = 0x0040;
 constexpr uint16_t kRegSkidHighWater = 0x0530;
 constexpr uint32_t kSkidBeats = 64;
 
@@ -200,6 +201,23 @@ class RunProbe : public Probe {
   uint64_t pass_start_ = 0;
   uint64_t pass_group_ = 0;
   uint64_t last_read_ = 0;
+};
+
+// Set the ingest write slots through MEM_RESERVED before the first frame starts
+class ReservedSlotsProbe : public RunProbe {
+ public:
+  ReservedSlotsProbe(uint64_t cube_a, uint64_t cube_b, uint32_t slots) : RunProbe(cube_a, cube_b), slots_(slots) {}
+
+  void attach(Bench &bench, hr_unit::Checker &checker) override {
+    RunProbe::attach(bench, checker);
+    bench.apb_write(kRegMemReserved, slots_);
+    const uint32_t got = bench.apb_read(kRegMemReserved);
+    checker.check(got == slots_, "MEM_RESERVED reads %u after writing %u", got, slots_);
+    checker.progress("MEM_RESERVED %u, leaving %u of the 32 write slots to the post class", slots_, 32 - slots_);
+  }
+
+ private:
+  uint32_t slots_;
 };
 
 // Sustained ingest: tready of every port and the share of W beats per requester while the measured frame
@@ -634,6 +652,41 @@ CaseSpec full_list() {
   return spec;
 }
 
+// Two-peak detections on every even cell of the last range group, read at a 5 % AR ready, with the first
+// record burst answered late while the post class has one write slot
+CaseSpec post_stall() {
+  CaseSpec spec;
+  spec.name = "post-stall";
+  spec.seed = 217;
+  hr::Descriptor desc = make_descriptor(kFullFamily, 6, 32, tx_slots(1), 6, 4, 0);
+  desc.list_capacity = 1024;
+  desc.offset_doppler = 0;
+
+  // Start the records two beats before a 4 KB boundary, so that the first record burst is two beats long
+  desc.list_address += 124 * 32;
+  spec.frames = {readout_frame(desc)};
+  spec.cycle_limit = 1'000'000;
+  spec.memory.ar_ready = 0.05;
+
+  // Hold the single post write slot with the first record burst, so that the next two fill the port's
+  // report buffer and the report writer's own buffer fills behind them. The targets sit in the last range
+  // group, so the records start after the Doppler pass has written its last output and the held slot blocks
+  // no Doppler write.
+  const uint64_t first_records = desc.list_address + 2 * 32;
+  spec.policy = [first_records](uint32_t id, uint64_t address) {
+    WritePolicy policy;
+    if (id == kIdReport && address == first_records) policy.extra_latency = 24000;
+    return policy;
+  };
+  spec.need_second_peaks = true;
+  spec.min_detections = 200;
+  spec.tables = set_flat_windows;
+  auto probe = std::make_shared<ReservedSlotsProbe>(spec.cube_a, spec.cube_b, 31);
+  probe->min_records = 400;
+  spec.probe = probe;
+  return spec;
+}
+
 // Frames back to back at full duty, 1,024 chirps of 256 samples at D = 256 in the long form
 CaseSpec full_steady(bool full) {
   CaseSpec spec;
@@ -818,7 +871,7 @@ bool indexed(const std::string &name, const std::string &prefix, uint32_t *index
 }  // namespace
 
 std::vector<std::string> full_case_names() {
-  return {"full-array",      "full-array-short", "full-range",   "full-doppler", "full-list",
+  return {"full-array",      "full-array-short", "full-range",   "full-doppler", "full-list",      "post-stall",
           "full-steady",     "full-steady-short", "sustained",   "sustained-short", "latency-rows",
           "full-cube",       "accuracy-rtl",    "accuracy-rtl-noise<level>", "accuracy-rtl-strong",
           "detection-rtl",   "accuracy-<i>",    "detection-<i>"};
@@ -831,6 +884,7 @@ bool find_full_case(const std::string &name, CaseSpec *spec) {
   else if (name == "full-range") *spec = full_range();
   else if (name == "full-doppler") *spec = full_doppler();
   else if (name == "full-list") *spec = full_list();
+  else if (name == "post-stall") *spec = post_stall();
   else if (name == "full-steady") *spec = full_steady(true);
   else if (name == "full-steady-short") *spec = full_steady(false);
   else if (name == "sustained") *spec = sustained(true);

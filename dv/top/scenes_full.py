@@ -111,6 +111,17 @@ def lattice_pairs():
     return targets
 
 
+def dense_pairs():
+    # Two targets apart in azimuth on every even cell of range group 1 (ranges 16 to 30) and every even
+    # Doppler bin
+    targets = []
+    for r in range(16, 31, 2):
+        for k in range(0, 64, 2):
+            targets.append(Target(r, k, 0.125, 0.0, 50.0))
+            targets.append(Target(r, k, -0.25, 0.0, 40.0))
+    return targets
+
+
 def rows_lattice(seed):
     # Integer cells three range bins and two Doppler bins apart in range groups 13 to 15
     rng = np.random.default_rng(seed)
@@ -136,6 +147,7 @@ CASES = {
     "full-range": [Frame(10, 1, 4, spread([16 * g + 7.4 for g in range(0, 32, 3)], 6, 1000, 221), seed=222)],
     "full-doppler": [Frame(6, 2, 8, spread([6.3, 19.7, 33.2, 50.6], 110, 1500, 231), seed=232)],
     "full-list": [Frame(7, 1, 7, lattice_pairs(), noise=2.0, seed=242)],
+    "post-stall": [Frame(6, 1, 6, dense_pairs(), noise=2.0, seed=244)],
     "full-steady": steady(3, 4, True),
     "full-steady-short": steady(3, 3, False),
     "sustained": [Frame(9, 4, 4, spread([30.4 + 60 * i for i in range(8)], 6, 800, 260 + k), seed=265 + k)

@@ -17,14 +17,14 @@ TOP_CASES += full-array-short full-range full-doppler full-list full-steady-shor
 TOP_CASES += review-8
 TOP_CASES += random-1 random-2 random-3 saturation-edge chirp-deadline raw-back-to-back random-31
 TOP_CASES += write-error-decerr raw-error
-TOP_CASES += response-errors abort-phases abort-after-header mem-throttle
+TOP_CASES += response-errors abort-phases abort-after-header mem-throttle post-stall
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
 ACCURACY_NOISE := 4 16 64
 ACCURACY_RTL_CASES := accuracy-rtl accuracy-rtl-noise16 accuracy-rtl-noise64 accuracy-rtl-strong
 TOP_SLOW_CASES += $(ACCURACY_RTL_CASES) detection-rtl
-TOP_FULL_SCENES := full-array full-array-short full-range full-doppler full-list full-steady full-steady-short \
+TOP_FULL_SCENES := full-array full-array-short full-range full-doppler full-list post-stall full-steady full-steady-short \
 	sustained sustained-short latency-rows full-cube
 
 TOP_CPP := $(wildcard $(TOP_TB_DIR)/*.cpp) dv/model/hr_model.cpp dv/model/hr_model_arith.cpp
