@@ -758,45 +758,58 @@ forbids the combination, or no top-level case produces it yet.
      - ``K D`` must not exceed ``MAP_CELLS_MAX``, which forbids ``K`` of 512
        with ``D`` of 256 in the full build. The reduced build allows 128 with
        64, but its only case has ``D`` of 16
-   * - ``c_stall_angle_report``
-     - No case held back the record stream. ``mem-throttle`` leaves the
-       report writer one post write slot at a 300-cycle write latency, and
-       the report writer still took every record when it was offered. It was
-       not shown whether the block can hold it back
    * - ``c_stall_axi_r``
-     - No case saw ``rvalid`` high with ``rready`` low, ``mem-throttle``
-       included, which answers reads after 4 cycles at a full R grant. It was
-       not shown whether the block can hold ``rready`` low
+     - The R skid of ``hr_mem_port_resp`` lowers ``rready`` only when a
+       requester's four-beat FIFO is full, and neither requester refuses a
+       beat (rows below). ``dv/formal/hr_mem_port_resp.sby`` proves
+       ``rready`` high from the second cycle after reset under that
+       condition, and no read can be outstanding in the first
    * - ``stall_cg.read_beat.angle``
-     - No case held back this read stream inside the block, ``mem-throttle``
-       included. It was not shown whether it can be held back
+     - ``hr_angle_gather`` reserves room in its 128-beat buffer for every
+       beat of a read before it issues the command.
+       ``dv/formal/hr_angle_gather.sby`` proves its ``rd_beat_ready`` high
+       whenever a beat is offered, for a memory that returns only the beats
+       it was asked for
    * - ``stall_cg.read_beat.doppler``
-     - As ``stall_cg.read_beat.angle``
-   * - ``stall_cg.read_command.angle``
-     - ``mem-throttle`` runs a K = 64 frame with targets in every range group
-       at a 25 % AR ready with ``MEM_READ_WEIGHTS`` 0x01FF, and no gather
-       command waited. It was not shown whether one can wait
+     - ``hr_doppler_reader`` holds ``rd_beat_ready`` high except in reset and
+       in the first cycle after an abort. An abort ends only after the
+       memory port was idle, with no read outstanding and its beat FIFOs
+       empty, and no read is issued during the abort
    * - ``stall_cg.table_request.antenna``
-     - ``mem-throttle`` reads every bank 0 table entry in turn over APB while
-       the frame uses the tables, and of the table requests only the Doppler
-       window's waited. It was not shown whether this one can wait
+     - ``hr_angle_tables`` holds an access for one cycle and serves it
+       ahead of the lookups, and ``hr_regs`` presents its next request three
+       cycles after a write is taken at the earliest, and after a read's
+       response. ``dv/formal/hr_table_access.sby`` proves every request of
+       the four tables taken in the cycle it is made, with the APB and the
+       units' other inputs free
    * - ``stall_cg.table_request.range_window``
-     - As ``stall_cg.table_request.antenna``
+     - ``hr_conditioner`` is ready once no access is pending, and both lanes
+       take a write in the cycle after its request, while ``hr_regs``
+       answers a read only after the conditioner's response. Proved with the
+       angle tables in ``dv/formal/hr_table_access.sby``
    * - ``stall_cg.table_request.rx_calibration``
-     - As ``stall_cg.table_request.antenna``
+     - As ``stall_cg.table_request.range_window``, whose owner it shares
    * - ``stall_cg.table_request.va_calibration``
-     - As ``stall_cg.table_request.antenna``
+     - As ``stall_cg.table_request.antenna``, whose owner it shares
    * - ``stall_cg.write_beat.cube``
-     - ``mem-throttle`` runs the cube, raw and report writers at a 20 % W
-       grant and a 300-cycle write latency with one post write slot
-       (``MEM_RESERVED`` 31), and the memory port took their beats when they
-       were offered. It was not shown whether they can be held back
+     - A cube row command is two beats, and a beat enters the memory port
+       only after its command has entered the cube writer's issue skid. The
+       128-beat buffer then holds the beats of at most 14 commands (8 in the
+       port's command FIFO, 2 in the writer's issue skid and 4 in the port's
+       write data order FIFO), which is 28 beats
    * - ``stall_cg.write_beat.raw``
-     - As ``stall_cg.write_beat.cube``
-   * - ``stall_cg.write_beat.report``
-     - As ``stall_cg.write_beat.cube``
+     - The raw writer sends one burst of eight beats at a time and starts the
+       next once the port has its command and every beat. The buffer then
+       holds at most 13 bursts (8 in the command FIFO, 4 in the write data
+       order FIFO and the current one), which is 104 beats
    * - ``stall_cg.write_command.report``
-     - As ``stall_cg.write_beat.cube``, for the report writer's commands
+     - The report writer's fence offers a command only after every beat of
+       the burst before it is in the port, so each report command waiting in
+       the eight-entry FIFO has all its beats in the 128-beat buffer. At most
+       four report bursts of a frame are shorter than 64 beats (a first
+       burst cut at a 4 KB page, the last records and the tail in up to two
+       pieces), and the header waits for every earlier response, so no more
+       than five report commands can wait at once
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
@@ -825,6 +838,14 @@ measured before its table reads were timed, with the same accesses. The
 complete ``make coverage`` was not run with these cases, so the figures
 above and the check of the list by ``scripts/coverage.py`` do not include
 them.
+
+``post-stall`` was added after them and measured in the same way. It
+reaches ``c_stall_angle_report`` in 10,328 cycles,
+``stall_cg.write_beat.report`` in 10,393 and
+``stall_cg.read_command.angle`` in 83, and these three were removed from the
+list. It reaches none of the ten stall bins and points that stay listed,
+which no case can reach for the reasons given there. The complete
+``make coverage`` was not run with this case either.
 
 .. list-table::
    :header-rows: 1
@@ -1006,6 +1027,31 @@ proof reads the whole checker list, so it also proves the concurrent
 ownership properties of ``rtl/sva/hr_frame_seq_owner_chk.sv`` with every
 input of the sequencer free.
 
+Three harnesses show that stall bins of ``stall_cg`` and ``c_stall_axi_r``
+cannot be reached (see Cover points not reached). The read response harness
+(``dv/formal/hr_mem_port_resp_formal.sv``) leaves every input of
+``hr_mem_port_resp`` free, AXI R included, and assumes only that each
+requester takes a beat in the cycle the port offers it. The gather harness
+(``dv/formal/hr_angle_gather_formal.sv``) leaves the detections, the frame
+settings, the tag readable bits, the command ready and the correction
+stage free, keeps ``T`` from 1 to 12, and models the memory as a count of
+beats owed: a command taken outside an abort adds its length, a beat may
+come only while the count is not zero and no abort runs, the port may drop
+owed beats during an abort, and an abort ends only with nothing owed. Its
+invariants tie the gather's credits, its beat FIFO and that FIFO's prefetch
+stage to the count, which makes the property 3-inductive. They read
+``issue_q``, ``valid_s5_q``, ``beats_s5_q``, ``first_beats_s5_q``,
+``second_beats_s5`` and ``credit_q`` of ``hr_angle_gather`` and the counts
+and ready flags of ``hr_fifo_ram`` and its ``hr_fifo_flops`` prefetch. The
+table access harness (``dv/formal/hr_table_access_formal.sv``) connects
+``hr_regs``, ``hr_conditioner`` and ``hr_angle_tables`` as ``hr_top`` does
+and leaves the APB, the lanes, the lookups, the sequencer inputs and the
+Doppler window free. In simulation, ``a_beat_room`` of
+``rtl/sva/hr_angle_chk.sv``, bound to ``hr_angle``, checks the gather's
+property. The other two properties have no concurrent twin,
+and the read response one cannot have one in ``hr_mem_port_chk``, because
+the memory port's unit test holds read beats back on purpose.
+
 .. list-table::
    :header-rows: 1
 
@@ -1130,13 +1176,59 @@ input of the sequencer free.
      - Cover, ``smtbmc boolector``
      - up to 24 cycles
      - All reached (66 s)
+   * - ``m_axi_rready`` is high from the second cycle after reset when
+       each requester takes every beat it is offered
+     - ``hr_mem_port_resp`` (``dv/formal/hr_mem_port_resp.sby``, task
+       ``prove``)
+     - Full build
+     - IC3, ``abc pdr``
+     - Unbounded
+     - Proved by induction (1 s)
+   * - Reachability of a beat delivered to each requester and a beat
+       dropped during an abort
+     - ``hr_mem_port_resp`` (task ``cover``)
+     - Full build
+     - Cover, ``smtbmc boolector``
+     - up to 12 cycles
+     - All reached (3 s)
+   * - The gather takes every read beat that the port offers
+     - ``hr_angle_gather`` (``dv/formal/hr_angle_gather.sby``, task
+       ``prove``)
+     - Full build
+     - k-induction, ``smtbmc yices``
+     - Unbounded (induction depth 3)
+     - Proved by induction (11 s)
+   * - Reachability of a beat taken and of the second read of a detection
+       split at a 4 KB page
+     - ``hr_angle_gather`` (task ``cover``)
+     - Full build
+     - Cover, ``smtbmc boolector``
+     - up to 16 cycles
+     - All reached (7 s)
+   * - Every request to the range window, RX calibration, virtual-array
+       calibration and antenna tables is taken in the cycle it is made
+     - ``hr_regs``, ``hr_conditioner`` and ``hr_angle_tables``
+       (``dv/formal/hr_table_access.sby``, task ``prove``)
+     - Full build
+     - IC3, ``abc pdr``
+     - Unbounded
+     - Proved by induction (50 s)
+   * - Reachability of a read and a write of each of the four tables, and
+       of a request three cycles after the one before
+     - As above (task ``cover``)
+     - Full build
+     - Cover, ``smtbmc yices``
+     - up to 12 cycles
+     - All reached (45 s). The request after a take comes at cycle 5, three
+       cycles after the first at cycle 2
 
 The run times above were measured with ``make formal`` on the 8-core build
 machine while it carried other jobs, at a load average of 18 to 22 for the
 aligner tasks and about 25 for the sequencer tasks, which ran beside the
-first aligner tasks of an earlier run. ``make formal`` gives every proof
-1,200 s (``FORMAL_TIMEOUT``). The
-requirements ask for unbounded proofs of aligner no loss and no duplication.
+first aligner tasks of an earlier run. The read response, gather and table
+access harnesses were run by ``make formal`` with ``FORMAL_FILES`` naming
+their three files, at a load average of about 23. ``make formal`` gives
+every proof 1,200 s (``FORMAL_TIMEOUT``). The requirements ask for unbounded proofs of aligner no loss and no duplication.
 The record order, the received rule and the ring slot rule are unbounded,
 while the lane readout and the chirp deadline remain bounded:
 
