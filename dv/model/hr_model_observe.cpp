@@ -182,4 +182,31 @@ std::vector<Cplx> raw_capture(const RawFrame &raw, const Descriptor &desc) {
   return image;
 }
 
+std::vector<RawBurst> raw_bursts(const std::vector<Cplx> &image, const std::vector<uint8_t> &good,
+                                 const Descriptor &desc) {
+  constexpr uint32_t kBurstSamples = 64;
+  const uint32_t samples = desc.samples();
+  const uint32_t per_capture = 16 * samples / kBurstSamples;
+  std::vector<RawBurst> bursts;
+  for (uint32_t i = 0; i < desc.raw_count; ++i) {
+    const uint32_t chirp = desc.raw_first + i;
+    for (uint32_t b = 0; b < per_capture; ++b) {
+      const size_t first = size_t{i} * 16 * samples + size_t{b} * kBurstSamples;
+      const uint32_t rx = b * kBurstSamples / samples;
+      RawBurst burst;
+      burst.offset = uint64_t{first} * 4;
+      burst.lane = rx / 8;
+      burst.zero = !good[size_t{chirp} * 4 + rx / 4];
+      for (size_t at = first; at < first + kBurstSamples; ++at) {
+        const uint16_t re = static_cast<uint16_t>(image[at].re);
+        const uint16_t im = static_cast<uint16_t>(image[at].im);
+        burst.bytes.insert(burst.bytes.end(), {static_cast<uint8_t>(re), static_cast<uint8_t>(re >> 8),
+                                               static_cast<uint8_t>(im), static_cast<uint8_t>(im >> 8)});
+      }
+      bursts.push_back(std::move(burst));
+    }
+  }
+  return bursts;
+}
+
 }  // namespace hr

@@ -110,4 +110,18 @@ std::vector<FragmentOutcome> cutoff_outcomes(const std::vector<PortFragment> &fr
 // Raw capture image, value of capture i at [(i * 16 + rx) * N + n], zero for missing fragments
 std::vector<Cplx> raw_capture(const RawFrame &raw, const Descriptor &desc);
 
+// Eight-beat burst of a raw capture: its offset in the capture region, its lane, whether it carries the zero rows
+// of a missing fragment, and its bytes
+struct RawBurst {
+  uint64_t offset = 0;
+  uint32_t lane = 0;
+  bool zero = false;
+  std::vector<uint8_t> bytes;
+};
+
+// Every burst that a complete capture of the frame writes, in address order. The bursts of one frame are issued
+// before any burst of the next frame, whatever their addresses.
+std::vector<RawBurst> raw_bursts(const std::vector<Cplx> &image, const std::vector<uint8_t> &good,
+                                 const Descriptor &desc);
+
 }  // namespace hr

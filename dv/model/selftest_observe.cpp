@@ -129,6 +129,19 @@ void test_capture() {
   check_equal(image[5 * 16 + 7].re, 2000 + 5 * 20 + 7, "capture 0, RX 5, sample 7");
   check_equal(image[(16 + 9) * 16 + 3].re, 0, "missing fragment reads zero");
   check_equal(image[(16 + 12) * 16 + 3].re, 3000 + 12 * 20 + 3, "capture 1, RX 12, sample 3");
+
+  // Bursts of 64 samples, one MMIC each at N = 16
+  const std::vector<hr::RawBurst> bursts = hr::raw_bursts(image, raw.good, desc);
+  check_equal(static_cast<int64_t>(bursts.size()), 8, "bursts of two captures");
+  check_equal(static_cast<int64_t>(bursts[6].offset), (16 + 8) * 16 * 4, "offset of capture 1, MMIC 2");
+  check_equal(bursts[6].zero, 1, "missing fragment gives a zero burst");
+  check_equal(bursts[5].zero, 0, "capture 1, MMIC 1 carries samples");
+  check_equal(bursts[1].lane, 0, "MMIC 1 on lane 0");
+  check_equal(bursts[2].lane, 1, "MMIC 2 on lane 1");
+  check_equal(static_cast<int64_t>(bursts[1].bytes.size()), 256, "burst bytes");
+  const int64_t first = bursts[1].bytes[0] | bursts[1].bytes[1] << 8;
+  check_equal(first, 2000 + 4 * 20, "first sample of capture 0, MMIC 1");
+  check_equal(bursts[1].bytes[2] | bursts[1].bytes[3] << 8, 0xFFFF, "Q part of the first sample");
 }
 
 void test_cutoff_outcomes() {
@@ -179,6 +192,18 @@ void test_cutoff_outcomes() {
   check_equal(static_cast<int64_t>(outcomes[1].outcome), static_cast<int64_t>(hr::StampOutcome::kGood),
               "trailer a cycle before the deadline");
   check_equal(static_cast<int64_t>(outcomes[0].later_header), 0, "no later header");
+
+  // A late header decides the outcome whatever the port finds later in the payload
+  fragments.clear();
+  add(5, 2, 4000, 4066, true, true);
+  add(8, 3, 4600, 4666, true, true);
+  add(5, 1, 4650, 4716, true, false);
+  add(5, 0, 4590, 4656, true, false);
+  outcomes = hr::cutoff_outcomes(fragments);
+  check_equal(static_cast<int64_t>(outcomes[2].outcome), static_cast<int64_t>(hr::StampOutcome::kLate),
+              "late header with a CRC or length error");
+  check_equal(static_cast<int64_t>(outcomes[3].outcome), static_cast<int64_t>(hr::StampOutcome::kMissing),
+              "header before the cutoff with a CRC or length error");
 }
 
 }  // namespace
