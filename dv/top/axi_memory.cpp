@@ -108,6 +108,10 @@ void AxiMemory::drive(Vtb &top, uint64_t cycle) {
   double grant = config_.w_grant;
   if (!awaiting_data_.empty()) grant *= awaiting_data_.front().policy.ready;
   top.m_axi_wready = random_.chance(grant);
+  if (hold_writes_) {
+    top.m_axi_awready = 0;
+    top.m_axi_wready = 0;
+  }
 
   // Offer a write response
   if (b_id_ < 0 && random_.chance(config_.b_offer)) b_id_ = pick(write_responses_, cycle);
@@ -254,6 +258,7 @@ void AxiMemory::sample(const Vtb &top, uint64_t cycle) {
     checker_.check(outstanding_writes_ <= kWritesMax, "cycle %llu: %u writes outstanding, more than %u",
                    static_cast<unsigned long long>(cycle), outstanding_writes_, kWritesMax);
     if (observer_) observer_->write_issued(burst, cycle);
+    for (MemoryObserver *watcher : watchers_) watcher->write_issued(burst, cycle);
     awaiting_data_.push_back(std::move(burst));
   }
   aw_held_ = aw;
@@ -287,6 +292,7 @@ void AxiMemory::sample(const Vtb &top, uint64_t cycle) {
     write(burst.address, burst.data.data(), burst.data.size());
     --outstanding_writes_;
     if (observer_) observer_->write_completed(burst, cycle);
+    for (MemoryObserver *watcher : watchers_) watcher->write_completed(burst, cycle);
   }
 
   // Take the read data with the address, so that a write answered later is not seen
@@ -307,6 +313,7 @@ void AxiMemory::sample(const Vtb &top, uint64_t cycle) {
     checker_.check(outstanding_reads_ <= kReadsMax, "cycle %llu: %u reads outstanding, more than %u",
                    static_cast<unsigned long long>(cycle), outstanding_reads_, kReadsMax);
     if (observer_) observer_->read_issued(burst, cycle);
+    for (MemoryObserver *watcher : watchers_) watcher->read_issued(burst, cycle);
     read_responses_[burst.id].push_back(std::move(burst));
   }
   ar_held_ = ar;
@@ -324,6 +331,7 @@ void AxiMemory::sample(const Vtb &top, uint64_t cycle) {
       r_id_ = -1;
       --outstanding_reads_;
       if (observer_) observer_->read_completed(done, cycle);
+    for (MemoryObserver *watcher : watchers_) watcher->read_completed(done, cycle);
     }
   }
 }

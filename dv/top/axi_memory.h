@@ -80,6 +80,12 @@ class AxiMemory {
   void add_error(const ErrorRule &rule) { errors_.push_back(rule); }
   void set_observer(MemoryObserver *observer) { observer_ = observer; }
 
+  // Further observers, told after the main one
+  void add_watcher(MemoryObserver *watcher) { watchers_.push_back(watcher); }
+
+  // Refuse every AW and W beat while on
+  void hold_writes(bool on) { hold_writes_ = on; }
+
   void drive(Vtb &top, uint64_t cycle);
   void sample(const Vtb &top, uint64_t cycle);
 
@@ -135,6 +141,8 @@ class AxiMemory {
   std::function<WritePolicy(uint32_t, uint64_t)> policy_;
   std::vector<ErrorRule> errors_;
   MemoryObserver *observer_ = nullptr;
+  std::vector<MemoryObserver *> watchers_;
+  bool hold_writes_ = false;
   std::unordered_map<uint64_t, std::unique_ptr<uint8_t[]>> pages_;
 
   std::deque<Burst> awaiting_data_;

@@ -268,7 +268,7 @@ void CaseRunner::schedule() {
 
     // Triggers, then each fragment after its own trigger
     for (uint32_t c = 0; c < chirps; ++c) {
-      uint64_t trigger = start + frame.first_trigger + uint64_t{c} * frame.trigger_period;
+      uint64_t trigger = start + frame.first_trigger + frame.trigger_offset(c);
       if (c + 1 == chirps) trigger += frame.last_trigger_delay;
       bench_.timing().schedule(trigger, {Pulse::kChirpTrigger, static_cast<uint32_t>(k), c});
       last_trigger_[k] = trigger;
@@ -281,6 +281,7 @@ void CaseRunner::schedule() {
         order.release_cycle = trigger + kTriggerLead + spec_.skew[port] + random_.below(spec_.jitter + 1);
         if (order.fault == Fault::kLate) order.release_cycle += frame.late_delay;
         order.release_cycle += frame.delay_of(c, port);
+      frame.hold(order, port);
         orders[port].push_back(order);
       }
     }
@@ -305,6 +306,9 @@ void CaseRunner::note_status(uint32_t status) {
     allowed |= plans_[k]->expected_irq(bench_.memory().error_responses() > 0);
     if (plans_[k]->desc.raw_count > 0) allowed |= kIrqRawIncomplete;
   }
+
+  // A fragment whose header came at or after its chirp's cutoff is late at the aligner before its frame is settled
+  if ((status & ~allowed & kIrqIngressError) && bench_.tracker().late_at_aligner()) allowed |= kIrqIngressError;
   checker_.check((status & ~allowed) == 0, "IRQ_STATUS 0x%03x has bits 0x%03x that no frame in flight explains",
                  status, status & ~allowed);
 }

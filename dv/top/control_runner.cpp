@@ -165,7 +165,7 @@ uint64_t ControlRunner::send(uint32_t index, uint64_t start, uint32_t number) {
   uint64_t last_trigger = start;
   const uint32_t chirps = plan.desc.chirps();
   for (uint32_t c = 0; c < chirps; ++c) {
-    uint64_t trigger = start + frame.first_trigger + uint64_t{c} * frame.trigger_period;
+    uint64_t trigger = start + frame.first_trigger + frame.trigger_offset(c);
     if (c + 1 == chirps) trigger += frame.last_trigger_delay;
     bench_.timing().schedule(trigger, {Pulse::kChirpTrigger, index, c});
     last_trigger = trigger;
@@ -178,6 +178,7 @@ uint64_t ControlRunner::send(uint32_t index, uint64_t start, uint32_t number) {
       order.release_cycle = trigger + kTriggerLead + spec_.skew[port] + random_.below(spec_.jitter + 1);
       if (order.fault == Fault::kLate) order.release_cycle += frame.late_delay;
       order.release_cycle += frame.delay_of(c, port);
+      frame.hold(order, port);
       bench_.mmic(port).set_timing(spec_.link);
       bench_.mmic(port).queue(order);
     }

@@ -27,6 +27,8 @@ void FramePlan::predict(const hr::Tables &tables) {
     good[size_t{spec.chirp} * 4 + spec.mmic] = 0;
   }
   outcome.assign(good.size(), 0);
+  cutoff.assign(good.size(), 0);
+  by_later.assign(good.size(), 0);
   aligner_late = {};
   joined = {};
   tables_ = &tables;

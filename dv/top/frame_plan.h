@@ -45,6 +45,9 @@ struct FramePlan {
   // MMIC the fragments late at the aligner and the headers that joined a chirp. The tracker sets them when the
   // frame enters post.
   std::vector<uint8_t> outcome;
+  // Cutoff cycle of the chirp for each such fragment, and whether a header of a later chirp set it
+  std::vector<uint64_t> cutoff;
+  std::vector<uint8_t> by_later;
   std::array<uint32_t, 4> aligner_late{};
   std::array<uint32_t, 4> joined{};
 

@@ -138,15 +138,19 @@ int FrameTracker::ingest_frame_at(uint64_t address, uint64_t end) const {
 }
 
 int FrameTracker::raw_frame_at(uint64_t address, uint64_t end) const {
+  // Two frames in flight can share a capture region, and the older one takes its writes first
+  int found = -1;
   for (size_t i = 0; i < runs_.size(); ++i) {
     const Run &run = runs_[i];
     if (run.stage != Stage::kIngest && run.stage != Stage::kPost) continue;
     const uint64_t base = run.plan->desc.raw_address;
-    if (run.plan->desc.raw_count > 0 && address >= base && end <= base + run.plan->raw_bytes()) {
-      return static_cast<int>(i);
-    }
+    if (run.plan->desc.raw_count == 0 || address < base || end > base + run.plan->raw_bytes()) continue;
+    const auto first = run.raw_state.begin() + static_cast<long>((address - base) / AxiMemory::kBeatBytes);
+    const auto last = run.raw_state.begin() + static_cast<long>((end - base) / AxiMemory::kBeatBytes);
+    if (std::all_of(first, last, [](uint8_t state) { return state == 0; })) return static_cast<int>(i);
+    if (found < 0) found = static_cast<int>(i);
   }
-  return -1;
+  return found;
 }
 
 uint32_t FrameTracker::raw_incomplete(const Run &run) const {
@@ -252,6 +256,8 @@ void FrameTracker::settle_outcomes(uint32_t index) {
   const std::vector<hr::PortFragment> fragments = port_fragments(&sources);
   const std::vector<hr::FragmentOutcome> outcomes = hr::cutoff_outcomes(fragments);
   plan.outcome.assign(plan.good.size(), 0);
+  plan.cutoff.assign(plan.good.size(), 0);
+  plan.by_later.assign(plan.good.size(), 0);
   plan.aligner_late = {};
   plan.joined = {};
   for (size_t i = 0; i < outcomes.size(); ++i) {
@@ -261,6 +267,8 @@ void FrameTracker::settle_outcomes(uint32_t index) {
     const uint32_t mmic = fragments[i].mmic;
     const size_t bit = size_t{chirp} * 4 + mmic;
     plan.outcome[bit] = static_cast<uint8_t>(result.outcome);
+    plan.cutoff[bit] = result.cutoff;
+    plan.by_later[bit] = result.later_header != 0 && result.later_header < result.deadline ? 1 : 0;
     plan.good[bit] = result.outcome == hr::StampOutcome::kGood ? 1 : 0;
     if (result.outcome == hr::StampOutcome::kLate) {
       ++plan.aligner_late[mmic];

@@ -87,11 +87,23 @@ void MmicDriver::build(const FragmentOrder &order) {
   }
   frame_number_ = order.frame_number;
   next_beat_ = 0;
+  trailer_held_ = order.trailer_held;
+  trailer_release_ = ~uint64_t{0};
+}
+
+bool MmicDriver::release(uint32_t frame_number, uint32_t chirp, uint64_t cycle) {
+  for (FragmentOrder &order : orders_) {
+    if (!order.held || order.frame_number != frame_number || order.chirp != chirp) continue;
+    order.held = false;
+    order.release_cycle = cycle;
+    return true;
+  }
+  return false;
 }
 
 void MmicDriver::drive(const StreamPins &pins, uint64_t cycle) {
   // Take the next order once it is due
-  while (beats_.empty() && !orders_.empty() && orders_.front().release_cycle <= cycle) {
+  while (beats_.empty() && !orders_.empty() && !orders_.front().held && orders_.front().release_cycle <= cycle) {
     const FragmentOrder order = orders_.front();
     orders_.pop_front();
     if (order.fault == Fault::kDrop) continue;
@@ -99,7 +111,8 @@ void MmicDriver::drive(const StreamPins &pins, uint64_t cycle) {
     earliest_ = cycle;
   }
 
-  if (!presenting_ && !beats_.empty() && cycle >= earliest_) presenting_ = true;
+  const bool waiting = trailer_held_ && !beats_.empty() && beats_[next_beat_].last && cycle < trailer_release_;
+  if (!presenting_ && !beats_.empty() && cycle >= earliest_ && !waiting) presenting_ = true;
 
   // Present the beat, or noise while idle
   if (presenting_) {
@@ -137,6 +150,7 @@ void MmicDriver::sample(const StreamPins &pins, uint64_t cycle) {
   if (timing_.stall > 0.0 && random_.chance(timing_.stall)) earliest_ += 1 + random_.below(timing_.stall_max);
 
   if (last) {
+    trailer_held_ = false;
     last_trailer_[frame_number_] = cycle;
     if (next_beat_ == beats_.size()) {
       beats_.clear();

@@ -44,6 +44,9 @@ struct FragmentOrder {
   uint32_t chirp = 0;
   uint64_t release_cycle = 0;
   Fault fault = Fault::kNone;
+  // Wait for release(), or send everything up to the trailer and wait for release_trailer()
+  bool held = false;
+  bool trailer_held = false;
 };
 
 // Port acceptance of one fragment as sent, with the cycles of its header and trailer beats
@@ -85,6 +88,10 @@ class MmicDriver {
 
   // Forget the fragments not yet begun
   void drop_orders() { orders_.clear(); }
+
+  // Send a held fragment from a cycle on, or the held trailer of the fragment in flight
+  bool release(uint32_t frame_number, uint32_t chirp, uint64_t cycle);
+  void release_trailer(uint64_t cycle) { trailer_release_ = cycle; }
   uint64_t last_trailer(uint32_t frame_number) const;
   const std::vector<FragmentRecord> &records() const { return records_; }
 
@@ -108,6 +115,8 @@ class MmicDriver {
   bool presenting_ = false;
   uint64_t earliest_ = 0;
   uint32_t phase_x16_ = 0;
+  bool trailer_held_ = false;
+  uint64_t trailer_release_ = 0;
   std::map<uint32_t, uint64_t> last_trailer_;
   std::vector<FragmentRecord> records_;
 };

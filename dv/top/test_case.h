@@ -50,6 +50,13 @@ struct FragmentDelay {
   uint32_t cycles = 0;
 };
 
+// Fragment that a probe lets go: the whole fragment, or only its trailer beat
+struct FragmentHold {
+  uint32_t chirp = 0;
+  uint32_t mmic = 0;
+  bool trailer_only = false;
+};
+
 struct FrameSpec {
   hr::Descriptor desc;
   uint32_t bank = 0;
@@ -63,6 +70,28 @@ struct FrameSpec {
   uint32_t late_delay = 0;
   // Chirps that get a trigger and fragments, every chirp when 0
   uint32_t triggers = 0;
+  // Cycles from the previous trigger for chosen chirps, in place of the trigger period
+  std::map<uint32_t, uint32_t> trigger_gaps;
+  std::vector<FragmentHold> holds;
+
+  // Cycles from the first trigger to the trigger of a chirp
+  uint64_t trigger_offset(uint32_t chirp) const {
+    uint64_t offset = 0;
+    for (uint32_t c = 1; c <= chirp; ++c) {
+      const auto gap = trigger_gaps.find(c);
+      offset += gap == trigger_gaps.end() ? trigger_period : gap->second;
+    }
+    return offset;
+  }
+
+  // Mark an order held as the case asks
+  void hold(FragmentOrder &order, uint32_t mmic) const {
+    for (const FragmentHold &entry : holds) {
+      if (entry.chirp != order.chirp || entry.mmic != mmic) continue;
+      order.held = !entry.trailer_only;
+      order.trailer_held = entry.trailer_only;
+    }
+  }
 
   uint32_t delay_of(uint32_t chirp, uint32_t mmic) const {
     uint32_t cycles = 0;
