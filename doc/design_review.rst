@@ -260,8 +260,10 @@ be shown.
        no either-outcome acceptance. ``random-31`` has six fragments in a
        race with a later chirp's header, each checked against that
        prediction, and the ``aligner`` unit test checks the rule against
-       its own reference. No case yet holds the later header behind 40 beats
-       of a skid as in the specification's example.
+       its own reference. ``cutoff-example`` of ``dv/top`` runs the
+       specification's example with the header of chirp 8 behind at least 40
+       beats of port 3's skid, a trailer of chirp 5 after the cutoff and a
+       header of chirp 5 after it, both taken while that header waits.
    * - 15
      - Frames N and N+1 use the same ``RAW_ADDRESS``. Frame N captures only
        its last chirp, in which the MMIC 0 fragment is missing, and frame N+1
@@ -281,10 +283,11 @@ be shown.
        zero rows only within one frame. The next frame's samples queue in
        the FIFO meanwhile, and its capture ends early and is flagged if the
        FIFO fills.
-     - Not yet covered. ``raw-frames`` and ``raw-back-to-back`` capture
-       complete chirps at different addresses. The new top-level case needs
-       the setup above and checks the order of the raw AWs on ID 1 and that
-       the raw region after N+1's frame-done holds N+1's samples.
+     - ``raw-frame-order`` of ``dv/top`` runs the setup above at N = 16
+       and holds the memory for 500 cycles from the deadline of N's captured
+       chirp. It checks that all of N's raw AWs on ID 1 come before N+1's,
+       with the data that the model gives, and that the raw region holds
+       N+1's samples after its frame-done.
    * - 16
      - The header of a chirp 5 fragment on port 1 is stamped at 4650, after
        the cutoff of 4600, and its payload fails the CRC. The checks table
@@ -302,7 +305,7 @@ be shown.
        decides lateness at the header, whatever the port finds later, and a
        late fragment whose CRC or length also fails is counted and logged at
        its port as that error and counted at the aligner as late.
-     - Not yet covered. The ``ingress-faults`` case needs a fragment stamped
-       after its chirp's cutoff with a CRC fault and one with a length
-       fault, with the port and aligner counters, the CRC-error log and the
-       statistics block compared with the model.
+     - ``late-faults`` of ``dv/top`` sends three fragments stamped after
+       the cutoff set by a later chirp, one with a CRC fault and two with
+       length faults (long and short), and compares the port and aligner
+       counters, the CRC-error log and the statistics block with the model.

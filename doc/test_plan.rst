@@ -168,7 +168,7 @@ Top-level cases
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, review-8, ingress-faults, mem-error, adc-interference,
 raw-capture, raw-full, raw-stress, raw-frames, skew, skid-full,
-range-saturation and latency)
+range-saturation, raw-frame-order, late-faults, cutoff-example and latency)
 compare the range cube, the Doppler output, the detection list and the
 statistics block with the model, read back the logs and histograms, and
 check ownership of every memory access, the raw capture region included.
@@ -219,6 +219,21 @@ check ownership of every memory access, the raw capture region included.
        cube conversion in every chirp of two frames that meet
      - Saturation counts of each frame in its header and statistics block
        as the model
+   * - ``raw-frame-order``: two frames capturing into one region, the first
+       its last chirp with a missing fragment and the second its chirp 0,
+       with the memory held across the frame boundary
+     - Every raw write of the first frame, zero rows included, issued before
+       any raw write of the second, and the region holding the second frame's
+       samples after its frame-done
+   * - ``late-faults``: fragments whose headers come after the first header
+       of the chirp three places on, with a CRC error, a long and a short
+       payload
+     - Each counted at its port as that error (the CRC error also logged) and
+       at the aligner as late, counters and statistics block as the model
+   * - ``cutoff-example``: the example of the specification's close by a
+       later chirp, with the later header behind a full skid
+     - The trailer after the cutoff missing and the header after it late,
+       although both reach the aligner before the later header
 
 The full-size cases run the same checks at the product's sizes. In
 ``make test`` they run in short forms: ``full-array-short`` (12 TX, 192

@@ -144,6 +144,14 @@ CASES = {
               targets=[Target(9.6, -5.4, -0.22, 0.0, 2000.0)], seed=113),
     ],
     "skid-full": [Frame(**SMALL, targets=[Target(13.8, -1.7, 0.05, -0.15, 2000.0)], seed=105)],
+    "late-faults": [Frame(**SMALL, targets=[Target(19.6, -4.2, 0.17, 0.05, 2000.0)], seed=114)],
+    "cutoff-example": [Frame(**SMALL, targets=[Target(12.4, 2.8, -0.21, 0.08, 2000.0)], seed=115)],
+    "raw-frame-order": [
+        Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(6.2, -3.7, 0.12, 0.0, 2000.0)], seed=116),
+        Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(11.3, 4.6, -0.19, 0.0, 2000.0)], seed=117),
+    ],
     "range-saturation": [
         Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(9.0, 2.6, 0.12, 0.0, 22000.0), Target(20.4, -5.1, -0.2, 0.0, 900.0)], seed=101),

@@ -180,6 +180,10 @@ std::vector<std::string> control_case_names();
 // Cases of the detector, raw capture, logs and histograms
 bool find_ingest_case(const std::string &name, CaseSpec *spec);
 
+// Cases of the third design review
+bool find_review_case(const std::string &name, CaseSpec *spec);
+std::vector<std::string> review_case_names();
+
 // Full-size cases and target measurements
 bool find_full_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> full_case_names();

@@ -352,6 +352,7 @@ std::vector<std::string> case_names() {
   names.insert(names.end(), {"adc-interference", "raw-capture", "raw-full", "skew", "range-saturation", "raw-stress",
                              "skid-full", "raw-frames", "saturation-edge", "chirp-deadline",
                              "raw-back-to-back"});
+  for (const std::string &name : review_case_names()) names.push_back(name);
   for (const std::string &name : full_case_names()) names.push_back(name);
   return names;
 }
@@ -369,6 +370,7 @@ bool find_case(const std::string &name, CaseSpec *spec) {
   else if (name == "latency") *spec = latency();
   else if (find_control_case(name, spec)) return true;
   else if (find_ingest_case(name, spec)) return true;
+  else if (find_review_case(name, spec)) return true;
   else if (find_full_case(name, spec)) return true;
   else return false;
   return true;
