@@ -287,6 +287,11 @@ block of every frame and the counters:
        ``frame_start`` that opens the context. An abort whose ``CTRL`` write
        completes after the header's write response must leave that frame
        done
+   * - ``abort-window``
+     - Frames that drop records, each aborted with the ``CTRL`` write
+       completing 0 to 3 cycles after the header's write response: each frame
+       done with ``FRAME_DONE`` and ``LIST_OVERFLOW`` before ``ABORT_DONE``,
+       counted by the frames-done counter, its header and list as the model
    * - ``mem-throttle``
      - A frame bit-exact under a 20 % W grant with one post write slot and a
        25 % AR ready, every table entry read back while the units use it

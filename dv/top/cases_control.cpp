@@ -1091,6 +1091,121 @@ void abort_after_header_flow(ControlRunner &runner) {
   runner.check_status(0xFFFFFFFF, 0, "after the clean frame");
 }
 
+// Write CTRL.ABORT so that its PREADY comes exactly `lag` cycles after the header's write response of frame
+// `index`, lag 0 being the cycle of the response. The frame is done at that response, so FRAME_DONE, its list
+// overflow and the frames-done count must be in place when ABORT_DONE is first seen.
+void abort_in_window(ControlRunner &runner, uint32_t index, uint64_t lag, uint32_t next_number) {
+  Bench &bench = runner.bench();
+  hr_unit::Checker &checker = runner.checker();
+  const FramePlan &plan = runner.plan(index);
+  const uint32_t done_before = bench.apb_read(kCountFramesDone);
+
+  // Time a register write, which takes as long as the CTRL write
+  const uint64_t before = runner.cycle();
+  bench.apb_write(kRegExpectedFrame, next_number);
+  const uint64_t duration = runner.cycle() - before;
+
+  // Find the cycle of the header's response once its beats are in
+  const uint64_t header = plan.desc.list_address;
+  if (!runner.run_until([&] { return runner.writes_at(header) > 0 && bench.memory().response_cycle(kIdReport) != 0; },
+                        kFrameLimit, "the header write")) {
+    return;
+  }
+  const uint64_t response = bench.memory().response_cycle(kIdReport);
+  const uint64_t start = response + lag + 1 - duration;
+  if (!checker.check(start >= runner.cycle(), "header response at cycle %llu too soon for the CTRL write",
+                     static_cast<ull>(response))) {
+    return;
+  }
+  while (runner.cycle() < start) bench.tick();
+  bench.apb_write(kRegCtrl, kCtrlEnable | kCtrlAbort);
+  const uint64_t written = runner.cycle() - 1;
+  checker.progress("frame %u: header answered at cycle %llu, CTRL.ABORT completed at cycle %llu, lag %llu", index,
+                   static_cast<ull>(bench.tracker().header_cycle(index)), static_cast<ull>(written),
+                   static_cast<ull>(lag));
+  checker.check(bench.tracker().done(index) && bench.tracker().header_cycle(index) == response,
+                "frame %u: header answered at cycle %llu, expected %llu", index,
+                static_cast<ull>(bench.tracker().header_cycle(index)), static_cast<ull>(response));
+  checker.check(written == response + lag, "frame %u: CTRL.ABORT completed %lld cycles after the header response, "
+                                           "the case needs %llu",
+                index, static_cast<long long>(written - response), static_cast<ull>(lag));
+
+  // Poll IRQ_STATUS without clearing it until ABORT_DONE
+  uint32_t status = 0;
+  const uint64_t limit = runner.cycle() + 20'000;
+  while (runner.cycle() < limit) {
+    status = bench.apb_read(kRegIrqStatus);
+    if (status & kIrqAbortDone) break;
+  }
+  const uint64_t after = runner.cycle() - std::max(written, response);
+  checker.progress("frame %u: ABORT_DONE read %llu cycles after the abort write, IRQ_STATUS 0x%03x", index,
+                   static_cast<ull>(after), status);
+  if (!checker.check((status & kIrqAbortDone) != 0, "frame %u: no ABORT_DONE within 20,000 cycles", index)) return;
+  checker.check(after <= kAbortBound + 8, "ABORT_DONE %llu cycles after the abort write, bound %llu",
+                static_cast<ull>(after), static_cast<ull>(kAbortBound));
+  const uint32_t expected = plan.expected_irq(false);
+  checker.check((status & expected) == expected,
+                "frame %u: IRQ_STATUS 0x%03x at ABORT_DONE lacks the frame's bits 0x%03x", index, status,
+                expected & ~status);
+  const uint32_t done = bench.apb_read(kCountFramesDone);
+  checker.check(done == done_before + 1, "frames-done counter %u at ABORT_DONE, expected %u with frame %u done", done,
+                done_before + 1, index);
+
+  // The header in DRAM, word by word as the model gives it
+  const std::array<uint32_t, 16> want = plan.expected_header(false);
+  std::vector<uint8_t> bytes(64);
+  bench.memory().read(header, bytes.data(), bytes.size());
+  for (uint32_t word = 0; word < 16; ++word) {
+    const uint32_t got = uint32_t{bytes[4 * word]} | uint32_t{bytes[4 * word + 1]} << 8 |
+                         uint32_t{bytes[4 * word + 2]} << 16 | uint32_t{bytes[4 * word + 3]} << 24;
+    checker.check(got == want[word], "frame %u: header word %u is 0x%08x, model 0x%08x", index, word, got,
+                  want[word]);
+  }
+
+  // Take the frame-done interrupt, then clear ABORT_DONE
+  if (!runner.wait_done(index, 4000)) runner.drop_flight(index);
+  runner.check_stats(index, {0, 0, 0, 0});
+  bench.apb_write(kRegIrqStatus, kIrqAbortDone);
+}
+
+// Frames that drop records, each ended by an abort whose CTRL write completes 0 to 3 cycles after the header's
+// write response, then a clean frame
+void abort_window_flow(ControlRunner &runner) {
+  Bench &bench = runner.bench();
+  hr_unit::Checker &checker = runner.checker();
+  FrameTracker &tracker = bench.tracker();
+  const uint32_t lags = 4;
+  for (uint32_t index = 0; index < lags; ++index) {
+    const hr::ReportResult &report = runner.plan(index).report;
+    checker.check(report.dropped > 0, "frame %u: the model drops no record, so LIST_OVERFLOW is not exercised",
+                  index);
+  }
+  runner.start(0x0E00, kIrqEverything);
+  runner.allow_irq(kIrqAbortDone);
+  runner.write_tables(0);
+  runner.enable();
+
+  uint32_t number = 0x0E00;
+  for (uint32_t index = 0; index < lags; ++index) {
+    runner.set_expected_frame(number);
+    runner.push(runner.plan(index).desc);
+    runner.send(index, runner.cycle() + 10, number);
+    if (!runner.run_until([&tracker, index] { return tracker.in_post(index); }, kFrameLimit, "post of the frame")) {
+      return;
+    }
+    number += 0x10;
+    abort_in_window(runner, index, index, number);
+  }
+
+  // Run a clean frame
+  runner.push(runner.plan(lags).desc);
+  runner.send(lags, runner.cycle() + 10, number);
+  runner.wait_done(lags, kFrameLimit);
+  runner.check_stats(lags, {0, 0, 0, 0});
+  runner.check_counters({0, 1, 2, 3, 4}, 0, true);
+  runner.check_status(0xFFFFFFFF, 0, "after the clean frame");
+}
+
 void abort_phases_flow(ControlRunner &runner) {
   Bench &bench = runner.bench();
   hr_unit::Checker &checker = runner.checker();
@@ -1194,7 +1309,7 @@ std::vector<std::string> control_case_names() {
   return {"abort-ingest", "abort-post",    "abort-overlap", "reset-traffic", "chirp-gap", "stalled-mmic",
           "desc-change",  "list-overflow", "write-error",   "seq-regs",      "random",    "reduced",
           "random-<seed>", "write-error-decerr", "raw-error", "response-errors", "abort-phases",
-          "abort-after-header", "mem-throttle"};
+          "abort-after-header", "mem-throttle", "abort-window"};
 }
 
 bool find_control_case(const std::string &name, CaseSpec *spec) {
@@ -1214,6 +1329,11 @@ bool find_control_case(const std::string &name, CaseSpec *spec) {
     *spec = abort_case("abort-after-header", 218, abort_after_header_flow, 3);
     spec->memory = MemoryConfig{};
     spec->skew = {};
+  } else if (name == "abort-window") {
+    *spec = abort_case("abort-window", 219, abort_window_flow, 5);
+    spec->memory = MemoryConfig{};
+    spec->skew = {};
+    for (uint32_t k = 0; k < 4; ++k) spec->frames[k].desc.list_capacity = 5;
   } else if (name == "reset-traffic") {
     *spec = reset_traffic();
   } else if (name == "chirp-gap") {

@@ -214,6 +214,7 @@ CASES.update({
                            targets=lattice(4, 2, 5.3, 15.0, -4.2, 7.0, 1800.0, 341), seed=342)],
     "abort-phases": [Frame(**SMALL, targets=DENSE if k < 2 else SPREAD, seed=343 + k) for k in range(6)],
     "abort-after-header": [small(351 + k, 2) for k in range(3)],
+    "abort-window": [Frame(**SMALL, targets=PAIRS, seed=361 + k) for k in range(4)] + [small(365)],
     "seq-regs": [small(322 + k) for k in range(5)],
     "random": [small(327, 2), Frame(**WIDE, targets=[Target(21.6, 4.2, 0.2, -0.1, 1600.0)], seed=328),
                small(329, 3), Frame(**WIDE, targets=[Target(35.1, -6.3, -0.1, 0.05, 1800.0),

@@ -19,6 +19,7 @@ TOP_CASES += random-1 random-2 random-3 saturation-edge chirp-deadline raw-back-
 TOP_CASES += write-error-decerr raw-error
 TOP_CASES += response-errors abort-phases abort-after-header mem-throttle
 TOP_CASES += late-faults cutoff-example raw-frame-order
+TOP_CASES += abort-window
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
