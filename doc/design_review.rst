@@ -287,7 +287,9 @@ be shown.
        and holds the memory for 500 cycles from the deadline of N's captured
        chirp. It checks that all of N's raw AWs on ID 1 come before N+1's,
        with the data that the model gives, and that the raw region holds
-       N+1's samples after its frame-done.
+       N+1's samples after its frame-done. ``raw-frame-order-full`` checks the
+       same order at a W grant that fills the capture FIFO, so that a capture
+       of N+1 ends early and is flagged.
    * - 16
      - The header of a chirp 5 fragment on port 1 is stamped at 4650, after
        the cutoff of 4600, and its payload fails the CRC. The checks table

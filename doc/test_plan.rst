@@ -168,7 +168,8 @@ Top-level cases
 The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, review-8, ingress-faults, mem-error, adc-interference,
 raw-capture, raw-full, raw-stress, raw-frames, skew, skid-full,
-range-saturation, raw-frame-order, late-faults, cutoff-example and latency)
+range-saturation, raw-frame-order, raw-frame-order-full, late-faults,
+cutoff-example and latency)
 compare the range cube, the Doppler output, the detection list and the
 statistics block with the model, read back the logs and histograms, and
 check ownership of every memory access, the raw capture region included.
@@ -225,6 +226,10 @@ check ownership of every memory access, the raw capture region included.
      - Every raw write of the first frame, zero rows included, issued before
        any raw write of the second, and the region holding the second frame's
        samples after its frame-done
+   * - ``raw-frame-order-full``: as ``raw-frame-order`` at a W grant so
+       low that the capture FIFO fills
+     - The same order, and a capture of the second frame ended early and
+       flagged
    * - ``late-faults``: fragments whose headers come after the first header
        of the chirp three places on, with a CRC error, a long and a short
        payload

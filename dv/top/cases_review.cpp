@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdint>
+#include <map>
 #include <memory>
 
 #include "hr_model_observe.h"
@@ -224,12 +225,15 @@ CaseSpec cutoff_example() {
   return spec;
 }
 
-// Two frames capture into one region: the first frame its last chirp without MMIC 0, the second its chirp 0. The
-// memory takes no write from the first frame's deadline of that chirp until both chirps have been read out, so
-// the first frame's zero rows and the second frame's samples wait in the capture FIFO together.
+// Two frames capture into one region, the first frame up to its last chirp, which has no MMIC 0 fragment, and the
+// second from its chirp 0. In raw-frame-order the memory takes no write from the deadline of the first frame's last
+// chirp until both chirps have been read out, so the first frame's zero rows and the second frame's samples wait in
+// the capture FIFO together. In raw-frame-order-full the first frame captures its last four chirps and the second
+// all of its chirps at a 10 % W grant, which the cube writes alone need, so the capture FIFO fills and a capture
+// of the second frame must end early.
 class FrameOrderProbe : public Probe, public MemoryObserver {
  public:
-  static constexpr uint64_t kHoldCycles = 500;
+  FrameOrderProbe(uint64_t hold_cycles, bool cut) : hold_cycles_(hold_cycles), cut_(cut) {}
 
   bool planned(const std::vector<const FramePlan *> &plans, hr_unit::Checker &checker) override {
     (void)checker;
@@ -245,10 +249,20 @@ class FrameOrderProbe : public Probe, public MemoryObserver {
   void set_cube_b(uint64_t base) { cube_b_ = base; }
 
   void cycle(Bench &bench, uint64_t cycle) override {
-    const FramePlan &first = *plans_[0];
-    const uint32_t last_chirp = first.desc.raw_first;
+    if (hold_cycles_ > 0) hold(bench, cycle);
 
-    // Hold the memory from the deadline of the first frame's captured chirp
+    // The region once the second frame is done
+    if (region_.empty() && bench.tracker().done(1)) {
+      const FramePlan &second = *plans_[1];
+      region_.resize(second.raw_bytes());
+      bench.memory().read(second.desc.raw_address, region_.data(), region_.size());
+    }
+  }
+
+  // Hold the memory from the deadline of the first frame's last chirp
+  void hold(Bench &bench, uint64_t cycle) {
+    const FramePlan &first = *plans_[0];
+    const uint32_t last_chirp = first.desc.chirps() - 1;
     if (hold_start_ == 0) {
       for (uint32_t port = 0; port < 4; ++port) {
         for (const FragmentRecord &record : bench.mmic(port).records()) {
@@ -260,30 +274,16 @@ class FrameOrderProbe : public Probe, public MemoryObserver {
     } else if (!holding_ && hold_end_ == 0 && cycle + 1 >= hold_start_) {
       holding_ = true;
       bench.memory().hold_writes(true);
-    } else if (holding_ && cycle + 1 >= hold_start_ + kHoldCycles) {
+    } else if (holding_ && cycle + 1 >= hold_start_ + hold_cycles_) {
       holding_ = false;
       hold_end_ = cycle + 1;
       raw_before_end_ = writes_.size();
       bench.memory().hold_writes(false);
     }
-
-    // The region once the second frame is done
-    if (!region_read_ && bench.tracker().done(1)) {
-      region_read_ = true;
-      const FramePlan &second = *plans_[1];
-      std::vector<uint8_t> bytes(second.raw_bytes());
-      bench.memory().read(second.desc.raw_address, bytes.data(), bytes.size());
-      const std::vector<hr::RawBurst> want = hr::raw_bursts(second.raw_expected, second.good, second.desc);
-      for (const hr::RawBurst &burst : want) {
-        if (!std::equal(burst.bytes.begin(), burst.bytes.end(), bytes.begin() + static_cast<long>(burst.offset))) {
-          ++region_wrong_;
-        }
-      }
-    }
   }
 
   void write_issued(const Burst &burst, uint64_t cycle) override {
-    if (burst.id == 0 && cube_b_ != 0 && burst.address >= cube_b_ && hold_end_ != 0) {
+    if (burst.id == 0 && burst.address >= cube_b_ && hold_end_ != 0) {
       second_rows_.push_back(cycle);
       return;
     }
@@ -309,11 +309,91 @@ class FrameOrderProbe : public Probe, public MemoryObserver {
   }
 
   void finish(Bench &bench, hr_unit::Checker &checker) override {
-    checker.check(hold_end_ != 0, "the memory was never held");
-    checker.progress("memory held from cycle %llu to cycle %llu, %zu raw writes issued before", ull(hold_start_),
-                     ull(hold_end_), raw_before_end_);
+    if (hold_cycles_ > 0) check_hold(bench, checker);
 
-    // The second frame's chirp 0 had arrived whole well before the memory resumed
+    // The bursts of each frame as the model gives them, by offset in the shared region
+    std::array<std::map<uint64_t, hr::RawBurst>, 2> bursts;
+    for (size_t k = 0; k < 2; ++k) {
+      const FramePlan &plan = *plans_[k];
+      size_t zero = 0;
+      for (hr::RawBurst &burst : hr::raw_bursts(plan.raw_expected, plan.good, plan.desc)) {
+        zero += burst.zero ? 1 : 0;
+        bursts[k][burst.offset] = std::move(burst);
+      }
+      checker.progress("frame %zu: the model gives %zu raw bursts, %zu of zero rows", k, bursts[k].size(), zero);
+    }
+
+    // Each write belongs to the frame whose data it carries, and no write of the first frame follows one of the
+    // second
+    std::array<size_t, 2> written{};
+    std::vector<uint8_t> want(plans_[1]->raw_bytes());
+    std::vector<uint8_t> covered(want.size() / kBurstBytes, 0);
+    size_t later = 0;
+    int latest = -1;
+    for (size_t i = 0; i < writes_.size(); ++i) {
+      const Write &write = writes_[i];
+      const uint64_t offset = write.address - plans_[1]->desc.raw_address;
+      int frame = -1;
+      for (int k = 1; k >= 0; --k) {
+        const auto found = bursts[k].find(offset);
+        if (found != bursts[k].end() && found->second.bytes == write.data) frame = k;
+      }
+      const char *kind = frame < 0 ? "data of neither frame" : bursts[frame][offset].zero ? "zero rows" : "samples";
+      checker.progress("raw write %zu at cycle %llu, offset 0x%llx: frame %d %s", i, ull(write.cycle), ull(offset),
+                       frame, kind);
+      if (!checker.check(frame >= 0, "raw write %zu at offset 0x%llx carries the data of neither frame", i,
+                         ull(offset))) {
+        continue;
+      }
+      if (frame < latest) {
+        ++later;
+        checker.check(false, "raw write %zu of the first frame at cycle %llu, offset 0x%llx, after a raw write of the "
+                             "second frame", i, ull(write.cycle), ull(offset));
+      }
+      latest = std::max(latest, frame);
+      ++written[frame];
+      std::copy(write.data.begin(), write.data.end(), want.begin() + static_cast<long>(offset));
+      covered[offset / kBurstBytes] = 1;
+    }
+    checker.progress("%zu raw writes of the first frame and %zu of the second, %zu out of frame order", written[0],
+                     written[1], later);
+    checker.check(raw_before_end_ == 0, "%zu raw writes issued before the memory resumed", raw_before_end_);
+    if (cut_) {
+      checker.check(written[1] < bursts[1].size(), "the second frame's capture was written whole, so its FIFO never "
+                                                   "filled");
+    } else {
+      checker.check(written[0] == bursts[0].size() && written[1] == bursts[1].size(),
+                    "%zu and %zu raw writes, the model gives %zu and %zu", written[0], written[1], bursts[0].size(),
+                    bursts[1].size());
+    }
+
+    // The region after the second frame's frame-done holds the last data written to each burst
+    if (!checker.check(!region_.empty(), "the second frame never finished")) return;
+    uint32_t wrong = 0;
+    for (size_t at = 0; at < region_.size(); at += kBurstBytes) {
+      if (!covered[at / kBurstBytes]) continue;
+      if (!std::equal(want.begin() + static_cast<long>(at), want.begin() + static_cast<long>(at + kBurstBytes),
+                      region_.begin() + static_cast<long>(at))) {
+        ++wrong;
+      }
+    }
+    checker.check(wrong == 0, "%u bursts of the capture region differ after the second frame's frame-done", wrong);
+  }
+
+ private:
+  static constexpr size_t kBurstBytes = 256;
+
+  struct Write {
+    uint64_t serial = 0;
+    uint64_t address = 0;
+    uint64_t cycle = 0;
+    std::vector<uint8_t> data;
+  };
+
+  // The hold began before the first frame's last chirp was read out and outlasted the second frame's chirp 0
+  void check_hold(Bench &bench, hr_unit::Checker &checker) const {
+    checker.check(hold_end_ != 0, "the memory was never held");
+    checker.progress("memory held from cycle %llu to cycle %llu", ull(hold_start_), ull(hold_end_));
     uint64_t arrived = 0;
     for (uint32_t port = 0; port < 4; ++port) {
       for (const FragmentRecord &record : bench.mmic(port).records()) {
@@ -329,63 +409,10 @@ class FrameOrderProbe : public Probe, public MemoryObserver {
       checker.progress("second frame's first 8 row writes at cycles %llu to %llu, the memory resumed at cycle %llu",
                        ull(second_rows_[0]), ull(second_rows_[7]), ull(hold_end_));
     }
-
-    // Every burst of one frame before any burst of the next, each with the frame's data
-    std::vector<std::vector<hr::RawBurst>> bursts;
-    size_t expected = 0;
-    for (const FramePlan *plan : plans_) {
-      bursts.push_back(hr::raw_bursts(plan->raw_expected, plan->good, plan->desc));
-      expected += bursts.back().size();
-      checker.progress("frame number 0x%04x: the model gives %zu raw bursts, %zu of zero rows", plan->number,
-                       bursts.back().size(),
-                       static_cast<size_t>(std::count_if(bursts.back().begin(), bursts.back().end(),
-                                                         [](const hr::RawBurst &burst) { return burst.zero; })));
-    }
-    checker.check(writes_.size() == expected, "%zu raw writes issued, the model gives %zu", writes_.size(), expected);
-    checker.check(raw_before_end_ == 0, "%zu raw writes issued before the memory resumed", raw_before_end_);
-    size_t frame = 0;
-    uint32_t out_of_order = 0;
-    for (size_t i = 0; i < writes_.size(); ++i) {
-      while (frame < bursts.size() && bursts[frame].empty()) ++frame;
-      const Write &write = writes_[i];
-      if (frame == bursts.size()) {
-        checker.check(false, "raw write %zu at 0x%llx after every burst of the model", i, ull(write.address));
-        break;
-      }
-      const uint64_t offset = write.address - plans_[frame]->desc.raw_address;
-      auto found = std::find_if(bursts[frame].begin(), bursts[frame].end(),
-                                [offset](const hr::RawBurst &burst) { return burst.offset == offset; });
-      const char *kind = found == bursts[frame].end() ? "none" : found->zero ? "zero rows" : "samples";
-      checker.progress("raw write %zu at cycle %llu, offset 0x%llx: frame %zu %s", i, ull(write.cycle),
-                       ull(offset), frame, kind);
-      if (found == bursts[frame].end()) {
-        ++out_of_order;
-        checker.check(false,
-                      "raw write %zu at cycle %llu, offset 0x%llx, while frame %zu still has %zu bursts to issue, "
-                      "none at that offset",
-                      i, ull(write.cycle), ull(offset), frame, bursts[frame].size());
-        continue;
-      }
-      checker.check(write.data == found->bytes, "raw write %zu at offset 0x%llx: data differs from frame %zu's %s",
-                    i, ull(offset), frame, kind);
-      bursts[frame].erase(found);
-    }
-    checker.check(out_of_order == 0, "%u raw writes out of frame order", out_of_order);
-
-    // The region holds the second frame's samples
-    checker.check(region_read_, "the second frame never finished");
-    checker.check(region_wrong_ == 0, "%u bursts of the capture region differ from the second frame's samples after "
-                                      "its frame-done", region_wrong_);
   }
 
- private:
-  struct Write {
-    uint64_t serial = 0;
-    uint64_t address = 0;
-    uint64_t cycle = 0;
-    std::vector<uint8_t> data;
-  };
-
+  uint64_t hold_cycles_ = 0;
+  bool cut_ = false;
   std::vector<const FramePlan *> plans_;
   std::vector<Write> writes_;
   uint64_t cube_b_ = 0;
@@ -394,32 +421,39 @@ class FrameOrderProbe : public Probe, public MemoryObserver {
   uint64_t hold_end_ = 0;
   bool holding_ = false;
   size_t raw_before_end_ = 0;
-  bool region_read_ = false;
-  uint32_t region_wrong_ = 0;
+  std::vector<uint8_t> region_;
 };
 
-CaseSpec raw_frame_order() {
+CaseSpec raw_frame_order(bool full) {
   CaseSpec spec;
-  spec.name = "raw-frame-order";
-  spec.seed = 143;
-  spec.cycle_limit = 300'000;
+  spec.name = full ? "raw-frame-order-full" : "raw-frame-order";
+  spec.seed = full ? 144 : 143;
+  spec.cycle_limit = 400'000;
+  const uint32_t captures = full ? 4 : 1;
   FrameSpec first = review_frame(4, 16, {0}, 0);
   FrameSpec second = review_frame(4, 16, {0}, 1);
   for (FrameSpec *frame : {&first, &second}) {
     frame->trigger_period = 300;
     frame->desc.chirp_timeout = 400;
     frame->desc.raw_address = kRawBase;
-    frame->desc.raw_count = 1;
+    frame->desc.raw_count = captures;
   }
-  first.desc.raw_first = first.desc.chirps() - 1;
+  first.desc.raw_first = first.desc.chirps() - captures;
   first.faults = {{first.desc.chirps() - 1, 0, Fault::kDrop}};
   second.desc.raw_first = 0;
+  if (full) second.desc.raw_count = second.desc.chirps();
   second.start_after_previous = 30;
   spec.frames = {first, second};
   spec.skew = {0, 10, 20, 30};
+  if (full) {
+    spec.memory.w_grant = 0.1;
+    spec.memory.write_latency = 200;
+    spec.memory.reorder = true;
+  }
   spec.check_observe = true;
-  spec.need_raw_complete = true;
-  auto probe = std::make_shared<FrameOrderProbe>();
+  spec.need_raw_complete = !full;
+  spec.need_raw_incomplete = full;
+  auto probe = std::make_shared<FrameOrderProbe>(full ? 0 : 500, full);
   probe->set_cube_b(spec.cube_b);
   spec.probe = probe;
   return spec;
@@ -427,12 +461,15 @@ CaseSpec raw_frame_order() {
 
 }  // namespace
 
-std::vector<std::string> review_case_names() { return {"late-faults", "cutoff-example", "raw-frame-order"}; }
+std::vector<std::string> review_case_names() {
+  return {"late-faults", "cutoff-example", "raw-frame-order", "raw-frame-order-full"};
+}
 
 bool find_review_case(const std::string &name, CaseSpec *spec) {
   if (name == "late-faults") *spec = late_faults();
   else if (name == "cutoff-example") *spec = cutoff_example();
-  else if (name == "raw-frame-order") *spec = raw_frame_order();
+  else if (name == "raw-frame-order") *spec = raw_frame_order(false);
+  else if (name == "raw-frame-order-full") *spec = raw_frame_order(true);
   else return false;
   return true;
 }

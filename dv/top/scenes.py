@@ -152,6 +152,12 @@ CASES = {
         Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(11.3, 4.6, -0.19, 0.0, 2000.0)], seed=117),
     ],
+    "raw-frame-order-full": [
+        Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(7.4, -2.4, 0.21, 0.0, 2000.0)], seed=118),
+        Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(10.1, 5.2, -0.14, 0.0, 2000.0)], seed=119),
+    ],
     "range-saturation": [
         Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(9.0, 2.6, 0.12, 0.0, 22000.0), Target(20.4, -5.1, -0.2, 0.0, 900.0)], seed=101),

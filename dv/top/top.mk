@@ -18,7 +18,7 @@ TOP_CASES += review-8
 TOP_CASES += random-1 random-2 random-3 saturation-edge chirp-deadline raw-back-to-back random-31
 TOP_CASES += write-error-decerr raw-error
 TOP_CASES += response-errors abort-phases abort-after-header mem-throttle
-TOP_CASES += late-faults cutoff-example raw-frame-order
+TOP_CASES += late-faults cutoff-example raw-frame-order raw-frame-order-full
 TOP_CASES += abort-window
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
