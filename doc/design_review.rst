@@ -260,8 +260,10 @@ be shown.
        no either-outcome acceptance. ``random-31`` has six fragments in a
        race with a later chirp's header, each checked against that
        prediction, and the ``aligner`` unit test checks the rule against
-       its own reference. No case yet holds the later header behind 40 beats
-       of a skid as in the specification's example.
+       its own reference. ``cutoff-example`` of ``dv/top`` runs the
+       specification's example with the header of chirp 8 behind at least 40
+       beats of port 3's skid, a trailer of chirp 5 after the cutoff and a
+       header of chirp 5 after it, both taken while that header waits.
    * - 15
      - Frames N and N+1 use the same ``RAW_ADDRESS``. Frame N captures only
        its last chirp, in which the MMIC 0 fragment is missing, and frame N+1
@@ -288,14 +290,19 @@ be shown.
      - ``cube_writer`` unit test, phase ``same address``, with the setup
        above and the memory held until both frames have passed the lanes.
        At N = 16 both captures must be complete and the shared region must
-       end with N+1's samples. At N = 64 N+1's bursts do not fit behind N's,
-       so its capture must end early and be flagged, and every word N+1
-       wrote must still hold N+1's value. Every phase of the test now fails
-       a raw command of a frame taken after the next frame's first. A copy
-       of the raw writer without the frame end in the burst queue fails the
-       phase. The top-level cover is ``raw-frame-order`` of ``dv/top``,
-       which checks the order of the raw AWs on ID 1 and that the raw region
-       after N+1's frame-done holds N+1's samples.
+       end with N+1's samples. At N = 64 N+1's bursts do not fit behind
+       N's, so its capture must end early and be flagged, and every word
+       N+1 wrote must still hold N+1's value. Every phase of the test now
+       fails a raw command of a frame taken after the next frame's first.
+       A copy of the raw writer without the frame end in the burst queue
+       fails the phase. At the top level, ``raw-frame-order`` of
+       ``dv/top`` runs the setup above at N = 16 and holds the memory for
+       500 cycles from the deadline of N's captured chirp. It checks that
+       all of N's raw AWs on ID 1 come before N+1's, with the data that
+       the model gives, and that the raw region holds N+1's samples after
+       its frame-done. ``raw-frame-order-full`` checks the same order at a
+       W grant that fills the capture FIFO, so that a capture of N+1 ends
+       early and is flagged.
    * - 16
      - The header of a chirp 5 fragment on port 1 is stamped at 4650, after
        the cutoff of 4600, and its payload fails the CRC. The checks table
@@ -320,18 +327,19 @@ be shown.
        of the aligner looks at the trailer's good bit, so it is unchanged.
      - ``aligner`` unit cases ``late_bad`` and ``late_bad_held``, checked
        against the unit's reference with the late count of each port. In
-       ``late_bad`` a fragment with a CRC fault and one with a short payload
-       are stamped after the first header three chirps later, and one of
-       each at the chirp deadline itself, and all must be late. A bad
-       fragment stamped one cycle before the deadline must be missing.
+       ``late_bad`` a fragment with a CRC fault and one with a short
+       payload are stamped after the first header three chirps later, and
+       one of each at the chirp deadline itself, and all must be late. A
+       bad fragment stamped one cycle before the deadline must be missing.
        ``late_bad_held`` is the worked example with a CRC fault: the later
        header waits behind its own port's skid, so the late header joins
        its chirp and must be counted late at the close. A copy of the
        aligner that counts a joined late header only with a good trailer
-       fails ``late_bad_held`` and passes every other case. The ``ingress``
-       unit test counts and logs CRC and length faults at the port, which
-       does not see the cutoff. The top-level cover is the
-       extended ``ingress-faults`` case of ``dv/top``, with a fragment
-       stamped after its chirp's cutoff with a CRC fault and one with a
-       length fault, and the port and aligner counters, the CRC-error log
-       and the statistics block compared with the model.
+       fails ``late_bad_held`` and passes every other case. The
+       ``ingress`` unit test counts and logs CRC and length faults at the
+       port, which does not see the cutoff. At the top level,
+       ``late-faults`` of ``dv/top`` sends three fragments stamped after
+       the cutoff set by a later chirp, one with a CRC fault and two with
+       length faults (long and short), and compares the port and aligner
+       counters, the CRC-error log and the statistics block with the
+       model.

@@ -144,6 +144,20 @@ CASES = {
               targets=[Target(9.6, -5.4, -0.22, 0.0, 2000.0)], seed=113),
     ],
     "skid-full": [Frame(**SMALL, targets=[Target(13.8, -1.7, 0.05, -0.15, 2000.0)], seed=105)],
+    "late-faults": [Frame(**SMALL, targets=[Target(19.6, -4.2, 0.17, 0.05, 2000.0)], seed=114)],
+    "cutoff-example": [Frame(**SMALL, targets=[Target(12.4, 2.8, -0.21, 0.08, 2000.0)], seed=115)],
+    "raw-frame-order": [
+        Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(6.2, -3.7, 0.12, 0.0, 2000.0)], seed=116),
+        Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(11.3, 4.6, -0.19, 0.0, 2000.0)], seed=117),
+    ],
+    "raw-frame-order-full": [
+        Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(7.4, -2.4, 0.21, 0.0, 2000.0)], seed=118),
+        Frame(log2_samples=4, tx_sequence=(0,), log2_doppler=4,
+              targets=[Target(10.1, 5.2, -0.14, 0.0, 2000.0)], seed=119),
+    ],
     "range-saturation": [
         Frame(log2_samples=10, tx_sequence=(0,), log2_doppler=4,
               targets=[Target(9.0, 2.6, 0.12, 0.0, 22000.0), Target(20.4, -5.1, -0.2, 0.0, 900.0)], seed=101),
@@ -206,6 +220,7 @@ CASES.update({
                            targets=lattice(4, 2, 5.3, 15.0, -4.2, 7.0, 1800.0, 341), seed=342)],
     "abort-phases": [Frame(**SMALL, targets=DENSE if k < 2 else SPREAD, seed=343 + k) for k in range(6)],
     "abort-after-header": [small(351 + k, 2) for k in range(3)],
+    "abort-window": [Frame(**SMALL, targets=PAIRS, seed=361 + k) for k in range(4)] + [small(365)],
     "seq-regs": [small(322 + k) for k in range(5)],
     "random": [small(327, 2), Frame(**WIDE, targets=[Target(21.6, 4.2, 0.2, -0.1, 1600.0)], seed=328),
                small(329, 3), Frame(**WIDE, targets=[Target(35.1, -6.3, -0.1, 0.05, 1800.0),
