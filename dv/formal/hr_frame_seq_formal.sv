@@ -41,6 +41,7 @@ module hr_frame_seq_formal
   logic        [                  2:0]         ring_consumer;
   logic        [ FrameNumberWidth-1:0]         frame_number;
   logic                                        abort_active;
+  logic                                        abort_next;
   logic                                        abort_done;
   owner_e      [          Buffers-1:0]         buffer_owner;
   logic        [                  4:0][Buffers-1:0] locked_banks;
@@ -82,6 +83,7 @@ module hr_frame_seq_formal
       .ring_consumer      (ring_consumer),
       .frame_number       (frame_number),
       .abort_active       (abort_active),
+      .abort_next         (abort_next),
       .abort_done         (abort_done),
       .buffer_owner       (buffer_owner),
       .locked_banks       (locked_banks),
@@ -119,6 +121,7 @@ module hr_frame_seq_formal
   logic                  frame_start_q;
   logic                  frame_start_accept_q;
   logic                  abort_prev_q;
+  logic                  abort_next_prev_q;
   logic                  post_busy_prev_q;
   logic                  post_buffer_prev_q;
   logic [NumTags-1:0]    tag_readable_prev_q;
@@ -145,6 +148,7 @@ module hr_frame_seq_formal
       frame_start_q        <= 1'b0;
       frame_start_accept_q <= 1'b0;
       abort_prev_q         <= 1'b0;
+      abort_next_prev_q    <= 1'b0;
       post_busy_prev_q     <= 1'b0;
       post_buffer_prev_q   <= 1'b0;
       tag_readable_prev_q  <= '0;
@@ -165,6 +169,7 @@ module hr_frame_seq_formal
       frame_start_q        <= frame_start;
       frame_start_accept_q <= frame_start_q && ctrl_enable && !abort_active;
       abort_prev_q         <= abort_active;
+      abort_next_prev_q    <= abort_next;
       post_busy_prev_q     <= post_busy;
       post_buffer_prev_q   <= tag_buffer(post_cube_tag);
       tag_readable_prev_q  <= tag_readable;
@@ -222,6 +227,13 @@ module hr_frame_seq_formal
                 buffer_owner[buffer] == OwnerPost);
         assert (owner_prev_q[buffer] == shadow_owner_q[buffer]);
       end
+    end
+  end
+
+  // Give the units' abort copies the sequencer's abort one cycle after abort_next
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (abort_active == abort_next_prev_q);
     end
   end
 
@@ -298,6 +310,8 @@ bind hr_frame_seq hr_frame_seq_chk u_chk (
     .ctx_info      (ctx_info),
     .post_valid    (post_valid_q),
     .post_buffer   (post_buffer_q),
+    .post_release    (release_post),
+    .post_report_done(post_valid_q && report_done),
     .post_start    (post_start),
     .frame_done    (frame_done_pulse),
     .abort_active  (abort_q),

@@ -112,6 +112,18 @@ module hr_aligner
   lane_job_t     [   NumLanes-1:0]                                   readout_lane_job;
   logic          [   NumLanes-1:0]                                   lane_readout_ready;
 
+  // Register the discard
+  // The sequencer drives this input a cycle ahead, so the flop is high in the cycles of its abort.
+  logic                                                              discard_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= discard;
+    end
+  end
+
   // Fragment ports and their ring banks
   for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_mmic
     hr_aligner_port #(
@@ -119,7 +131,7 @@ module hr_aligner
     ) u_port (
         .clk                      (clk),
         .rst_n                    (rst_n),
-        .discard                  (discard),
+        .discard                  (discard_q),
         .frag_valid               (frag_valid[mmic]),
         .frag_ready               (frag_ready[mmic]),
         .frag_beat                (frag_beat[mmic]),
@@ -167,7 +179,7 @@ module hr_aligner
   ) u_builder (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .discard                  (discard),
+      .discard                  (discard_q),
       .ctx_info                 (ctx_info),
       .ctx_open_pulse           (ctx_open_pulse),
       .chirp_trigger            (chirp_trigger),
@@ -239,7 +251,7 @@ module hr_aligner
   ) u_readout (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .discard                    (discard),
+      .discard                    (discard_q),
       .builder_readout_valid      (builder_readout_valid),
       .builder_readout_ready      (builder_readout_ready),
       .builder_readout_chirp      (builder_readout_chirp),
@@ -264,7 +276,7 @@ module hr_aligner
     ) u_lane (
         .clk               (clk),
         .rst_n             (rst_n),
-        .discard           (discard),
+        .discard           (discard_q),
         .readout_lane_start(readout_lane_start[lane]),
         .readout_lane_job  (readout_lane_job[lane]),
         .lane_readout_ready(lane_readout_ready[lane]),

@@ -54,6 +54,18 @@ module hr_conditioner #(
   logic       [           15:0]       window_read_data [NumLanes];
   cal_t                               cal_read_data    [NumLanes];
 
+  // Register the flush
+  // The sequencer drives this input a cycle ahead, so the flop is high in the cycles of its abort.
+  logic                               flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
   // Pick the table banks and detector settings of each context
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_bank
     assign ctx_window_bank[ctx] = ctx_info[ctx].desc.bank_range_window;
@@ -118,7 +130,7 @@ module hr_conditioner #(
     ) u_lane (
         .clk                (clk),
         .rst_n              (rst_n),
-        .flush              (flush),
+        .flush              (flush_q),
         .ctx_window_bank    (ctx_window_bank),
         .ctx_cal_bank       (ctx_cal_bank),
         .ctx_intf_enable    (ctx_intf_enable),

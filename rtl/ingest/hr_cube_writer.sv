@@ -98,6 +98,18 @@ module hr_cube_writer #(
   logic     [            NumLanes-1:0]                   path_idle;
   logic                                                  raw_idle;
 
+  // Register the flush
+  // The sequencer drives this input a cycle ahead, so the flop is high in the cycles of its abort.
+  logic                                                  flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
   // Run one path per lane
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_path
     hr_cube_writer_path #(
@@ -105,7 +117,7 @@ module hr_cube_writer #(
     ) u_path (
         .clk              (clk),
         .rst_n            (rst_n),
-        .flush            (flush),
+        .flush            (flush_q),
         .ctx_info         (ctx_info),
         .range_in_valid   (range_in_valid[lane]),
         .range_in_ready   (range_in_ready[lane]),
@@ -133,7 +145,7 @@ module hr_cube_writer #(
   end
 
   assign close_ctx  = close_due[0] ? ContextWidth'(0) : ContextWidth'(1);
-  assign close_push = (close_due != '0) && issue_in_ready && !flush;
+  assign close_push = (close_due != '0) && issue_in_ready && !flush_q;
 
   // Take end-of-frame entries at once and grant rows in turn
   always_comb begin
@@ -156,7 +168,7 @@ module hr_cube_writer #(
     if (!rst_n) begin
       end_frame_seen_q <= '0;
       favour_q         <= 1'b0;
-    end else if (flush) begin
+    end else if (flush_q) begin
       // A flush forgets the frame ends it drops, so no tag of an aborted frame is closed
       end_frame_seen_q <= '0;
     end else begin
@@ -177,7 +189,7 @@ module hr_cube_writer #(
   // Queue commands and closes for the memory port
   // Rows of a context that is no longer open, or that arrive during an abort, belong to an aborted
   // frame, so they are dropped here instead of being written after the abort ends.
-  assign row_drop = flush || !ctx_info[path_cmd_ctx[grant[1]]].open;
+  assign row_drop = flush_q || !ctx_info[path_cmd_ctx[grant[1]]].open;
 
   always_comb begin
     issue_in_valid = close_push || (grant != '0);
@@ -249,7 +261,7 @@ module hr_cube_writer #(
   hr_cube_writer_raw u_raw (
       .clk              (clk),
       .rst_n            (rst_n),
-      .flush            (flush),
+      .flush            (flush_q),
       .ctx_info         (ctx_info),
       .tap_valid        (raw_tap_valid),
       .tap              (raw_tap),

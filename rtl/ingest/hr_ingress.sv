@@ -63,6 +63,18 @@ module hr_ingress
     ModeDrop    = 2'd2
   } mode_e;
 
+  // Register the discard
+  // The sequencer drives this input a cycle ahead, so the flop is high in the cycles of its abort.
+  logic discard_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= discard;
+    end
+  end
+
   logic pipe_enable;
 
   // Track framing at the input
@@ -74,9 +86,9 @@ module hr_ingress
   logic fifo_push_valid;
   logic fifo_push_ready;
 
-  assign s_axis_tready = fifo_push_ready || (discard && running_q);
+  assign s_axis_tready = fifo_push_ready || (discard_q && running_q);
   assign input_fire = s_axis_tvalid && s_axis_tready;
-  assign fifo_push_valid = s_axis_tvalid && !discard;
+  assign fifo_push_valid = s_axis_tvalid && !discard_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,7 +140,7 @@ module hr_ingress
   logic pop_fire;
   logic pop_take;
 
-  assign pop_drop = discard || stale_count_q != '0;
+  assign pop_drop = discard_q || stale_count_q != '0;
   assign fifo_pop_ready = pop_drop || pipe_enable;
   assign pop_fire = fifo_pop_valid && fifo_pop_ready;
   assign pop_take = pop_fire && !pop_drop;
@@ -136,7 +148,7 @@ module hr_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_count_q <= '0;
-    end else if (discard) begin
+    end else if (discard_q) begin
       stale_count_q <= fifo_fill_count - FillWidth'(pop_fire);
     end else if (pop_fire && stale_count_q != '0) begin
       stale_count_q <= stale_count_q - 1'b1;
@@ -155,7 +167,7 @@ module hr_ingress
       valid_s2_q <= 1'b0;
       valid_s3_q <= 1'b0;
       valid_s4_q <= 1'b0;
-    end else if (discard) begin
+    end else if (discard_q) begin
       valid_s1_q <= 1'b0;
       valid_s2_q <= 1'b0;
       valid_s3_q <= 1'b0;
@@ -281,7 +293,7 @@ module hr_ingress
   logic fragment_stale_q;
 
   assign expected_s4 = next_expected_q[header_ctx_s4];
-  assign consume = valid_s4_q && pipe_enable && !discard;
+  assign consume = valid_s4_q && pipe_enable && !discard_q;
 
   always_comb begin
     mode_d = mode_q;
@@ -365,9 +377,9 @@ module hr_ingress
     end
   end
 
-  assign skid_in_valid = insert_pending_q || (!discard && valid_s4_q && emit);
+  assign skid_in_valid = insert_pending_q || (!discard_q && valid_s4_q && emit);
   assign skid_fire = skid_in_valid && skid_in_ready;
-  assign insert_done = insert_pending_q && skid_in_ready && insert_counted_q && !discard;
+  assign insert_done = insert_pending_q && skid_in_ready && insert_counted_q && !discard_q;
   assign pipe_enable = skid_in_ready && !insert_pending_q;
 
   // Follow the fragment seen by the aligner
@@ -392,7 +404,7 @@ module hr_ingress
       output_open_q    <= 1'b0;
     end else begin
       output_open_q <= output_open_d;
-      if (discard) begin
+      if (discard_q) begin
         mode_q           <= ModeIdle;
         insert_pending_q <= output_open_d;
         insert_counted_q <= 1'b0;

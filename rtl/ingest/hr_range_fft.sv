@@ -27,6 +27,18 @@ module hr_range_fft #(
   logic [NumContexts-1:0][    LOG2_MAX-1:0] ctx_range_scale;
   logic [   NumLanes-1:0]                   path_idle;
 
+  // Register the flush
+  // The sequencer drives this input a cycle ahead, so the flop is high in the cycles of its abort.
+  logic                                     flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
   // Pick the length and schedule of each context
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_config
     assign ctx_log2_samples[ctx] = ctx_info[ctx].desc.log2_samples;
@@ -40,7 +52,7 @@ module hr_range_fft #(
     ) u_path (
         .clk             (clk),
         .rst_n           (rst_n),
-        .flush           (flush),
+        .flush           (flush_q),
         .ctx_log2_samples(ctx_log2_samples),
         .ctx_range_scale (ctx_range_scale),
         .lane_in_valid   (lane_in_valid[lane]),

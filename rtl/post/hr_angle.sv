@@ -168,6 +168,18 @@ module hr_angle
   logic                                      record_sat_event;
   logic              [  EventCountWidth-1:0] sat_event_count_q;
 
+  // Register the abort
+  // The sequencer drives this input a cycle ahead, so the flop is high in the cycles of its abort.
+  logic                                      abort_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_active_q <= 1'b0;
+    end else begin
+      abort_active_q <= abort_active;
+    end
+  end
+
   // Latch the frame configuration at start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,10 +214,10 @@ module hr_angle
   end
 
   // Request nothing, take every beat and detection, and pass nothing on while an abort runs
-  assign rd_cmd_valid = gather_rd_cmd_valid && !abort_active;
-  assign rd_beat_ready = gather_rd_beat_ready || abort_active;
-  assign det_ready = gather_det_ready || abort_active;
-  assign record_valid = record_out_valid && !abort_active;
+  assign rd_cmd_valid = gather_rd_cmd_valid && !abort_active_q;
+  assign rd_beat_ready = gather_rd_beat_ready || abort_active_q;
+  assign det_ready = gather_det_ready || abort_active_q;
+  assign record_valid = record_out_valid && !abort_active_q;
 
   // Count detections until their last record leaves
   // The end of detections follows CFAR's done once nothing is left inside.
@@ -215,7 +227,7 @@ module hr_angle
       done_seen_q <= 1'b0;
       end_q       <= 1'b0;
       in_flight_q <= '0;
-    end else if (abort_active) begin
+    end else if (abort_active_q) begin
       busy_q      <= 1'b0;
       done_seen_q <= 1'b0;
       end_q       <= 1'b0;
@@ -239,13 +251,13 @@ module hr_angle
     end
   end
 
-  assign detections_end = end_q && !abort_active;
+  assign detections_end = end_q && !abort_active_q;
   assign busy = busy_q;
 
   hr_angle_gather u_gather (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (abort_active),
+      .clear           (abort_active_q),
       .cfg_tx_count    (cfg_tx_count_q),
       .cfg_log2_doppler(cfg_log2_doppler_q),
       .cfg_reciprocal  (cfg_reciprocal_q),
@@ -297,7 +309,7 @@ module hr_angle
   ) u_correct (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .clear                (abort_active),
+      .clear                (abort_active_q),
       .cfg_tx_count         (cfg_tx_count_q),
       .cfg_log2_azimuth     (cfg_log2_azimuth_q),
       .info_valid           (gather_correct_info_valid),
@@ -333,7 +345,7 @@ module hr_angle
   ) u_grid (
       .clk              (clk),
       .rst_n            (rst_n),
-      .clear            (abort_active),
+      .clear            (abort_active_q),
       .claim_valid      (correct_grid_claim_valid),
       .claim_buffer     (correct_grid_claim_buffer),
       .claim_detection  (correct_grid_claim_detection),
@@ -367,7 +379,7 @@ module hr_angle
   ) u_azimuth (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .clear                  (abort_active),
+      .clear                  (abort_active_q),
       .cfg_log2_azimuth       (cfg_log2_azimuth_q),
       .cfg_az_scale           (cfg_az_scale_q),
       .cfg_az_shift           (cfg_az_shift_q),
@@ -416,7 +428,7 @@ module hr_angle
   ) u_profile (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         (abort_active),
+      .clear         (abort_active_q),
       .z_valid       (azimuth_profile_z_valid),
       .z_first       (azimuth_profile_z_first),
       .z_last        (azimuth_profile_z_last),
@@ -439,7 +451,7 @@ module hr_angle
   ) u_search (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .clear               (abort_active),
+      .clear               (abort_active_q),
       .cfg_log2_azimuth    (cfg_log2_azimuth_q),
       .cfg_second_threshold(cfg_second_threshold_q),
       .profile_valid       (profile_search_valid),
@@ -459,7 +471,7 @@ module hr_angle
   ) u_elevation (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .clear                  (abort_active),
+      .clear                  (abort_active_q),
       .cfg_el_scale           (cfg_el_scale_q),
       .cfg_el_shift           (cfg_el_shift_q),
       .job_valid              (search_elevation_job_valid),
@@ -481,7 +493,7 @@ module hr_angle
   hr_angle_record u_record (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (abort_active),
+      .clear           (abort_active_q),
       .cfg_log2_azimuth(cfg_log2_azimuth_q),
       .item_valid      (elevation_record_item_valid),
       .item_ready      (elevation_record_item_ready),
@@ -499,7 +511,7 @@ module hr_angle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sat_event_count_q <= '0;
-    end else if (abort_active) begin
+    end else if (abort_active_q) begin
       sat_event_count_q <= '0;
     end else begin
       sat_event_count_q <= EventCountWidth'(correct_sat_count) + EventCountWidth'(grid_sat_event) +

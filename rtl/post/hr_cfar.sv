@@ -150,9 +150,21 @@ module hr_cfar
     end
   end
 
+  // Register the abort
+  // The sequencer drives this input a cycle ahead, so the flop is high in the cycles of its abort.
+  logic abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= abort;
+    end
+  end
+
   // Clear the frame on an abort and drain the lanes before dropping busy
   // The flush outlives a short abort, so that no stale column reaches the next frame.
-  assign clear = abort || flush_q;
+  assign clear = abort_q || flush_q;
   assign drained = !reader_active && !engine_active && !ca_push && !ca_valid &&
       bundle_pop_valid == '0 && pre_pop_valid == '0 && !emit_pending;
 

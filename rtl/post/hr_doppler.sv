@@ -182,6 +182,18 @@ module hr_doppler
   logic                                 writer_tag_close_valid;
   logic           [       TagWidth-1:0] writer_tag_close_tag;
 
+  // Register the abort
+  // The sequencer drives this input a cycle ahead, so the flop is high in the cycles of its abort.
+  logic                                 abort_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_active_q <= 1'b0;
+    end else begin
+      abort_active_q <= abort_active;
+    end
+  end
+
   // Latch the frame and wait for a readable buffer
   assign octets = OctetTable[cfg_tx_count_q][cfg_log2_doppler_q];
 
@@ -190,7 +202,7 @@ module hr_doppler
       frame_state_q <= FrameIdle;
       map_done_q    <= 1'b0;
       frame_done_q  <= 1'b0;
-    end else if (abort_active) begin
+    end else if (abort_active_q) begin
       frame_state_q <= FrameIdle;
       map_done_q    <= 1'b0;
       frame_done_q  <= 1'b0;
@@ -229,11 +241,11 @@ module hr_doppler
   assign frame_done = frame_done_q;
 
   // Request nothing, take every beat and tell CFAR nothing while an abort runs
-  assign rd_cmd_valid = reader_rd_cmd_valid && !abort_active;
-  assign rd_beat_ready = reader_rd_beat_ready || abort_active;
-  assign map_wr_valid = accumulate_map_wr_valid && !abort_active;
-  assign map_clamp_event = accumulate_map_clamp_event && !abort_active;
-  assign group_done_valid = accumulate_group_done_valid && !abort_active;
+  assign rd_cmd_valid = reader_rd_cmd_valid && !abort_active_q;
+  assign rd_beat_ready = reader_rd_beat_ready || abort_active_q;
+  assign map_wr_valid = accumulate_map_wr_valid && !abort_active_q;
+  assign map_clamp_event = accumulate_map_clamp_event && !abort_active_q;
+  assign group_done_valid = accumulate_group_done_valid && !abort_active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,7 +296,7 @@ module hr_doppler
   ) u_reader (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .clear                     (abort_active),
+      .clear                     (abort_active_q),
       .run_start                 (run_start),
       .cfg_log2_doppler          (cfg_log2_doppler_q),
       .cfg_tx_count              (cfg_tx_count_q),
@@ -344,7 +356,7 @@ module hr_doppler
   ) u_feeder (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .clear                     (abort_active),
+      .clear                     (abort_active_q),
       .run_start                 (run_start),
       .cfg_log2_doppler          (cfg_log2_doppler_q),
       .cfg_last_channel          (cfg_last_channel_q),
@@ -374,7 +386,7 @@ module hr_doppler
   ) u_transform (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (abort_active),
+      .clear           (abort_active_q),
       .enable          (pipe_enable),
       .cfg_log2_doppler(cfg_log2_doppler_q),
       .cfg_scale       (cfg_scale_q),
@@ -396,7 +408,7 @@ module hr_doppler
   ) u_accumulate (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (abort_active),
+      .clear           (abort_active_q),
       .enable          (pipe_enable),
       .cfg_log2_doppler(cfg_log2_doppler_q),
       .cfg_shift       (cfg_shift_q),
@@ -425,7 +437,7 @@ module hr_doppler
   ) u_corner_out (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .clear               (abort_active),
+      .clear               (abort_active_q),
       .run_start           (run_start),
       .cfg_log2_doppler    (cfg_log2_doppler_q),
       .enable              (pipe_enable),
@@ -449,7 +461,7 @@ module hr_doppler
   ) u_writer (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .clear                    (abort_active),
+      .clear                    (abort_active_q),
       .run_start                (run_start),
       .cfg_log2_doppler         (cfg_log2_doppler_q),
       .cfg_tx_count             (cfg_tx_count_q),
@@ -483,7 +495,7 @@ module hr_doppler
   hr_write_fence u_fence (
       .clk            (clk),
       .rst_n          (rst_n),
-      .abort_active   (abort_active),
+      .abort_active   (abort_active_q),
       .in_cmd_valid   (writer_fence_cmd_valid),
       .in_cmd_ready   (fence_writer_cmd_ready),
       .in_cmd         (writer_fence_cmd),

@@ -31,6 +31,7 @@ module hr_report
     input  logic     [                31:0] frag_read_data,
     input  logic                            other_writes_done,
     input  logic                            report_tag_readable,
+    input  logic                            report_tag_answered,
     output logic                            tag_close_valid,
     output logic     [        TagWidth-1:0] tag_close_tag,
     output logic                            wr_cmd_valid,
@@ -54,7 +55,6 @@ module hr_report
   localparam int unsigned StatsBeats = 8;
   localparam int unsigned HeaderBeats = 2;
   localparam int unsigned ChirpCountWidth = ChirpWidth + 2;
-  localparam int unsigned ResponseCycles = 3;
 
   typedef enum logic [2:0] {
     PhaseIdle     = 3'd0,
@@ -111,7 +111,7 @@ module hr_report
   logic                                     close_q;
   logic                                     done_q;
   logic                                     drained;
-  logic     [                          1:0] abort_age_q;
+  logic                                     abort_active_q;
   logic                                     header_wait;
 
   // Burst lengths for the beat sender
@@ -129,6 +129,16 @@ module hr_report
   logic                                     fence_report_beat_ready;
   wr_beat_t                                 report_fence_beat;
   logic                                     fence_busy;
+
+  // Register the abort
+  // The sequencer drives this input a cycle ahead, so the flop is high in the cycles of its abort.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_active_q <= 1'b0;
+    end else begin
+      abort_active_q <= abort_active;
+    end
+  end
 
   // Latch the frame configuration
   always_ff @(posedge clk) begin
@@ -154,7 +164,7 @@ module hr_report
   ) u_source (
       .clk               (clk),
       .rst_n             (rst_n),
-      .clear             (abort_active),
+      .clear             (abort_active_q),
       .start             (start),
       .cfg_capacity      (capacity_q),
       .cfg_tx_count      (tx_count_q),
@@ -192,7 +202,7 @@ module hr_report
   ) u_beats (
       .clk       (clk),
       .rst_n     (rst_n),
-      .clear     (abort_active),
+      .clear     (abort_active_q),
       .push_valid(push_valid),
       .push_ready(push_ready),
       .push_data (push_data),
@@ -233,22 +243,11 @@ module hr_report
   // The FIFOs are empty once every beat of the frame has been accepted
   assign drained = !cmd_valid_q && !beat_pop_valid && length_fill == '0 && !fence_busy;
 
-  // Count the first cycles of an abort
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_age_q <= '0;
-    end else if (!abort_active) begin
-      abort_age_q <= '0;
-    end else if (abort_age_q != 2'(ResponseCycles)) begin
-      abort_age_q <= abort_age_q + 1'b1;
-    end
-  end
-
-  // Hold the header wait into an abort
-  // The tag's readable bit rises three cycles after the write response, so a response in the cycle
-  // before the abort is seen in the abort's third cycle. A later rise belongs to a response that
-  // the abort discards.
-  assign header_wait = abort_active && phase_q == PhaseDone && abort_age_q != 2'(ResponseCycles);
+  // Keep waiting for the header's response through an abort once the port has counted the header
+  // The port marks the tag answered when that response came back before the abort, so the frame is
+  // done by the response itself, whatever its delay to the readable bit.
+  assign header_wait = !report_tag_readable &&
+      (phase_q == PhaseDone || (phase_q == PhaseResponse && drained));
 
   // Step through records, tail, tag close, wait and header
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,14 +259,14 @@ module hr_report
       cmd_valid_q      <= 1'b0;
       close_q          <= 1'b0;
       done_q           <= 1'b0;
-    end else if (abort_active) begin
-      phase_q          <= header_wait && !report_tag_readable ? PhaseDone : PhaseIdle;
+    end else if (abort_active_q) begin
+      phase_q          <= header_wait ? PhaseDone : PhaseIdle;
       cursor_q         <= '0;
       segment_issued_q <= '0;
       issued_total_q   <= '0;
       cmd_valid_q      <= 1'b0;
       close_q          <= 1'b0;
-      done_q           <= header_wait && report_tag_readable;
+      done_q           <= phase_q == PhaseDone && report_tag_answered;
     end else if (start) begin
       phase_q          <= PhaseRecords;
       cursor_q         <= cfg_list_address + BeatAddrWidth'(HeaderBeats);
@@ -357,7 +356,7 @@ module hr_report
   ) u_lengths (
       .clk       (clk),
       .rst_n     (rst_n),
-      .clear     (abort_active),
+      .clear     (abort_active_q),
       .push_valid(issue),
       .push_ready(length_push_ready),
       .push_data ((BurstWidth - 1)'(burst - 1'b1)),
@@ -377,7 +376,7 @@ module hr_report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_index_q <= '0;
-    end else if (abort_active) begin
+    end else if (abort_active_q) begin
       beat_index_q <= '0;
     end else if (length_pop) begin
       beat_index_q <= '0;
@@ -390,7 +389,7 @@ module hr_report
   hr_write_fence u_fence (
       .clk            (clk),
       .rst_n          (rst_n),
-      .abort_active   (abort_active),
+      .abort_active   (abort_active_q),
       .in_cmd_valid   (cmd_valid_q),
       .in_cmd_ready   (report_fence_cmd_ready),
       .in_cmd         (cmd_q),

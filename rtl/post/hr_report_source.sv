@@ -114,11 +114,11 @@ module hr_report_source
       frag_beat_q     <= '0;
       header_beat_q   <= 1'b0;
     end else if (clear) begin
+      // Keep the record counts, because a frame whose header was answered before the abort is
+      // still reported done with its list overflow
       state_q         <= SourceIdle;
       end_q           <= 1'b0;
       low_valid_q     <= 1'b0;
-      received_q      <= '0;
-      dropped_q       <= '0;
       pushed_q        <= '0;
       record_beats_q  <= '0;
       records_final_q <= 1'b0;

@@ -23,7 +23,7 @@ bind hr_aligner_builder hr_aligner_builder_cover u_cover (
 bind hr_mem_port hr_mem_port_cover u_cover (
     .clk              (clk),
     .rst_n            (rst_n),
-    .abort_active     (abort_active),
+    .abort_active     (abort_active_q),
     .reads_outstanding(reads_outstanding),
     .write_error_valid(write_error_valid),
     .tag_open         (tag_open),

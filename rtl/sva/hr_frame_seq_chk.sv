@@ -12,6 +12,8 @@ module hr_frame_seq_chk
     input ingest_ctx_t [NumContexts-1:0] ctx_info,
     input logic                          post_valid,
     input logic                          post_buffer,
+    input logic                          post_release,
+    input logic                          post_report_done,
     input logic                          post_start,
     input logic                          frame_done,
     input logic                          abort_active,
@@ -142,6 +144,13 @@ module hr_frame_seq_chk
 
   a_abort_done :
   assert property (@(posedge clk) disable iff (!rst_n) abort_finish |=> abort_done && !abort_active);
+
+  // End no abort in the cycle of a report done or of a release
+  // The report writer stays busy until it has signalled a frame answered before the abort, and the
+  // idle flags reach the sequencer two cycles late, so that frame is always released first.
+  a_abort_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abort_finish |-> !post_release && !post_report_done);
 
   a_abort_clean :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -19,8 +19,10 @@ module hr_mem_port_chk
     input logic     [     NumWriters-1:0][     TagWidth-1:0] tag_close_tag,
     input logic     [        NumTags-1:0]                    tag_open,
     input logic     [        NumTags-1:0][TagCountWidth-1:0] tag_count,
+    input logic                                              abort_active,
     input logic                                              tag_dec_valid,
     input logic     [       TagWidth-1:0]                    tag_dec_tag,
+    input logic                                              tag_dec_aborted,
     input logic                                              tag_drop_valid,
     input logic     [       TagWidth-1:0]                    tag_drop_tag,
     input logic     [     NumWriters-1:0]                    burst_take,
@@ -486,5 +488,15 @@ module hr_mem_port_chk
   endproperty
   a_dec_drop_apart :
   assert property (p_dec_drop_apart);
+
+  // Sort each write response by the abort flag in the cycle it was taken on AXI
+  // A response taken in the cycle of the CTRL.ABORT write counts as before the abort only because
+  // the flag rises in the cycle after that write.
+  a_response_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_dec_valid |-> $past(
+      m_axi_bvalid && m_axi_bready, 2
+  ) && tag_dec_aborted == $past(
+      abort_active, 2
+  ));
 
 endmodule

@@ -16,6 +16,7 @@ module hr_report_chk
     input logic                       record_ready,
     input logic                       other_writes_done,
     input logic                       report_tag_readable,
+    input logic                       report_tag_answered,
     input logic                       tag_close_valid,
     input logic                       header_request,
     input logic                       source_waiting,
@@ -25,6 +26,8 @@ module hr_report_chk
     input logic                       wr_beat_valid,
     input logic                       wr_beat_ready,
     input logic                       wr_beat_last,
+    input logic                       phase_response,
+    input logic                       phase_done,
     input logic                       header_wait,
     input logic                       frame_done
 );
@@ -88,13 +91,13 @@ module hr_report_chk
   end
 
   // Track the tag close and the header of the frame
-  // An abort clears them once the wait for the header's response is over.
+  // An abort clears them once the writer has left its wait for the header's response.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       closed_q      <= 1'b0;
       header_q      <= 1'b0;
       header_sent_q <= 1'b0;
-    end else if (start || (abort_active && !header_wait)) begin
+    end else if (start || (abort_active && !phase_response && !phase_done)) begin
       closed_q      <= 1'b0;
       header_q      <= 1'b0;
       header_sent_q <= 1'b0;
@@ -123,17 +126,28 @@ module hr_report_chk
       header_wait
   ) && lengths_q == sents_q && beat_count_q == '0 |-> !busy);
 
-  // Wait for the header's response only in the first three cycles of an abort, and finish no frame
-  // later than the cycle after
+  // Keep waiting through an abort only for a header the port has taken whole
   a_abort_header_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) header_wait |-> abort_active && !$past(
-      abort_active, 3
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_active && header_wait |-> header_sent_q && lengths_q == sents_q && beat_count_q == '0);
+
+  // Finish a frame in an abort exactly when its header's response came back before the abort
+  a_abort_frame_done :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_active && frame_done |-> $past(
+      phase_done && report_tag_answered
   ));
 
-  a_abort_frame_done :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_active && frame_done |-> !$past(
-      abort_active, 4
-  ));
+  a_abort_frame_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_active && $past(
+      abort_active && phase_done && report_tag_answered
+  ) |-> frame_done);
+
+  // See the header counted before its response raises the readable bit
+  // The writer keeps its wait through an abort only once it has seen the count, so a response that
+  // came back earlier would lose a finished frame.
+  a_header_counted_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phase_response && !report_tag_readable |=> !report_tag_readable || !phase_response);
 
   // Start only when idle and take records only while busy
   a_start_idle :

@@ -159,7 +159,7 @@ bind hr_doppler hr_stream_chk #(
     .WIDTH($bits(rd_cmd))
 ) u_read_stream_chk (
     .clk     (clk),
-    .rst_n   (rst_n && !abort_active),
+    .rst_n   (rst_n && !abort_active_q),
     .valid   (rd_cmd_valid),
     .ready   (rd_cmd_ready),
     .data    (rd_cmd),
@@ -170,7 +170,7 @@ bind hr_doppler hr_stream_chk #(
     .WIDTH($bits(wr_cmd))
 ) u_command_stream_chk (
     .clk     (clk),
-    .rst_n   (rst_n && !abort_active),
+    .rst_n   (rst_n && !abort_active_q),
     .valid   (wr_cmd_valid),
     .ready   (wr_cmd_ready),
     .data    (wr_cmd),
@@ -181,7 +181,7 @@ bind hr_doppler hr_stream_chk #(
     .WIDTH($bits(wr_beat))
 ) u_beat_stream_chk (
     .clk     (clk),
-    .rst_n   (rst_n && !abort_active),
+    .rst_n   (rst_n && !abort_active_q),
     .valid   (wr_beat_valid),
     .ready   (wr_beat_ready),
     .data    (wr_beat),
@@ -192,7 +192,7 @@ bind hr_doppler hr_stream_chk #(
     .WIDTH($bits(feed_data))
 ) u_feed_stream_chk (
     .clk     (clk),
-    .rst_n   (rst_n && !abort_active),
+    .rst_n   (rst_n && !abort_active_q),
     .valid   (feed_valid),
     .ready   (feed_ready),
     .data    (feed_data),
@@ -208,7 +208,7 @@ bind hr_cfar hr_stream_chk #(
     .valid   (det_valid),
     .ready   (det_ready),
     .data    (det),
-    .withdraw(abort)
+    .withdraw(abort_q)
 );
 
 // Report writer, whose streams an abort withdraws
@@ -216,7 +216,7 @@ bind hr_report hr_stream_chk #(
     .WIDTH($bits(record))
 ) u_record_stream_chk (
     .clk     (clk),
-    .rst_n   (rst_n && !abort_active),
+    .rst_n   (rst_n && !abort_active_q),
     .valid   (record_valid),
     .ready   (record_ready),
     .data    (record),
@@ -227,7 +227,7 @@ bind hr_report hr_stream_chk #(
     .WIDTH($bits(wr_cmd))
 ) u_command_stream_chk (
     .clk     (clk),
-    .rst_n   (rst_n && !abort_active),
+    .rst_n   (rst_n && !abort_active_q),
     .valid   (wr_cmd_valid),
     .ready   (wr_cmd_ready),
     .data    (wr_cmd),
@@ -238,7 +238,7 @@ bind hr_report hr_stream_chk #(
     .WIDTH($bits(wr_beat))
 ) u_beat_stream_chk (
     .clk     (clk),
-    .rst_n   (rst_n && !abort_active),
+    .rst_n   (rst_n && !abort_active_q),
     .valid   (wr_beat_valid),
     .ready   (wr_beat_ready),
     .data    (wr_beat),
@@ -296,7 +296,7 @@ bind hr_mem_port hr_stream_chk #(
     .valid   (rd_beat_valid),
     .ready   (rd_beat_ready),
     .data    (rd_beat),
-    .withdraw(abort_active)
+    .withdraw(abort_active_q)
 );
 
 // Memory port AXI channels

@@ -8,7 +8,7 @@ bind hr_ingress hr_ingress_chk #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .s_axis_tready       (s_axis_tready),
-    .discard             (discard),
+    .discard             (discard_q),
     .frag_valid          (frag_valid),
     .frag_ready          (frag_ready),
     .frag_beat           (frag_beat),
@@ -41,7 +41,7 @@ bind hr_aligner hr_aligner_chk #(
 ) u_aligner_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .discard                  (discard),
+    .discard                  (discard_q),
     .ctx_open_pulse           (ctx_open_pulse),
     .frag_valid               (frag_valid),
     .frag_beat                (frag_beat),
@@ -89,7 +89,7 @@ bind hr_aligner hr_aligner_chk #(
 bind hr_conditioner hr_conditioner_chk u_conditioner_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .flush(flush),
+    .flush(flush_q),
     .ctx_info(ctx_info),
     .lane_in_valid(lane_in_valid),
     .lane_in_ready(lane_in_ready),
@@ -192,8 +192,10 @@ bind hr_mem_port hr_mem_port_chk u_mem_port_chk (
     .tag_close_tag     (tag_close_tag),
     .tag_open          (tag_open),
     .tag_count         (u_tags.count_q),
+    .abort_active      (abort_active_q),
     .tag_dec_valid     (resp_tags_dec_valid),
     .tag_dec_tag       (resp_tags_dec_tag),
+    .tag_dec_aborted   (resp_tags_dec_aborted),
     .tag_drop_valid    (warb_tags_drop_valid),
     .tag_drop_tag      (warb_tags_drop_tag),
     .burst_take        (warb_wbuf_take),
@@ -245,7 +247,7 @@ bind hr_doppler hr_doppler_chk #(
     .ACC_ADDR_WIDTH(Log2DopplerMax + 3)
 ) u_doppler_chk (
     .clk               (clk),
-    .rst_n             (rst_n && !abort_active),
+    .rst_n             (rst_n && !abort_active_q),
     .start             (start),
     .busy              (busy),
     .frame_done        (frame_done),
@@ -288,7 +290,7 @@ bind hr_cfar hr_cfar_chk u_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .start            (start),
-    .abort            (abort),
+    .abort            (abort_q),
     .busy             (busy),
     .done             (done),
     .map_wr_valid     (map_wr_valid),
@@ -333,9 +335,9 @@ bind hr_angle hr_angle_chk #(
     .AZIMUTH_LEN_MAX(AZIMUTH_LEN_MAX)
 ) u_angle_chk (
     .clk                    (clk),
-    .rst_n                  (rst_n && !abort_active),
+    .rst_n                  (rst_n && !abort_active_q),
     .start                  (start),
-    .abort_active           (abort_active),
+    .abort_active           (abort_active_q),
     .busy                   (busy),
     .cfg_bank_va_cal        (cfg_bank_va_cal_q),
     .cfg_bank_antenna       (cfg_bank_antenna_q),
@@ -421,7 +423,7 @@ bind hr_report hr_report_chk u_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .start              (start),
-    .abort_active       (abort_active),
+    .abort_active       (abort_active_q),
     .busy               (busy),
     .list_beat          (list_beat_q),
     .stats_beat         (stats_beat),
@@ -429,6 +431,7 @@ bind hr_report hr_report_chk u_chk (
     .record_ready       (record_ready),
     .other_writes_done  (other_writes_done),
     .report_tag_readable(report_tag_readable),
+    .report_tag_answered(report_tag_answered),
     .tag_close_valid    (tag_close_valid),
     .header_request     (header_request),
     .source_waiting     (u_source.state_q == 3'd4),
@@ -438,34 +441,38 @@ bind hr_report hr_report_chk u_chk (
     .wr_beat_valid      (wr_beat_valid),
     .wr_beat_ready      (wr_beat_ready),
     .wr_beat_last       (wr_beat.last),
+    .phase_response     (phase_q == PhaseResponse),
+    .phase_done         (phase_q == PhaseDone),
     .header_wait        (header_wait),
     .frame_done         (frame_done)
 );
 
 // Frame sequencer
 bind hr_frame_seq hr_frame_seq_chk u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .owner         (owner_q),
-    .ctx_open      (ctx_open_q),
-    .ctx_buffer    (ctx_buffer_q),
-    .ctx_open_pulse(ctx_open_pulse),
-    .ctx_info      (ctx_info),
-    .post_valid    (post_valid_q),
-    .post_buffer   (post_buffer_q),
-    .post_start    (post_start),
-    .frame_done    (frame_done_pulse),
-    .abort_active  (abort_q),
-    .abort_finish  (abort_finish),
-    .abort_done    (abort_done_q),
-    .mem_idle      (mem_idle),
-    .units_idle    (units_idle),
-    .load          (load),
-    .skip          (skip),
-    .refuse        (refuse),
-    .ring_producer (ring_producer),
-    .ring_consumer (consumer_q),
-    .tag_open      (tag_open)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .owner           (owner_q),
+    .ctx_open        (ctx_open_q),
+    .ctx_buffer      (ctx_buffer_q),
+    .ctx_open_pulse  (ctx_open_pulse),
+    .ctx_info        (ctx_info),
+    .post_valid      (post_valid_q),
+    .post_buffer     (post_buffer_q),
+    .post_release    (release_post),
+    .post_report_done(post_valid_q && report_done),
+    .post_start      (post_start),
+    .frame_done      (frame_done_pulse),
+    .abort_active    (abort_q),
+    .abort_finish    (abort_finish),
+    .abort_done      (abort_done_q),
+    .mem_idle        (mem_idle),
+    .units_idle      (units_idle),
+    .load            (load),
+    .skip            (skip),
+    .refuse          (refuse),
+    .ring_producer   (ring_producer),
+    .ring_consumer   (consumer_q),
+    .tag_open        (tag_open)
 );
 
 // Registers
@@ -498,7 +505,7 @@ bind hr_aligner hr_aligner_map_chk #(
 ) u_map_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .discard         (discard),
+    .discard         (discard_q),
     .ctx_info        (ctx_info),
     .ctx_open_pulse  (ctx_open_pulse),
     .frag_valid      (frag_valid),
@@ -521,7 +528,7 @@ bind hr_aligner hr_aligner_lane_chk #(
 ) u_lane_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .discard        (discard),
+    .discard        (discard_q),
     .ctx_info       (ctx_info),
     .ctx_open_pulse (ctx_open_pulse),
     .frag_valid     (frag_valid),
@@ -557,4 +564,29 @@ bind hr_frame_seq hr_frame_seq_owner_chk u_owner_chk (
     .post_start      (post_start),
     .frame_done_pulse(frame_done_pulse),
     .abort_done_pulse(abort_done_pulse)
+);
+
+// Abort broadcast
+bind hr_top hr_top_abort_chk u_abort_chk (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .pready(pready),
+    .pwrite(pwrite),
+    .abort_request(regs_abort_request),
+    .abort_active(seq_abort_active),
+    .unit_abort({
+      g_ingress[0].u_ingress.discard_q,
+      g_ingress[1].u_ingress.discard_q,
+      g_ingress[2].u_ingress.discard_q,
+      g_ingress[3].u_ingress.discard_q,
+      u_aligner.discard_q,
+      u_conditioner.flush_q,
+      u_range_fft.flush_q,
+      u_cube_writer.flush_q,
+      u_mem_port.abort_active_q,
+      u_doppler.abort_active_q,
+      u_cfar.abort_q,
+      u_angle.abort_active_q,
+      u_report.abort_active_q
+    })
 );

@@ -34,6 +34,7 @@ module hr_frame_seq
     output logic   [  RingIndexWidth-1:0]                                ring_consumer,
     output logic   [FrameNumberWidth-1:0]                                frame_number,
     output logic                                                         abort_active,
+    output logic                                                         abort_next,
     output logic                                                         abort_done,
     output owner_e [         Buffers-1:0]                                buffer_owner,
     output logic   [      TableCount-1:0][Buffers-1:0]                   locked_banks,
@@ -107,6 +108,7 @@ module hr_frame_seq
   logic   [FrameNumberWidth-1:0]                       frame_number_q;
   logic                                                restart_q;
   logic                                                abort_q;
+  logic                                                abort_d;
   logic   [                 1:0]                       abort_age_q;
   logic                                                abort_done_q;
   logic                                                mem_idle_q;
@@ -244,6 +246,11 @@ module hr_frame_seq
   // the abort, so a request made just before the abort is seen in the port.
   assign abort_finish = abort_q && abort_age_q == 2'd3 && mem_idle_q && units_idle_s2_q;
 
+  // Start an abort on request, unless one runs
+  // Every unit registers abort_next at its own input, so each unit's copy is high in the same
+  // cycles as abort_q and the broadcast to the units starts at a flop in each unit.
+  assign abort_d = abort_finish ? 1'b0 : abort_q || abort_request;
+
   // Count triggers for the newest open context, saturating at its chirp count
   for (genvar ctx = 0; ctx < NumContexts; ctx++) begin : g_chirps
     assign ctx_chirps[ctx] = ChirpsWidth'(buffer_desc_q[ctx_buffer_q[ctx]].tx_count) <<
@@ -361,11 +368,8 @@ module hr_frame_seq
       if (abort_q && abort_age_q != 2'd3) begin
         abort_age_q <= abort_age_q + 1'b1;
       end
-      if (abort_request && !abort_q) begin
-        abort_q <= 1'b1;
-      end
+      abort_q <= abort_d;
       if (abort_finish) begin
-        abort_q      <= 1'b0;
         abort_age_q  <= '0;
         abort_done_q <= 1'b1;
         consumer_q   <= ring_producer;
@@ -462,6 +466,7 @@ module hr_frame_seq
   assign ring_consumer       = consumer_q;
   assign frame_number        = frame_number_q;
   assign abort_active        = abort_q;
+  assign abort_next          = abort_d;
   assign abort_done          = abort_done_q;
   assign buffer_owner        = owner_q;
   assign locked_banks        = locked_q;

@@ -33,6 +33,7 @@ module hr_mem_port
     input  logic     [     NumWriters-1:0][TagWidth-1:0] tag_close_tag,
     input  logic     [        NumTags-1:0]               tag_open,
     output logic     [        NumTags-1:0]               tag_readable,
+    output logic                                         report_answered,
     output logic                                         write_error_valid,
     output logic     [     AxiIdWidth-1:0]               write_error_id,
     output logic     [       TagWidth-1:0]               write_error_tag,
@@ -99,6 +100,7 @@ module hr_mem_port
   logic                                        resp_warb_b_post;
   logic                                        resp_tags_dec_valid;
   logic    [   TagWidth-1:0]                   resp_tags_dec_tag;
+  logic                                        resp_tags_dec_aborted;
   logic    [ NumReaders-1:0]                   rarb_resp_outstanding;
   logic                                        resp_rarb_r_done;
   logic    [ReaderWidth-1:0]                   resp_rarb_r_reader;
@@ -106,6 +108,18 @@ module hr_mem_port
   logic                                        resp_busy;
   logic                                        idle_q;
   logic    [ NumWriters-1:0][    TagWidth-1:0] wr_cmd_tag;
+
+  // Register the abort
+  // The sequencer drives this input a cycle ahead, so the flop is high in the cycles of its abort.
+  logic                                        abort_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_active_q <= 1'b0;
+    end else begin
+      abort_active_q <= abort_active;
+    end
+  end
 
   // Buffer each write requester
   for (genvar writer = 0; writer < NumWriters; writer++) begin : g_writer
@@ -135,7 +149,7 @@ module hr_mem_port
   hr_mem_port_warb u_warb (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .abort_active           (abort_active),
+      .abort_active           (abort_active_q),
       .cfg_ingest_weight      (cfg_ingest_weight),
       .cfg_post_weight        (cfg_post_weight),
       .cfg_ingest_slots       (cfg_ingest_slots),
@@ -192,7 +206,7 @@ module hr_mem_port
   ) u_rarb (
       .clk               (clk),
       .rst_n             (rst_n),
-      .abort_active      (abort_active),
+      .abort_active      (abort_active_q),
       .cfg_doppler_weight(cfg_doppler_weight),
       .cfg_angle_weight  (cfg_angle_weight),
       .rd_cmd_valid      (rd_cmd_valid),
@@ -220,7 +234,7 @@ module hr_mem_port
   ) u_resp (
       .clk               (clk),
       .rst_n             (rst_n),
-      .abort_active      (abort_active),
+      .abort_active      (abort_active_q),
       .tag_push_valid    (warb_resp_tag_valid),
       .tag_push_writer   (warb_resp_tag_writer),
       .tag_push_tag      (warb_resp_tag),
@@ -228,6 +242,7 @@ module hr_mem_port
       .b_post            (resp_warb_b_post),
       .dec_valid         (resp_tags_dec_valid),
       .dec_tag           (resp_tags_dec_tag),
+      .dec_aborted       (resp_tags_dec_aborted),
       .write_error_valid (write_error_valid),
       .write_error_id    (write_error_id),
       .write_error_tag   (write_error_tag),
@@ -261,18 +276,20 @@ module hr_mem_port
   // A write counts against its tag from the cycle its command is accepted, because a tag can be
   // closed while its last burst still waits in the port.
   hr_mem_port_tags u_tags (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .inc_valid     (wr_cmd_valid & wr_cmd_ready),
-      .inc_tag       (wr_cmd_tag),
-      .close_valid   (tag_close_valid),
-      .close_tag     (tag_close_tag),
-      .open          (tag_open),
-      .response_valid(resp_tags_dec_valid),
-      .response_tag  (resp_tags_dec_tag),
-      .drop_valid    (warb_tags_drop_valid),
-      .drop_tag      (warb_tags_drop_tag),
-      .tag_readable  (tag_readable)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .inc_valid       (wr_cmd_valid & wr_cmd_ready),
+      .inc_tag         (wr_cmd_tag),
+      .close_valid     (tag_close_valid),
+      .close_tag       (tag_close_tag),
+      .open            (tag_open),
+      .response_valid  (resp_tags_dec_valid),
+      .response_tag    (resp_tags_dec_tag),
+      .response_aborted(resp_tags_dec_aborted),
+      .drop_valid      (warb_tags_drop_valid),
+      .drop_tag        (warb_tags_drop_tag),
+      .tag_readable    (tag_readable),
+      .report_answered (report_answered)
   );
 
   // Report an empty port

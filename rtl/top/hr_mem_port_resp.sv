@@ -16,6 +16,7 @@ module hr_mem_port_resp
     output logic                        b_post,
     output logic                        dec_valid,
     output logic     [    TagWidth-1:0] dec_tag,
+    output logic                        dec_aborted,
     output logic                        write_error_valid,
     output logic     [  AxiIdWidth-1:0] write_error_id,
     output logic     [    TagWidth-1:0] write_error_tag,
@@ -53,6 +54,7 @@ module hr_mem_port_resp
   logic                                     b_valid_s1_q;
   logic [ AxiIdWidth-1:0]                   b_id_s1_q;
   logic                                     b_error_s1_q;
+  logic                                     b_aborted_s1_q;
   logic [WriterWidth-1:0]                   b_writer;
   logic                                     b_known;
   logic [ NumWriters-1:0]                   tag_valid;
@@ -67,6 +69,7 @@ module hr_mem_port_resp
   logic                                     b_matched;
   logic                                     dec_valid_q;
   logic [   TagWidth-1:0]                   dec_tag_q;
+  logic                                     dec_aborted_q;
   logic                                     write_error_valid_q;
   logic [ AxiIdWidth-1:0]                   write_error_id_q;
 
@@ -84,8 +87,9 @@ module hr_mem_port_resp
 
   always_ff @(posedge clk) begin
     if (m_axi_bvalid && bready_q) begin
-      b_id_s1_q    <= m_axi_bid;
-      b_error_s1_q <= m_axi_bresp[1];
+      b_id_s1_q      <= m_axi_bid;
+      b_error_s1_q   <= m_axi_bresp[1];
+      b_aborted_s1_q <= abort_active;
     end
   end
 
@@ -143,12 +147,14 @@ module hr_mem_port_resp
   always_ff @(posedge clk) begin
     if (b_matched) begin
       dec_tag_q        <= tag_head[b_writer];
+      dec_aborted_q    <= b_aborted_s1_q;
       write_error_id_q <= b_id_s1_q;
     end
   end
 
   assign dec_valid = dec_valid_q;
   assign dec_tag = dec_tag_q;
+  assign dec_aborted = dec_aborted_q;
   assign write_error_valid = write_error_valid_q;
   assign write_error_id = write_error_id_q;
   assign write_error_tag = dec_tag_q;

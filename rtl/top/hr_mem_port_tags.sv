@@ -13,9 +13,11 @@ module hr_mem_port_tags
     input  logic [   NumTags-1:0]               open,
     input  logic                                response_valid,
     input  logic [  TagWidth-1:0]               response_tag,
+    input  logic                                response_aborted,
     input  logic                                drop_valid,
     input  logic [  TagWidth-1:0]               drop_tag,
-    output logic [   NumTags-1:0]               tag_readable
+    output logic [   NumTags-1:0]               tag_readable,
+    output logic                                report_answered
 );
 
   localparam int unsigned IncWidth = $clog2(NumWriters + 1);
@@ -27,6 +29,7 @@ module hr_mem_port_tags
   logic [   NumTags-1:0][TagCountWidth-1:0] count_q;
   logic [   NumTags-1:0]                    closed_q;
   logic [   NumTags-1:0]                    readable_q;
+  logic                                     answered_q;
 
   // Register command and close pulses alike
   // A close follows the command of the last write of its tag, so both take the same path and
@@ -103,5 +106,23 @@ module hr_mem_port_tags
   end
 
   assign tag_readable = readable_q;
+
+  // Remember whether the report tag's last response came back before the abort
+  // A drop happens only during an abort, so it leaves the tag unanswered.
+  logic report_response;
+  logic report_drop;
+
+  assign report_response = response_valid && response_tag == TagReport;
+  assign report_drop = drop_valid && drop_tag == TagReport;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_q <= 1'b0;
+    end else if (report_response || report_drop) begin
+      answered_q <= report_response && !response_aborted && !report_drop;
+    end
+  end
+
+  assign report_answered = readable_q[TagReport] && answered_q;
 
 endmodule

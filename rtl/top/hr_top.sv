@@ -143,6 +143,7 @@ module hr_top
   logic [RingIndexWidth-1:0] seq_ring_consumer;
   logic [FrameNumberWidth-1:0] seq_frame_number;
   logic seq_abort_active;
+  logic seq_abort_next;
   logic seq_abort_done;
   owner_e [Buffers-1:0] seq_buffer_owner;
   logic [TableCount-1:0][Buffers-1:0] seq_locked_banks;
@@ -275,6 +276,7 @@ module hr_top
   logic [NumWriters-1:0] port_tag_close_valid;
   logic [NumWriters-1:0][TagWidth-1:0] port_tag_close_tag;
   logic [NumTags-1:0] port_tag_readable;
+  logic port_report_answered;
   logic port_write_error_valid;
   logic [TagWidth-1:0] port_write_error_tag;
   logic port_read_error_valid;
@@ -356,7 +358,7 @@ module hr_top
         .ctx_info            (seq_ctx_info),
         .ctx_open_pulse      (seq_ctx_open_pulse),
         .status_mask         (regs_status_mask),
-        .discard             (seq_abort_active),
+        .discard             (seq_abort_next),
         .frag_valid          (ingress_aligner_valid[port]),
         .frag_ready          (aligner_ingress_ready[port]),
         .frag_beat           (ingress_aligner_beat[port]),
@@ -382,7 +384,7 @@ module hr_top
   ) u_aligner (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .discard          (seq_abort_active),
+      .discard          (seq_abort_next),
       .ctx_info         (seq_ctx_info),
       .ctx_open_pulse   (seq_ctx_open_pulse),
       .chirp_trigger    (seq_chirp_trigger),
@@ -452,7 +454,7 @@ module hr_top
   ) u_conditioner (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .flush          (seq_abort_active),
+      .flush          (seq_abort_next),
       .ctx_info       (seq_ctx_info),
       .lane_in_valid  (aligner_conditioner_valid),
       .lane_in_ready  (conditioner_aligner_ready),
@@ -482,7 +484,7 @@ module hr_top
   ) u_range_fft (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .flush          (seq_abort_active),
+      .flush          (seq_abort_next),
       .ctx_info       (seq_ctx_info),
       .lane_in_valid  (conditioner_fft_valid),
       .lane_in_ready  (fft_conditioner_ready),
@@ -502,7 +504,7 @@ module hr_top
   ) u_cube_writer (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
-      .flush                (seq_abort_active),
+      .flush                (seq_abort_next),
       .ctx_info             (seq_ctx_info),
       .range_in_valid       (fft_writer_valid),
       .range_in_ready       (writer_fft_ready),
@@ -546,7 +548,7 @@ module hr_top
       .cfg_doppler_weight     (regs_read_weights[7:0]),
       .cfg_angle_weight       (regs_read_weights[15:8]),
       .cfg_ingest_slots       (regs_ingest_slots),
-      .abort_active           (seq_abort_active),
+      .abort_active           (seq_abort_next),
       .wr_cmd_valid           (port_wr_cmd_valid),
       .wr_cmd_ready           (port_wr_cmd_ready),
       .wr_cmd                 (port_wr_cmd),
@@ -563,6 +565,7 @@ module hr_top
       .tag_close_tag          (port_tag_close_tag),
       .tag_open               (seq_tag_open),
       .tag_readable           (port_tag_readable),
+      .report_answered        (port_report_answered),
       .write_error_valid      (port_write_error_valid),
       .write_error_id         (port_write_error_id),
       .write_error_tag        (port_write_error_tag),
@@ -616,7 +619,7 @@ module hr_top
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .start           (seq_post_start),
-      .abort_active    (seq_abort_active),
+      .abort_active    (seq_abort_next),
       .desc            (seq_post_desc),
       .cube_base       (seq_post_cube_base),
       .cube_tag        (seq_post_cube_tag),
@@ -662,7 +665,7 @@ module hr_top
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
       .start                   (seq_post_start),
-      .abort                   (seq_abort_active),
+      .abort                   (seq_abort_next),
       .cfg                     (seq_post_desc),
       .map_wr_valid            (doppler_map_wr_valid),
       .map_wr                  (doppler_map_wr),
@@ -688,7 +691,7 @@ module hr_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .start          (seq_post_start),
-      .abort_active   (seq_abort_active),
+      .abort_active   (seq_abort_next),
       .cfg            (seq_post_desc),
       .cube_base      (seq_post_cube_base),
       .spare_base     (seq_post_spare_base),
@@ -754,7 +757,7 @@ module hr_top
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .start              (seq_post_start),
-      .abort_active       (seq_abort_active),
+      .abort_active       (seq_abort_next),
       .cfg_list_address   (seq_post_desc.list_address),
       .cfg_capacity       (seq_post_desc.list_capacity),
       .cfg_tx_count       (seq_post_desc.tx_count),
@@ -777,6 +780,7 @@ module hr_top
       .frag_read_data     (report_frag_data),
       .other_writes_done  (report_other_writes_done),
       .report_tag_readable(port_tag_readable[TagReport]),
+      .report_tag_answered(port_report_answered),
       .tag_close_valid    (port_tag_close_valid[WriterReport]),
       .tag_close_tag      (port_tag_close_tag[WriterReport]),
       .wr_cmd_valid       (port_wr_cmd_valid[WriterReport]),
@@ -821,6 +825,7 @@ module hr_top
       .ring_consumer      (seq_ring_consumer),
       .frame_number       (seq_frame_number),
       .abort_active       (seq_abort_active),
+      .abort_next         (seq_abort_next),
       .abort_done         (seq_abort_done),
       .buffer_owner       (seq_buffer_owner),
       .locked_banks       (seq_locked_banks),

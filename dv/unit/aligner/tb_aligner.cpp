@@ -512,7 +512,13 @@ class Bench {
   }
 
   // Hold discard with every input taken and dropped, then check the block stays quiet
+  // The block registers discard, so the input rises one cycle before the beats turn to garbage.
   void drain_discard() {
+    drive_idle();
+    top_->discard = 1;
+    top_->frag_valid = 0;
+    top_->lane_ready = 3;
+    tick();
     for (int i = 0; i < 24; i++) {
       drive_idle();
       top_->discard = 1;

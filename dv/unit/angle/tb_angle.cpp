@@ -33,8 +33,8 @@ constexpr uint32_t kEntries = 16 * TX_MAX;
 constexpr uint32_t kKeptBins = 512;
 constexpr uint64_t kCycleLimit = 3000000;
 constexpr uint64_t kNever = ~uint64_t{0};
-// Cycles from the abort until busy falls
-constexpr uint64_t kAbortIdleCycles = 2;
+// Cycles from the abort input, which the engine registers, until busy falls
+constexpr uint64_t kAbortIdleCycles = 3;
 // Cycles per detection of the full build for any antenna table, and for a table whose rows all lie
 // in rows 0 to 7 or all in rows 8 to 15. One grid half takes 128 cycles, and up to 32 more go to the
 // gap that the search needs and to the turnaround of the two spectrum buffers. Both bounds apply to
@@ -189,6 +189,9 @@ class Bench {
   // One cycle of every port model
 
   void step() {
+    // Follow the engine's abort flop, which takes the input one cycle late
+    const bool abort_flop = abort_input_q_;
+    abort_input_q_ = top_->abort_active != 0;
     if (frame_running_ && frame_.table_traffic && table_ops_.size() < 2 && random_.chance(0.02)) {
       queue_table_access();
     }
@@ -201,7 +204,7 @@ class Bench {
     settle();
 
     // Request nothing and pass nothing on while an abort runs
-    if (top_->abort_active) {
+    if (abort_flop) {
       checker_.check(!top_->rd_cmd_valid && !top_->record_valid && !top_->detections_end,
                      "read, record or end of detections during the abort");
       checker_.check(top_->det_ready && top_->rd_beat_ready, "detection or read beat refused during the abort");
@@ -1123,6 +1126,7 @@ class Bench {
   uint64_t cube_base_ = 0;
   uint64_t spare_base_ = 0;
   bool frame_running_ = false;
+  bool abort_input_q_ = false;
   std::array<uint64_t, kKeptBins / 16> readable_cycle_{};
   std::unordered_map<uint64_t, std::array<uint32_t, 8>> memory_;
   std::deque<ReadBurst> reads_;

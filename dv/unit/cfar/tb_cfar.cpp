@@ -260,11 +260,14 @@ class Bench {
     const uint32_t reader_doppler = top_.reader_doppler;
     top_.map_wr_valid = 0;
     top_.group_done_valid = 0;
+    // The unit registers its abort input, so the abort starts one cycle after the input rises
     top_.abort_active = 1;
+    top_.det_ready = 0;
+    tick();
     int busy_low = -1;
     const int watch = std::max(abort.cycles, kAbortBusyCycles + 1) + 16;
     for (int i = 0; i < watch; ++i) {
-      top_.abort_active = i < abort.cycles ? 1 : 0;
+      top_.abort_active = i + 1 < abort.cycles ? 1 : 0;
       top_.det_ready = timing_.chance(0.5) ? 1 : 0;
       top_.eval();
       if (busy_low < 0 && !top_.busy) busy_low = i;

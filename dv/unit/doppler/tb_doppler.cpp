@@ -28,8 +28,9 @@ constexpr uint32_t kBeatBytes = 32;
 constexpr uint32_t kNumTags = 37;
 constexpr uint64_t kCycleLimit = 6000000;
 constexpr uint64_t kNever = ~uint64_t{0};
-// Cycles from the abort, or from the last write beat it still owed, until busy falls
-constexpr uint64_t kAbortIdleCycles = 2;
+// Cycles from the abort input, which the engine registers, or from the last write beat it still
+// owed, until busy falls
+constexpr uint64_t kAbortIdleCycles = 3;
 
 // One frame case
 struct FrameCase {
@@ -425,6 +426,10 @@ class Bench {
   // Memory and table traffic in one cycle
 
   void drive_and_step() {
+    // Follow the engine's abort flop, which takes the input one cycle late
+    const bool abort_flop = abort_input_q_;
+    abort_input_q_ = top_->abort_active != 0;
+
     // Open the buffer tag late
     if (!readable_ && cycle_ - start_cycle_ >= frame_.readable_delay) readable_ = true;
     top_->tag_readable = readable_noise_ | (readable_ ? uint64_t{1} << cube_tag_ : 0);
@@ -462,7 +467,7 @@ class Bench {
     settle();
 
     // Request nothing and report nothing while an abort runs, and take every read beat
-    if (top_->abort_active) {
+    if (abort_flop) {
       checker_.check(!top_->rd_cmd_valid && (!top_->wr_cmd_valid || write_beats_ahead()),
                      "request during the abort other than the command of a begun burst");
       checker_.check(top_->rd_beat_ready, "read beat refused during the abort");
@@ -565,6 +570,7 @@ class Bench {
     checker_.check(!top_->busy && !top_->rd_cmd_valid && !top_->wr_cmd_valid && !top_->wr_beat_valid,
                    "engine active after the abort");
     rise();
+    abort_input_q_ = false;
   }
 
   uint32_t slot_of(uint64_t address) const { return uint32_t((address - cube_.base) / slot_bytes_); }
@@ -863,6 +869,7 @@ class Bench {
 
   std::deque<ReadBurst> read_queue_;
   bool beat_offered_ = false;
+  bool abort_input_q_ = false;
   std::deque<WriteBurst> write_queue_;
   std::deque<std::pair<std::array<uint32_t, 8>, bool>> write_beats_;
   std::deque<Response> responses_;

@@ -20,6 +20,9 @@ constexpr uint64_t kAccessCycleLimit = 100;
 constexpr uint64_t kNever = ~uint64_t{0};
 // Cycles from the port and the post units going idle to the ABORT_DONE pulse
 constexpr uint64_t kAbortBoundCycles = 4;
+// Cycles into an abort in which a report done of the random traffic still counts as the done of a
+// header answered before the abort
+constexpr uint64_t kReportWaitCycles = 16;
 
 // Register addresses
 constexpr uint32_t kCtrl = 0x0008, kStatus = 0x000C, kIrqStatus = 0x0010;
@@ -313,6 +316,7 @@ class Bench {
     in.report_done = top_.report_done;
 
     apb_before_edge();
+    const bool abort_next = top_.abort_next != 0;
 
     // Mirror the interrupt and counter registers at the edge
     const ref_seq::Outputs &out = model_.outputs();
@@ -331,6 +335,10 @@ class Bench {
     if (top_.rst_n) {
       const ref_seq::Decision decision = model_.step(in);
       tally(decision);
+      // The units register abort_next, so it must be the abort of the next cycle
+      checker_.check(abort_next == model_.outputs().abort_active, "abort_next %d before an abort of %d at cycle %llu",
+                     abort_next ? 1 : 0, model_.outputs().abort_active ? 1 : 0,
+                     static_cast<unsigned long long>(cycle_));
       irq_status_ = irq_next;
       counter_done_ += done_step_q_;
       counter_skipped_ += skip_step_q_;
@@ -384,6 +392,41 @@ class Bench {
   }
 
   void set_abort_idle_delay(uint64_t cycles) { abort_idle_delay_ = cycles; }
+
+  // Abort a frame in post whose header is answered inside the abort
+  // The report writer signals the frame done this many cycles after the abort reaches it and goes
+  // idle in the same cycle, as it does for a header response taken before the abort. The frame
+  // must be released before the abort ends.
+  void abort_with_report_done(uint64_t delay) {
+    checker_.check(model_.outputs().post_busy, "no frame in post before the abort");
+    doppler_at_ = cycle_;
+    report_at_ = kNever;
+    report_in_abort_ = delay;
+    for (int t = ref_seq::kTagGroupBase; t < ref_seq::kTags; ++t) ready_at_[t] = std::min(ready_at_[t], cycle_);
+    const uint64_t done_before = tally_.frames_done;
+    const uint64_t pulses_before = abort_done_pulses;
+    abort_idle_delay_ = 0;
+    write(kCtrl, 0x3);
+    uint64_t frame_done_at = kNever;
+    uint64_t abort_done_at = kNever;
+    const uint64_t start = cycle_;
+    while (cycle_ - start < 5000 && abort_done_at == kNever) {
+      tick();
+      if (model_.outputs().frame_done && frame_done_at == kNever) frame_done_at = cycle_;
+      if (abort_done_pulses != pulses_before) abort_done_at = cycle_;
+    }
+    report_in_abort_ = kNever;
+    checker_.check(tally_.frames_done == done_before + 1 && frame_done_at < abort_done_at,
+                   "report done %llu cycles into the abort: %llu frames done, frame done at %llu, abort done at %llu",
+                   static_cast<unsigned long long>(delay),
+                   static_cast<unsigned long long>(tally_.frames_done - done_before),
+                   static_cast<unsigned long long>(frame_done_at), static_cast<unsigned long long>(abort_done_at));
+    checker_.progress("report done %llu cycles into the abort: frame done %llu cycles before the abort's end",
+                      static_cast<unsigned long long>(delay),
+                      static_cast<unsigned long long>(abort_done_at - std::min(frame_done_at, abort_done_at)));
+    tally_.aborts++;
+    tally_.aborts_post++;
+  }
 
   // Abort through CTRL, returning once the abort has finished
   void abort(uint64_t idle_after) {
@@ -473,9 +516,18 @@ class Bench {
         abort_seen_at_ = cycle_;
         units_idle_delay_ = random_.below(2 * abort_idle_delay_ + 2);
         both_idle_at_ = kNever;
+        if (report_in_abort_ != kNever) {
+          report_at_ = cycle_ + report_in_abort_ + 1;
+          units_idle_delay_ = report_in_abort_ + 1;
+        } else if (report_at_ != kNever && report_at_ > cycle_ + kReportWaitCycles) {
+          // The report writer drops a frame whose header is not answered soon after the abort
+          report_at_ = kNever;
+        }
       }
       top_.mem_idle = cycle_ >= abort_seen_at_ + abort_idle_delay_ ? 1 : 0;
-      top_.units_idle = cycle_ >= abort_seen_at_ + units_idle_delay_ ? 1 : 0;
+      // The report writer stays busy until it has signalled a frame it still owes
+      const bool report_due = report_at_ != kNever && model_.outputs().post_busy;
+      top_.units_idle = cycle_ >= abort_seen_at_ + units_idle_delay_ && !report_due ? 1 : 0;
       if (top_.mem_idle && top_.units_idle && both_idle_at_ == kNever) both_idle_at_ = cycle_;
     } else {
       abort_seen_at_ = kNever;
@@ -735,6 +787,7 @@ class Bench {
   uint64_t report_at_ = kNever;
   uint64_t abort_seen_at_ = kNever;
   uint64_t abort_idle_delay_ = 10;
+  uint64_t report_in_abort_ = kNever;
   uint64_t units_idle_delay_ = 0;
   uint64_t both_idle_at_ = kNever;
   bool force_frame_start_ = false;
@@ -1109,6 +1162,29 @@ int main(int argc, char **argv) {
     finish_frames(bench);
     bench.clear_irq(0x3FF);
   }
+
+  // Release a frame whose header is answered inside the abort, at several delays into it
+  checker.progress("report done inside the abort");
+  for (uint64_t delay : {0, 1, 2, 3, 4, 6, 12}) {
+    hr::Descriptor d = bench.random_descriptor();
+    uint32_t words[16];
+    hr::encode_descriptor(d, words);
+    bench.post_descriptor(words);
+    bench.drain_apb();
+    bench.eof_min = 20;
+    bench.eof_max = 40;
+    bench.post_min = 100000;
+    bench.post_max = 100000;
+    checker.check(bench.frame_start_and_wait() == Decision::kLoad, "frame before the abort not loaded");
+    for (int i = 0; i < 4000 && !bench.expected().post_busy; ++i) bench.run(1);
+    bench.abort_with_report_done(delay);
+    bench.read_state(kIrqStatus);
+    bench.read_state(kFramesDone);
+    bench.clear_irq(0x3FF);
+    bench.drain_apb();
+  }
+  bench.post_min = 10;
+  bench.post_max = 100;
 
   // A second abort write and timing pulses while an abort runs change nothing
   checker.progress("abort written twice, pulses during the abort");

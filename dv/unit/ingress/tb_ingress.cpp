@@ -239,7 +239,7 @@ class Bench {
     top_->s_axis_tlast = drive_beat_.last;
     for (int word = 0; word < 4; ++word) top_->s_axis_tdata[word] = drive_beat_.data[word];
     top_->frag_ready = !hold_ready_low_ && uniform() < ready_probability_;
-    top_->discard = discard_;
+    top_->discard = discard_next_;
     top_->ctx_open_pulse = open_pulse_;
     open_pulse_ = 0;
     top_->status_mask = model_.status_mask;
@@ -332,6 +332,15 @@ class Bench {
         check_event(static_cast<Event>(event), log_frame, log_chirp, event_charged, event_ctx);
       }
     }
+
+    // Follow the port's discard flop, which takes the input at this edge
+    if (discard_next_ && !discard_) {
+      after_discard_ = true;
+      for (const OutBeat &beat : model_.expected) loose_.push_back(beat);
+      model_.expected.clear();
+      model_.begin_discard();
+    }
+    discard_ = discard_next_ && rst_n_;
   }
 
   void run(uint32_t cycles) {
@@ -365,14 +374,9 @@ class Bench {
   std::array<uint64_t, ref::kEventCount> seen() const { return seen_; }
 
   // Start a discard: beats still expected may or may not leave
-  void begin_discard() {
-    discard_ = true;
-    after_discard_ = true;
-    for (const OutBeat &beat : model_.expected) loose_.push_back(beat);
-    model_.expected.clear();
-    model_.begin_discard();
-  }
-  void end_discard() { discard_ = false; }
+  // The port registers its input, so the discard starts and ends one cycle after these calls.
+  void begin_discard() { discard_next_ = true; }
+  void end_discard() { discard_next_ = false; }
 
   void reset(uint32_t cycles) {
     rst_n_ = false;
@@ -537,6 +541,7 @@ class Bench {
   bool drive_valid_ = false;
   bool rst_n_ = false;
   bool discard_ = false;
+  bool discard_next_ = false;
   bool hold_ready_low_ = false;
   bool tready_ = false;
   bool header_in_checks_ = false;

@@ -27,6 +27,8 @@ constexpr uint32_t kMaxBurst = 64;
 constexpr uint64_t kCycleLimit = 3000000;
 constexpr uint64_t kDrainLimit = 200000;
 constexpr int kReadableLag = 4;
+constexpr uint32_t kTagReport = 4;
+constexpr uint32_t kIdReport = 4;
 
 constexpr std::array<uint32_t, kWriters> kWriterIds = {0, 1, 2, 4};
 constexpr std::array<uint32_t, kReaders> kReaderIds = {2, 3};
@@ -278,6 +280,8 @@ class Bench {
   // Requesters keep driving in the first cycle after reset, so that access is tested too.
   void reset(int cycles) {
     idle_inputs();
+    port_abort_ = false;
+    report_known_ = false;
     top_->clk = 0;
     top_->rst_n = 1;
     top_->eval();
@@ -384,6 +388,8 @@ class Bench {
       }
       // Stall the read requesters before the abort so that read data waits in the port
       stall_readers_ = abort_cycle != ~0ull && n + 40 >= abort_cycle && n < abort_cycle;
+      // Hold the report writer's responses before the abort, so that they return on its edge
+      hold_report_b_ = abort_cycle != ~0ull && n + 1500 >= abort_cycle && n < abort_cycle;
       if (n == abort_cycle) run_abort();
       step();
       if ((cycle_ - start) % 20000 == 0) {
@@ -515,6 +521,8 @@ class Bench {
     checker_.progress("phase %s: abort with %u writes and %u reads outstanding", phase_.name, axi_writes_,
                       axi_reads_);
     top_->abort_active = 1;
+    abort_raised_ = cycle_;
+    release_report_b_ = true;
     for (Writer &writer : writers_) {
       // Drop bursts not yet started and finish the others, including any offered this cycle
       std::deque<WriteBurst> started;
@@ -532,15 +540,16 @@ class Bench {
     uint32_t new_aw = 0;
     uint32_t new_ar = 0;
     uint64_t start = cycle_;
-    bool first = true;
+    int steps = 0;
     for (;;) {
       step();
-      // No new address may be presented after the cycle in which the abort rose
-      if (!first) {
+      // No new address may be presented after the first cycle of the port's abort, which comes
+      // one cycle after its input rose
+      if (steps >= 2) {
         if (top_->m_axi_awvalid && !aw_before) new_aw++;
         if (top_->m_axi_arvalid && !ar_before) new_ar++;
       }
-      first = false;
+      steps++;
       aw_before = top_->m_axi_awvalid;
       ar_before = top_->m_axi_arvalid;
       bool writers_quiet = true;
@@ -556,6 +565,12 @@ class Bench {
     }
     checker_.check(new_aw == 0 && new_ar == 0, "abort: %u addresses and %u reads presented after it rose", new_aw,
                    new_ar);
+    release_report_b_ = false;
+    report_known_ = false;
+    checker_.progress("phase %s: report responses taken in the cycle of the abort input %u, in the cycle after %u",
+                      phase_.name, report_edge_[0], report_edge_[1]);
+    checker_.check(report_edge_[0] > 0 && report_edge_[1] > 0,
+                   "abort: no report response on one of the edges of the abort");
     checker_.progress("phase %s: abort done after %llu cycles", phase_.name, (unsigned long long)(cycle_ - start));
     checker_.check(aw_wait_.empty() && w_groups_.empty(), "abort: %zu addresses and %zu data bursts unmatched",
                    aw_wait_.size(), w_groups_.size());
@@ -634,8 +649,8 @@ class Bench {
     top_->clk = 0;
     top_->eval();
 
-    // Offer no read data while an abort runs
-    if (top_->abort_active) {
+    // Offer no read data while an abort runs, which the port takes one cycle after its input
+    if (port_abort_) {
       checker_.check(top_->rd_beat_valid == 0, "cycle %llu: read data offered during abort",
                      (unsigned long long)cycle_);
     }
@@ -657,6 +672,8 @@ class Bench {
     bool aw_fire = top_->m_axi_awvalid && top_->m_axi_awready;
     bool w_fire = top_->m_axi_wvalid && top_->m_axi_wready;
     bool b_fire = top_->m_axi_bvalid && top_->m_axi_bready;
+    const bool port_abort = port_abort_;
+    const bool abort_input = top_->abort_active;
     bool ar_fire = top_->m_axi_arvalid && top_->m_axi_arready;
     bool r_fire = top_->m_axi_rvalid && top_->m_axi_rready;
     uint32_t aw_id = top_->m_axi_awid;
@@ -695,7 +712,8 @@ class Bench {
     }
     if (aw_fire) memory_aw(aw_id, aw_address, aw_len);
     if (w_fire) memory_w(w_data, w_last);
-    if (b_fire) memory_b_done();
+    port_abort_ = abort_input;
+    if (b_fire) memory_b_done(port_abort);
     if (ar_fire) memory_ar(ar_id, ar_address, ar_len);
     if (r_fire) memory_r_done();
     match_writes();
@@ -937,8 +955,13 @@ class Bench {
     top_->m_axi_arready = random_.chance(phase_.ar_ready);
 
     // Offer a write response, possibly out of order across IDs
+    // Report responses held before an abort go first once it is raised, one per cycle.
+    if (!b_on_ && release_report_b_ && !b_queue_[kIdReport].empty() && b_queue_[kIdReport].front().due <= cycle_) {
+      b_on_ = true;
+      b_id_ = kIdReport;
+    }
     if (!b_on_ && random_.chance(phase_.b_offer)) {
-      int pick = pick_due(b_queue_);
+      int pick = pick_due(b_queue_, hold_report_b_ ? int(kIdReport) : -1);
       if (pick >= 0) {
         b_on_ = true;
         b_id_ = uint32_t(pick);
@@ -971,12 +994,12 @@ class Bench {
 
   // Pick an ID whose oldest response is due, at random or oldest first
   template <typename Queues>
-  int pick_due(const Queues &queues) {
+  int pick_due(const Queues &queues, int held = -1) {
     std::vector<int> due;
     int oldest = -1;
     uint64_t oldest_order = ~0ull;
     for (int id = 0; id < kIds; id++) {
-      if (!queues[id].empty() && queues[id].front().due <= cycle_) {
+      if (id != held && !queues[id].empty() && queues[id].front().due <= cycle_) {
         due.push_back(id);
         if (queues[id].front().order < oldest_order) {
           oldest_order = queues[id].front().order;
@@ -1065,7 +1088,8 @@ class Bench {
     }
   }
 
-  void memory_b_done() {
+  // Sort a report response by the port's abort flop in the cycle it is taken, one cycle behind the input
+  void memory_b_done(bool port_abort) {
     uint32_t id = b_id_;
     BRecord response = b_queue_[id].front();
     b_queue_[id].pop_front();
@@ -1076,6 +1100,12 @@ class Bench {
     WriteBurst burst = writers_[w].awaiting_b.front();
     writers_[w].awaiting_b.pop_front();
     tags_.response(int(burst.tag));
+    if (burst.tag == kTagReport) {
+      report_early_ = !port_abort;
+      report_known_ = true;
+      if (abort_raised_ != ~0ull && cycle_ - 1 == abort_raised_) report_edge_[0]++;
+      if (abort_raised_ != ~0ull && cycle_ - 1 == abort_raised_ + 1) report_edge_[1]++;
+    }
     if (response.resp != kOkay) write_errors_[id].push_back(burst.tag);
     writes_done_++;
   }
@@ -1180,6 +1210,20 @@ class Bench {
   // A tag reads as readable only when the model allows it, and soon after it does
   void check_readable() {
     uint64_t readable = top_->tag_readable;
+
+    // The report tag is answered when its last response came before the abort
+    // A drop inside the abort clears the mark without a response and leaves the model's count up,
+    // so the model's readable bit guards the check, and after an abort only a later response makes
+    // the mark known again.
+    const bool report_readable = (readable >> kTagReport) & 1;
+    if (top_->report_answered) {
+      checker_.check(report_readable && report_known_ && report_early_,
+                     "cycle %llu: report tag answered, readable %d, last response %s", (unsigned long long)cycle_,
+                     report_readable ? 1 : 0, !report_known_ ? "unknown" : report_early_ ? "early" : "late");
+    } else if (report_readable && report_known_ && report_early_ && tags_.readable(kTagReport)) {
+      checker_.check(false, "cycle %llu: report tag readable after a response before the abort, not answered",
+                     (unsigned long long)cycle_);
+    }
     for (int tag = 0; tag < kTags; tag++) {
       bool dut = (readable >> tag) & 1;
       bool model = tags_.readable(tag);
@@ -1194,7 +1238,7 @@ class Bench {
         zero_since_[tag] = 0;
       }
       // Drops during an abort are not seen on the bus, so the model cannot follow the count then
-      if (top_->abort_active) continue;
+      if (top_->abort_active || port_abort_) continue;
       if (dut) {
         checker_.check(model, "cycle %llu: tag %d readable with %u writes counted, closed %d",
                        (unsigned long long)cycle_, tag, tags_.count(tag), tags_.closed(tag));
@@ -1241,6 +1285,13 @@ class Bench {
   bool measuring_ = false;
   bool offer_now_ = false;
   bool stall_readers_ = false;
+  bool hold_report_b_ = false;
+  bool release_report_b_ = false;
+  bool port_abort_ = false;
+  bool report_early_ = false;
+  bool report_known_ = false;
+  uint64_t abort_raised_ = ~0ull;
+  std::array<uint32_t, 2> report_edge_{};
   std::array<uint32_t, kTags> readable_since_{};
   std::array<uint32_t, kTags> zero_since_{};
   uint64_t writes_done_ = 0;

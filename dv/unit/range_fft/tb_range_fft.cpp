@@ -190,10 +190,13 @@ class Bench {
     for (int cycle = 0; cycle < 1500; ++cycle) tick();
     checker_.progress("flush of %d cycles in mid-traffic with %zu and %zu beats left", flush_cycles,
                       drivers_[0].pending(), drivers_[1].pending());
+    // The unit registers its flush input, so the flush starts one cycle after the input rises
     top_->flush = 1;
+    tick();
     flushing_ = true;
     int idle_after = -1;
     for (int cycle = 0; cycle < flush_cycles; ++cycle) {
+      if (cycle + 1 == flush_cycles) top_->flush = 0;
       tick();
       if (idle_after < 0 && top_->idle) idle_after = cycle + 1;
     }

@@ -23,10 +23,9 @@ constexpr int kFragWords = 128;
 // Header word 11 repeats this statistics word, the map clamp count
 constexpr int kStatMapClamp = 60;
 constexpr uint64_t kNever = ~uint64_t{0};
-// Cycles from the abort, or from the last write beat it still owed, until busy falls
-constexpr uint64_t kAbortIdleCycles = 2;
-// Cycles from a write response at the memory port to the tag's readable bit
-constexpr uint64_t kResponseCycles = 3;
+// Cycles from the abort input, which the writer registers, or from the last write beat it still
+// owed, until busy falls
+constexpr uint64_t kAbortIdleCycles = 3;
 
 // One frame of the report writer
 struct Case {
@@ -46,16 +45,24 @@ struct Case {
   int end_delay = 1;              // cycles from the last record to the end pulse, 0 for the same
   int others_delay = 0;           // cycles after the end pulse before the other writes are done
   int response_latency = 20;
+  int readable_delay = 3;         // cycles from a write response to the tag's readable bit
   uint64_t reset_after = 0;       // drop reset at this cycle of the frame, 0 for none
   uint64_t abort_after = 0;       // raise the abort at this cycle of the frame, 0 for none
   bool abort_near_header = false;  // raise the abort relative to the header's response instead
-  int header_offset = 0;           // cycles from the header's readable bit to the abort
+  int header_offset = 0;           // cycles from the header's write response to the abort
 };
 
 struct Burst {
   uint64_t address = 0;
   uint32_t beats = 0;
   bool header = false;
+};
+
+// A write response on its way to the tag's readable bit
+struct Retired {
+  uint64_t due = 0;
+  bool header = false;
+  bool early = false;  // taken no later than the cycle of the abort input
 };
 
 class Bench {
@@ -115,13 +122,19 @@ class Bench {
     bursts_.clear();
     pending_beats_.clear();
     responses_.clear();
+    retired_.clear();
     aw_queue_.clear();
     tag_count_ = 0;
     burst_count_ = 0;
     pending_cmds_ = 0;
     tag_closed_ = false;
     readable_ = false;
+    answered_ = false;
+    last_early_ = false;
     header_due_ = kNever;
+    header_readable_ = kNever;
+    abort_cycle_ = kNever;
+    readable_delay_ = static_cast<uint64_t>(test.readable_delay);
 
     top_.cfg_list_address = test.list_address >> 5;
     top_.cfg_capacity = test.capacity;
@@ -178,29 +191,40 @@ class Bench {
                           "accepted but unmatched, %zu responses due",
                           test.label.c_str(), static_cast<unsigned long long>(now), sent, bursts_.size(),
                           pending_beats_.size(), aw_queue_.size() + responses_.size());
-        aborts_with_writes_ += bursts_.size() + aw_queue_.size() + responses_.size() == 0 ? 0 : 1;
+        aborts_with_writes_ +=
+            bursts_.size() + aw_queue_.size() + responses_.size() + retired_.size() == 0 ? 0 : 1;
         top_.abort_active = 1;
         aborting = true;
         abort_cycle = cycle_;
+        abort_cycle_ = cycle_;
       }
       if (aborting) {
         if (settled == kNever && bursts_.empty() && pending_beats_.empty()) settled = cycle_;
         if (idle == kNever && !top_.busy) idle = cycle_;
         if (idle != kNever && settled != kNever && bursts_.empty() && all_responded()) {
-          // Expect the frame done when the header's response came back before the abort, which is
-          // kResponseCycles ahead of the readable bit that this bench drives
-          const bool answered = header_due_ != kNever && header_due_ < abort_cycle + kResponseCycles;
+          // Expect the frame done when the header's response came back no later than the cycle of
+          // the abort input, whatever its delay to the readable bit
+          const bool answered = header_due_ != kNever && header_due_ <= abort_cycle;
           top_.eval();
           if (top_.frame_done) abort_done_pulses++;
           checker_.check(abort_done_pulses == (answered ? 1 : 0),
                          "%s: %d frame-done pulses in the abort, header answered %s", test.label.c_str(),
                          abort_done_pulses, answered ? "before it" : "after it or never");
           if (test.abort_near_header) {
-            checker_.progress("%s: abort %d cycles after the header's readable bit, frame %s", test.label.c_str(),
-                              test.header_offset, abort_done_pulses != 0 ? "done" : "dropped");
+            checker_.progress("%s: abort %d cycles after the header's response, readable %d cycles after it, "
+                              "frame %s",
+                              test.label.c_str(), test.header_offset, test.readable_delay,
+                              abort_done_pulses != 0 ? "done" : "dropped");
           }
-          const uint64_t header_wait = header_started ? abort_cycle + kResponseCycles + 1 : 0;
+          const uint64_t header_wait = header_started && header_readable_ != kNever ? header_readable_ + 2 : 0;
           finish_abort(test, abort_cycle, settled, idle, header_wait);
+          if (answered) {
+            checker_.check(top_.records_written == written && top_.records_dropped == dropped,
+                           "%s: counts after the abort written %u dropped %u, expected %u and %u",
+                           test.label.c_str(), top_.records_written, top_.records_dropped, written, dropped);
+            compare_list(test, records, written, dropped, cfar_detections, status, missing, ingest_sat, post_sat,
+                         stats_in, chirps, pairs, frag_beats);
+          }
           return;
         }
         if (cycle_ - abort_cycle > 100000) {
@@ -233,15 +257,21 @@ class Bench {
       top_.wr_cmd_ready = random_.chance(test.cmd_ready_rate) ? 1 : 0;
       top_.wr_beat_ready = random_.chance(test.beat_ready_rate) ? 1 : 0;
       top_.report_tag_readable = readable_ ? 1 : 0;
+      top_.report_tag_answered = answered_ ? 1 : 0;
       top_.clk = 0;
       top_.eval();
       if (aborting) {
         checker_.check((!top_.wr_cmd_valid || beats_ahead()) && !top_.tag_close_valid,
                        "%s: command other than that of a begun burst or tag close during the abort",
                        test.label.c_str());
-        checker_.check(!top_.frame_done || cycle_ <= abort_cycle + kResponseCycles,
-                       "%s: frame done %llu cycles into the abort", test.label.c_str(),
-                       static_cast<unsigned long long>(cycle_ - abort_cycle));
+        checker_.check(!top_.frame_done || (header_due_ != kNever && header_due_ <= abort_cycle),
+                       "%s: frame done %llu cycles into the abort for a header answered after it",
+                       test.label.c_str(), static_cast<unsigned long long>(cycle_ - abort_cycle));
+        if (top_.frame_done) {
+          checker_.check(top_.records_written == written && top_.records_dropped == dropped,
+                         "%s: counts at the frame done in the abort written %u dropped %u, expected %u and %u",
+                         test.label.c_str(), top_.records_written, top_.records_dropped, written, dropped);
+        }
       }
 
       // Answer a fragment-map read one cycle later
@@ -351,16 +381,28 @@ class Bench {
         if (aw_queue_.front().second) header_due_ = responses_.back().first;
         aw_queue_.pop_front();
       }
+      // Sort each response by the abort input in its cycle, then count it after the readable delay
       while (!responses_.empty() && cycle_ >= responses_.front().first) {
+        Retired retired;
+        retired.due = responses_.front().first + readable_delay_;
+        retired.header = responses_.front().second;
+        retired.early = abort_cycle_ == kNever || responses_.front().first <= abort_cycle_;
+        retired_.push_back(retired);
+        responses_.pop_front();
+      }
+      while (!retired_.empty() && cycle_ >= retired_.front().due) {
         tag_count_--;
-        if (responses_.front().second) {
+        last_early_ = retired_.front().early;
+        if (retired_.front().header) {
           header_responses++;
           header_response_cycle = cycle_;
+          header_readable_ = cycle_;
         }
-        responses_.pop_front();
+        retired_.pop_front();
       }
       // Count a burst from its command, as the memory port must for the close to be safe
       readable_ = tag_closed_ && all_responded() && bursts_.empty();
+      answered_ = readable_ && last_early_;
     }
     top_.record_valid = 0;
     top_.detections_end = 0;
@@ -376,63 +418,8 @@ class Bench {
                    "%s: counts written %u dropped %u, expected %u and %u", test.label.c_str(),
                    top_.records_written, top_.records_dropped, written, dropped);
 
-    std::map<uint64_t, uint8_t> expected;
-    auto put_word = [&](uint64_t address, uint32_t value) {
-      for (int b = 0; b < 4; ++b) expected[address + b] = static_cast<uint8_t>(value >> (8 * b));
-    };
-    const uint32_t header[16] = {kMagic,
-                                 test.frame_number,
-                                 test.desc_tag,
-                                 written,
-                                 cfar_detections,
-                                 dropped,
-                                 status | (test.cfar_extra != 0 || dropped != 0 ? 16u : 0u),
-                                 missing,
-                                 ingest_sat,
-                                 post_sat,
-                                 test.cfar_extra,
-                                 stats_in[kStatMapClamp],
-                                 0, 0, 0, 0};
-    for (int w = 0; w < 16; ++w) put_word(test.list_address + 4 * w, header[w]);
-    for (uint32_t i = 0; i < written; ++i) {
-      uint8_t bytes[16];
-      hr::pack_record(records[i], bytes);
-      for (int b = 0; b < 16; ++b) expected[test.list_address + 64 + 16 * i + b] = bytes[b];
-    }
-    if (written % 2 == 1) {
-      for (int b = 0; b < 16; ++b) expected[test.list_address + 64 + 16 * written + b] = 0;
-    }
-    // The block comes from the event collector, except the words the report writer fills
-    for (int w = 0; w < 64; ++w) {
-      uint32_t value = stats_in[w];
-      if (w == 28) value = cfar_detections;
-      if (w == 29) value = written;
-      if (w == 53) value = test.frame_number & 0xFFFFu;
-      if (w == 54) value = test.desc_tag & 0xFFFFu;
-      put_word(stats + 4 * w, value);
-    }
-    for (uint32_t w = 0; w < 8 * frag_beats; ++w) {
-      put_word(stats + 256 + 4 * w, w < chirps / 8 ? frag_[w] : 0);
-    }
-
-    // Every expected byte written, nothing else
-    size_t mismatches = 0;
-    for (const auto &entry : expected) {
-      const auto found = memory_.find(entry.first);
-      const bool ok = found != memory_.end() && found->second == entry.second;
-      if (!ok && mismatches++ < 8) {
-        checker_.check(false, "%s: byte at offset 0x%llx is %s0x%02x, expected 0x%02x",
-                       test.label.c_str(),
-                       static_cast<unsigned long long>(entry.first - test.list_address),
-                       found == memory_.end() ? "unwritten " : "",
-                       found == memory_.end() ? kFill : found->second, entry.second);
-      }
-    }
-    checker_.check(mismatches == 0, "%s: %zu bytes differ from the layout", test.label.c_str(),
-                   mismatches);
-    checker_.check(memory_.size() == expected.size(),
-                   "%s: %zu bytes written, %zu expected", test.label.c_str(), memory_.size(),
-                   expected.size());
+    compare_list(test, records, written, dropped, cfar_detections, status, missing, ingest_sat, post_sat, stats_in,
+                 chirps, pairs, frag_beats);
     checker_.progress("%s: %zu records, %u written, %u dropped, %zu bursts, %llu cycles",
                       test.label.c_str(), records.size(), written, dropped, burst_count_,
                       static_cast<unsigned long long>(cycle_ - start_cycle));
@@ -492,6 +479,71 @@ class Bench {
     return pending_beats_.size() > commanded;
   }
 
+  // Compare the list image with the layout: header, records, statistics block and fragment map
+  void compare_list(const Case &test, const std::vector<hr::Record> &records, uint32_t written, uint32_t dropped,
+                    uint32_t cfar_detections, uint32_t status, uint32_t missing, uint32_t ingest_sat,
+                    uint32_t post_sat, const std::array<uint32_t, 64> &stats_in, uint32_t chirps, uint32_t pairs,
+                    uint32_t frag_beats) {
+    const uint64_t stats = test.list_address + 64 + 32ull * pairs;
+    std::map<uint64_t, uint8_t> expected;
+    auto put_word = [&](uint64_t address, uint32_t value) {
+      for (int b = 0; b < 4; ++b) expected[address + b] = static_cast<uint8_t>(value >> (8 * b));
+    };
+    const uint32_t header[16] = {kMagic,
+                                 test.frame_number,
+                                 test.desc_tag,
+                                 written,
+                                 cfar_detections,
+                                 dropped,
+                                 status | (test.cfar_extra != 0 || dropped != 0 ? 16u : 0u),
+                                 missing,
+                                 ingest_sat,
+                                 post_sat,
+                                 test.cfar_extra,
+                                 stats_in[kStatMapClamp],
+                                 0, 0, 0, 0};
+    for (int w = 0; w < 16; ++w) put_word(test.list_address + 4 * w, header[w]);
+    for (uint32_t i = 0; i < written; ++i) {
+      uint8_t bytes[16];
+      hr::pack_record(records[i], bytes);
+      for (int b = 0; b < 16; ++b) expected[test.list_address + 64 + 16 * i + b] = bytes[b];
+    }
+    if (written % 2 == 1) {
+      for (int b = 0; b < 16; ++b) expected[test.list_address + 64 + 16 * written + b] = 0;
+    }
+    // The block comes from the event collector, except the words the report writer fills
+    for (int w = 0; w < 64; ++w) {
+      uint32_t value = stats_in[w];
+      if (w == 28) value = cfar_detections;
+      if (w == 29) value = written;
+      if (w == 53) value = test.frame_number & 0xFFFFu;
+      if (w == 54) value = test.desc_tag & 0xFFFFu;
+      put_word(stats + 4 * w, value);
+    }
+    for (uint32_t w = 0; w < 8 * frag_beats; ++w) {
+      put_word(stats + 256 + 4 * w, w < chirps / 8 ? frag_[w] : 0);
+    }
+
+    // Every expected byte written, nothing else
+    size_t mismatches = 0;
+    for (const auto &entry : expected) {
+      const auto found = memory_.find(entry.first);
+      const bool ok = found != memory_.end() && found->second == entry.second;
+      if (!ok && mismatches++ < 8) {
+        checker_.check(false, "%s: byte at offset 0x%llx is %s0x%02x, expected 0x%02x",
+                       test.label.c_str(),
+                       static_cast<unsigned long long>(entry.first - test.list_address),
+                       found == memory_.end() ? "unwritten " : "",
+                       found == memory_.end() ? kFill : found->second, entry.second);
+      }
+    }
+    checker_.check(mismatches == 0, "%s: %zu bytes differ from the layout", test.label.c_str(),
+                   mismatches);
+    checker_.check(memory_.size() == expected.size(),
+                   "%s: %zu bytes written, %zu expected", test.label.c_str(), memory_.size(),
+                   expected.size());
+  }
+
   // Check the writer went idle in time, release the abort and check it stays idle
   // A writer that has sent its header may wait for the response until header_wait.
   void finish_abort(const Case &test, uint64_t abort_cycle, uint64_t settled, uint64_t idle, uint64_t header_wait) {
@@ -524,7 +576,9 @@ class Bench {
   uint64_t aborts_with_writes_ = 0;
 
  private:
-  bool all_responded() const { return tag_count_ == 0 && aw_queue_.empty() && responses_.empty(); }
+  bool all_responded() const {
+    return tag_count_ == 0 && aw_queue_.empty() && responses_.empty() && retired_.empty();
+  }
 
   // Every burst before the header has its response
   bool body_responded() const {
@@ -536,6 +590,9 @@ class Bench {
     }
     for (const auto &entry : responses_) {
       if (!entry.second) return false;
+    }
+    for (const Retired &entry : retired_) {
+      if (!entry.header) return false;
     }
     return true;
   }
@@ -550,11 +607,17 @@ class Bench {
   std::deque<std::pair<std::vector<uint8_t>, bool>> pending_beats_;
   std::deque<std::pair<uint64_t, bool>> aw_queue_;
   std::deque<std::pair<uint64_t, bool>> responses_;
+  std::deque<Retired> retired_;
   int pending_cmds_ = 0;
   int tag_count_ = 0;
   bool tag_closed_ = false;
   bool readable_ = false;
+  bool answered_ = false;
+  bool last_early_ = false;
   uint64_t header_due_ = kNever;
+  uint64_t header_readable_ = kNever;
+  uint64_t abort_cycle_ = kNever;
+  uint64_t readable_delay_ = 3;
   size_t burst_count_ = 0;
 };
 
@@ -713,23 +776,32 @@ int main(int argc, char **argv) {
     c.abort_after = 0;
     cases.push_back(c);
   }
-  // Abort around the header's response, from the cycle after the abort to the cycle of the frame done
-  for (int offset = -4; offset <= 1; ++offset) {
-    Case c;
-    const std::string name = (offset < 0 ? "-" : "+") + std::to_string(offset < 0 ? -offset : offset);
-    c.label = "abort-header" + name;
-    c.list_address = 0x12'3456'7800ull;
-    c.capacity = 64;
-    c.detections = 40;
-    c.tx_count = 2;
-    c.log2_doppler = 5;
-    c.response_latency = 30;
-    c.abort_near_header = true;
-    c.header_offset = offset;
-    cases.push_back(c);
-    c.label = "after-abort-header" + name;
-    c.abort_near_header = false;
-    cases.push_back(c);
+  // Abort around the header's response at several delays from the response to the readable bit
+  // The frame is done when the response comes back no later than the cycle of the abort input, so
+  // offsets 0 and -1 are the edges of the window. The list of the dropped cases is full, so that
+  // their frame carries dropped records into the window.
+  for (int delay : {1, 3, 6}) {
+    for (int offset = -3; offset <= delay + 2; ++offset) {
+      for (bool full : {false, true}) {
+        if (full && offset != 0 && offset != -1 && offset != delay) continue;
+        Case c;
+        const std::string name = (offset < 0 ? "-" : "+") + std::to_string(offset < 0 ? -offset : offset);
+        c.label = "abort-header" + name + "-delay" + std::to_string(delay) + (full ? "-dropped" : "");
+        c.list_address = 0x12'3456'7800ull;
+        c.capacity = full ? 24 : 64;
+        c.detections = 40;
+        c.tx_count = 2;
+        c.log2_doppler = 5;
+        c.response_latency = 30;
+        c.readable_delay = delay;
+        c.abort_near_header = true;
+        c.header_offset = offset;
+        cases.push_back(c);
+        c.label = "after-" + c.label;
+        c.abort_near_header = false;
+        cases.push_back(c);
+      }
+    }
   }
   for (int i = 0; i < 12; ++i) {
     Case c;
