@@ -123,16 +123,60 @@ abort. The units themselves need no minimum length, because they are cleared
 at every clock edge of the abort and run normally from the first edge after
 it falls.
 
+Every unit that takes the abort (the four ingress ports, the aligner, the
+conditioner, the range FFT, the cube writer, the memory port, the Doppler
+engine, CFAR, the angle engine and the report writer) registers it at its
+input, so the fan-out of the abort inside each unit starts at a flop of that
+unit. The sequencer drives these inputs with ``abort_next``, the next state
+of its own abort flag, so every unit's flop is high in exactly the cycles of
+the sequencer's flag and no cycle of the abort moves. In a unit testbench the
+unit therefore takes the abort one cycle after its input rises.
+
 The report writer's wait for the header's write response is the exception.
-The tag's readable bit rises three cycles after the response, so a response
-that returned in the cycle before the abort is seen in the abort's third
-cycle. The writer therefore keeps waiting through the first three cycles of
-the abort and signals the frame done if the bit rises in that time. The
-sequencer releases the frame in post on that signal even while the abort
-runs, so the frame-done pulse comes before the abort ends. A later rise
-belongs to a response that the abort discards, and the writer clears as the
-other units do. The wait keeps its ``busy`` high for at most three more
-cycles.
+Once the writer has seen the header counted on its tag, which is in its
+response phase with every beat sent and the tag not readable, or in its done
+phase, the abort does not clear that wait. The memory port notes for every
+write response whether its abort flag was already high in the cycle in which
+the response was taken on AXI, and it raises ``report_answered`` with the
+report tag's readable bit when the tag's last response came before the
+abort. The writer waits through the abort until the readable bit rises and
+signals the frame done when ``report_answered`` is high, so the decision
+does not depend on the delay from the response to the readable bit. A
+response taken in the cycle of the ``CTRL.ABORT`` write is before the abort,
+because the flags rise in the cycle after it. The sequencer releases the
+frame in post on that signal even while the abort runs. The writer stays
+busy until it has signalled, and the idle flags reach the sequencer two
+cycles late, so the frame-done pulse always comes before the abort ends. The
+abort does not clear the writer's record counts, so a frame done in the abort
+reports its dropped records and ``LIST_OVERFLOW`` like any other.
+
+These relations between the units are asserted in the bound checkers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checker
+     - Relation
+   * - ``a_units_in_step``
+     - ``hr_top_abort_chk``
+     - Every unit's abort flop equals the sequencer's abort flag
+   * - ``a_request_at_write``
+     - ``hr_top_abort_chk``
+     - The abort request comes in the cycle in which the ``CTRL`` write
+       completes with ``pready``
+   * - ``a_header_counted_first``
+     - ``hr_report_chk``
+     - The report tag's readable bit does not rise while the writer waits to
+       see the header counted
+   * - ``a_abort_frame_done``, ``a_abort_frame_kept``
+     - ``hr_report_chk``
+     - A frame is done in an abort exactly when ``report_answered`` was high
+       in its done phase
+   * - ``a_abort_after_release``
+     - ``hr_frame_seq_chk``
+     - The abort never ends while a frame in post has its report done but is
+       not released
 
 Memories
 --------

@@ -120,18 +120,27 @@ Unit tests
      - Capacity below the record count with two-peak detections, 4 KB
        splits, header last and only after every other response, statistics
        block words from the event collector and the writer's own words, and
-       aborts from four cycles before to one cycle after the header's
-       readable bit, where the frame is done when the header's response came
-       back before the abort
+       aborts from three cycles before the header's write response to two
+       cycles after its readable bit, with the readable bit 1, 3 and 6 cycles
+       after the response. The frame is done when the response came back no
+       later than the cycle of the abort input, and a frame with dropped
+       records keeps its counts through the abort and writes the same list
+       image as without the abort
    * - ``mem_port``
      - ``hr_mem_port``
      - Random bursts of every requester, tag counts and readable bits,
-       ingest share and reserved slots, error routing, reset in mid-traffic
+       ingest share and reserved slots, error routing, reset in mid-traffic.
+       Report responses held before the abort return in the cycle of the
+       abort input and the cycle after, and ``report_answered`` follows the
+       last report response taken before the port's abort flag rose
    * - ``regs``, ``frame_seq``
      - ``hr_regs``, ``hr_frame_seq``
      - Register access types and ``pslverr`` cases, descriptor limits, ring
        and repeat rule, buffer ownership, skipped frames, abort, every log,
-       histogram, pointer and high-water word read through its window
+       histogram, pointer and high-water word read through its window.
+       ``abort_next`` against the reference's next abort state in every
+       cycle, and a frame in post whose report writer signals done 0 to 12
+       cycles into an abort, released before the abort ends
 
 The ``angle`` test prints the cycles per detection of the azimuth feed (from
 its first grid read to its last) and the steady-state rate fitted to the
