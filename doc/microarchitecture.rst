@@ -165,6 +165,10 @@ These relations between the units are asserted in the bound checkers:
      - ``hr_top_abort_chk``
      - The abort request comes in the cycle in which the ``CTRL`` write
        completes with ``pready``
+   * - ``a_response_sorted``
+     - ``hr_mem_port_chk``
+     - Each write response carries the port's abort flag of the cycle in
+       which it was taken on AXI
    * - ``a_header_counted_first``
      - ``hr_report_chk``
      - The report tag's readable bit does not rise while the writer waits to
@@ -175,8 +179,8 @@ These relations between the units are asserted in the bound checkers:
        in its done phase
    * - ``a_abort_after_release``
      - ``hr_frame_seq_chk``
-     - The abort never ends while a frame in post has its report done but is
-       not released
+     - The abort never ends in the cycle of a report done or of the release
+       of the frame in post
 
 Memories
 --------
