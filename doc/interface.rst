@@ -1297,20 +1297,30 @@ arbitrated by W beats. An AW is issued only when its whole burst is buffered
 and at most one burst of W beats is queued ahead of it. The round-robin
 weights count beats: the ingest class (cube writer, then raw capture) and the
 post class (Doppler engine and report writer, in turn) share W beats by
-``MEM_WRITE_WEIGHTS``. The defaults give ingest at least 60 % of the W beats
-whenever both classes have a burst ready. ``MEM_RESERVED.INGEST_SLOTS`` of
-the 32 write slots (14 by default) are reserved for ingest: the post class
-may hold at most ``32 - INGEST_SLOTS`` outstanding writes. A write holds its
+``MEM_WRITE_WEIGHTS``. The defaults give ingest 60 % of the W beats while
+both classes have a burst ready, within the bound given below.
+``MEM_RESERVED.INGEST_SLOTS`` of the 32 write slots (14 by default) are
+reserved for ingest: the post class may hold at most ``32 - INGEST_SLOTS``
+outstanding writes. A write holds its
 slot from its grant to its write response. A weight of 0 counts as 1, and
 an ``INGEST_SLOTS`` above 31 counts as 31.
 
-Each class holds a credit in beats. While both classes have a whole burst
-ready, ingest is granted while its credit is positive, and its overshoot is
-carried as debt. Otherwise post is granted when its credit covers its burst,
-and otherwise both credits are refilled by their weights. A class granted
-alone is not charged. Over any interval in which both classes contend, ingest
-therefore receives at least ``w_i / (w_i + w_p)`` of the W beats, less one
-burst. The read arbiter uses the same scheme with the read weights.
+The arbiter keeps a balance, the lead of ingest in weighted beats, which is
+0 after reset. While both classes have a whole burst ready, every granted
+ingest beat adds ``w_p`` and every granted post beat takes ``w_i``, where
+``w_i`` and ``w_p`` are the ingest and post weights. Post is granted only
+when the balance has reached ``64 * w_i``, the cost of the longest burst, and
+ingest otherwise, so the balance stays between 0 and ``64 * (w_i + w_p) - 1``.
+A class granted alone is not charged, and a change of either weight clears
+the balance.
+
+Over every window in which the weights are unchanged and ingest has a whole
+burst ready at each post grant, ingest therefore receives at least
+``w_i / (w_i + w_p)`` of the W beats granted in the window, less fewer than
+64 beats. A post burst granted while the next ingest burst is still being
+filled ends such a window and is not paid back, so over a longer interval
+the ingest share can fall short of the weights by those bursts. The read
+arbiter uses the same scheme with the read weights.
 
 Where requests meet
 -------------------

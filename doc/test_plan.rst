@@ -396,9 +396,11 @@ the RTL tree.
        ``sustained`` (``make sustained``)
      - The sustained probe fails on any cycle with ``tready`` low and on a
        previous post stage that ends before the measured frame has arrived,
-       and prints the W-beat share of each requester. The ``mem_port`` phase
-       ``share_full_long_ingest`` reports its share without failing (see the
-       README's known issues)
+       and prints the W-beat share of each requester. The ``mem_port`` share
+       phases fail when any window in which ingest had a whole burst ready at
+       each post grant falls 64 beats or more short of the ingest share, and
+       ``share_full_long_ingest`` runs at five stimulus seeds, the last one
+       with weights of 192 and 128
    * - 10
      - ``angle`` (cycles per detection with a 16-row and a four-row table),
        ``latency``, ``latency-rows`` (``make latency``)

@@ -19,6 +19,7 @@ rtl/sva/hr_cfar_chk.sv
 rtl/sva/hr_angle_chk.sv
 rtl/sva/hr_report_chk.sv
 rtl/sva/hr_mem_port_chk.sv
+rtl/sva/hr_mem_port_wrr_chk.sv
 rtl/sva/hr_regs_chk.sv
 rtl/sva/hr_frame_seq_chk.sv
 rtl/sva/hr_aligner_map_chk.sv

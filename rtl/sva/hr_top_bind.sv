@@ -175,6 +175,16 @@ bind hr_cube_writer_raw hr_cube_writer_raw_chk u_cube_writer_raw_chk (
     .zero_push_ready({g_lane[1].u_lane.zero_push_ready, g_lane[0].u_lane.zero_push_ready})
 );
 
+// Weighted round robin of the memory port
+bind hr_mem_port_wrr hr_mem_port_wrr_chk u_wrr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .first_weight (first_weight),
+    .second_weight(second_weight),
+    .weight_change(weight_change),
+    .balance      (balance_q)
+);
+
 // Memory port
 bind hr_mem_port hr_mem_port_chk u_mem_port_chk (
     .clk               (clk),

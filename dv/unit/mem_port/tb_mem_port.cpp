@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <vector>
@@ -27,6 +28,7 @@ constexpr uint32_t kMaxBurst = 64;
 constexpr uint64_t kCycleLimit = 3000000;
 constexpr uint64_t kDrainLimit = 200000;
 constexpr int kReadableLag = 4;
+constexpr uint64_t kReadyMargin = 4;
 
 constexpr std::array<uint32_t, kWriters> kWriterIds = {0, 1, 2, 4};
 constexpr std::array<uint32_t, kReaders> kReaderIds = {2, 3};
@@ -38,7 +40,7 @@ constexpr double kIngestShareTarget = 0.60;
 
 // Allowed excess over a weighted share while both sides saturate
 // The weights set the split, so the favoured side may only exceed its weighted share by the
-// leftover credit of the other side, well under one percent of these runs.
+// balance left at the end of the run, well under one percent of these runs.
 constexpr double kShareTolerance = 0.01;
 
 enum Resp : uint32_t { kOkay = 0, kSlvErr = 2, kDecErr = 3 };
@@ -101,27 +103,70 @@ uint64_t get_scalar(Scalar scalar, int lsb, int width) {
   return (uint64_t(scalar) >> lsb) & ((uint64_t{1} << width) - 1);
 }
 
-// Weighted round robin of the interface rules, in beats, with both credits at zero after reset
-// While both classes request, class 0 is granted while its credit is positive and carries the
-// overshoot as debt, class 1 when its credit covers its burst, and otherwise both credits are
-// refilled by their weights before the choice. A weight of 0 counts as 1, and a class granted
-// alone is not charged.
+// Weighted round robin of the interface rules, in beats, with the balance at zero after reset
+// While both classes request, the balance holds the lead of class 0 in weighted beats. Class 1 is
+// granted once that lead reaches the class 0 weight times the longest burst, and class 0
+// otherwise. A weight of 0 counts as 1, and a class granted alone is not charged.
+// A change of either weight clears the balance after the grant of that cycle.
 struct WrrReference {
-  std::array<int64_t, 2> credit{};
+  int64_t balance = 0;
+  std::array<unsigned, 2> last_weight{};
 
   unsigned grant(bool enable, unsigned request, std::array<unsigned, 2> beats,
                  std::array<unsigned, 2> weight) {
-    if (!enable) return 0;
-    if (request != 3) return request;
-    std::array<int64_t, 2> next = credit;
-    if (next[0] <= 0 && next[1] < beats[1]) {
-      for (int side = 0; side < 2; side++) next[side] += weight[side] == 0 ? 1 : weight[side];
+    int64_t first = weight[0] == 0 ? 1 : weight[0];
+    int64_t second = weight[1] == 0 ? 1 : weight[1];
+    unsigned granted = 0;
+    if (enable) granted = request != 3 ? request : balance >= first * kMaxBurst ? 2 : 1;
+    if (weight != last_weight) {
+      balance = 0;
+    } else if (enable && request == 3) {
+      balance += granted == 1 ? second * beats[0] : -first * beats[1];
     }
-    unsigned granted = next[0] > 0 ? 1 : next[1] >= beats[1] ? 2 : 0;
-    if (granted != 0) next[granted - 1] -= beats[granted - 1];
-    credit = next;
+    last_weight = weight;
     return granted;
   }
+};
+
+// Worst shortfall of the ingest class against its weighted share over every window of a run
+// The lead adds the post weight per ingest beat and takes the ingest weight per post beat. Its
+// largest fall below an earlier value of the same run, divided by the sum of the weights, is the
+// largest number of beats by which any window of the run falls short of the ingest share.
+struct ShareWindows {
+  int64_t ingest_weight = 1;
+  int64_t post_weight = 1;
+  int64_t lead = 0;
+  int64_t peak = 0;
+  int64_t worst_fall = 0;
+  uint64_t runs = 0;
+  uint64_t bursts = 0;
+
+  void start(unsigned ingest, unsigned post) {
+    ingest_weight = ingest == 0 ? 1 : ingest;
+    post_weight = post == 0 ? 1 : post;
+    worst_fall = 0;
+    runs = 0;
+    bursts = 0;
+    restart();
+  }
+
+  void restart() {
+    lead = 0;
+    peak = 0;
+    runs++;
+  }
+
+  void add(bool ingest, unsigned beats) {
+    lead += ingest ? post_weight * beats : -ingest_weight * beats;
+    worst_fall = std::max(worst_fall, peak - lead);
+    peak = std::max(peak, lead);
+    bursts++;
+  }
+
+  double shortfall() const { return double(worst_fall) / double(ingest_weight + post_weight); }
+
+  // The interface rule allows less than one burst of the longest length
+  bool within_rule() const { return worst_fall < int64_t(kMaxBurst) * (ingest_weight + post_weight); }
 };
 
 // One test phase
@@ -162,7 +207,8 @@ struct Phase {
   double read_share_min;  // Doppler share of AR beats to reach, 0 for none
   double share_max;       // ingest share not to exceed while both classes saturate, 0 for none
   double read_share_max;  // Doppler share not to exceed while both saturate, 0 for none
-  bool share_known_issue; // report a shortfall of the ingest share instead of failing
+  bool window_check;      // check the ingest share over every window in which ingest is ready
+  uint64_t seed_offset;   // restart the stimulus at the bench seed plus this, 0 to go on
   bool expect_limits;     // both outstanding limits must be reached
   uint32_t resets;        // resets in mid-traffic
   bool abort;             // abort in mid-traffic
@@ -175,6 +221,7 @@ struct WriteBurst {
   uint32_t tag = 0;
   bool cmd_sent = false;
   uint32_t beats_sent = 0;
+  uint64_t cmd_cycle = 0;
 };
 
 enum class Segment { kOpening, kSending, kClosing, kDone };
@@ -198,6 +245,7 @@ struct Writer {
   bool tag_chosen = false;
   bool draining = false;
   uint64_t segments = 0;
+  std::map<uint64_t, uint64_t> data_cycle;  // cycle of the last beat, by sequence number
 };
 
 struct ReadBurst {
@@ -236,7 +284,8 @@ struct RRecord {
 
 class Bench {
  public:
-  Bench() : top_(new Vtb), checker_("mem_port", kCycleLimit), random_(0x6D656D70) {}
+  explicit Bench(uint64_t seed)
+      : top_(new Vtb), checker_("mem_port", kCycleLimit), random_(seed), seed_(seed) {}
 
   int run(const std::vector<Phase> &phases) {
     tags_.reset();
@@ -309,6 +358,7 @@ class Bench {
       writer.gen.clear();
       writer.issued.clear();
       writer.awaiting_b.clear();
+      writer.data_cycle.clear();
       writer.cmd_on = false;
       writer.beat_on = false;
       writer.segment = writer.draining ? Segment::kDone : Segment::kOpening;
@@ -340,11 +390,13 @@ class Bench {
 
   void run_phase(const Phase &phase) {
     phase_ = phase;
+    uint64_t seed = phase.seed_offset != 0 ? seed_ + phase.seed_offset : 0;
+    if (seed != 0) random_ = hr_unit::Random(seed);
     checker_.progress("phase %s: %llu cycles, latency %u, W grant %.2f, R grant %.2f, weights %u:%u and %u:%u, "
-                      "%u ingest slots",
+                      "%u ingest slots, stimulus seed %llu (0 for the running one)",
                       phase.name, (unsigned long long)phase.cycles, phase.latency, phase.w_grant, phase.r_grant,
                       phase.ingest_weight, phase.post_weight, phase.doppler_weight, phase.angle_weight,
-                      phase.ingest_slots);
+                      phase.ingest_slots, (unsigned long long)seed);
     top_->cfg_ingest_weight = phase.ingest_weight;
     top_->cfg_post_weight = phase.post_weight;
     top_->cfg_doppler_weight = phase.doppler_weight;
@@ -362,6 +414,7 @@ class Bench {
     if (phase.reset_first) reset(4);
     share_beats_.fill(0);
     read_share_beats_.fill(0);
+    windows_.start(phase.ingest_weight, phase.post_weight);
     max_writes_ = 0;
     max_reads_ = 0;
     max_post_writes_ = 0;
@@ -497,12 +550,18 @@ class Bench {
     checker_.progress("phase %s: W beats by address cube %llu, raw %llu, doppler %llu, report %llu, ingest share %.4f",
                       phase_.name, (unsigned long long)share_beats_[0], (unsigned long long)share_beats_[1],
                       (unsigned long long)share_beats_[2], (unsigned long long)share_beats_[3], share);
-    if (phase_.share_min > 0 && phase_.share_known_issue) {
-      checker_.progress("phase %s: %s ingest share %.4f against %.4f", phase_.name,
-                        share >= phase_.share_min ? "met" : "known issue,", share, phase_.share_min);
-    } else if (phase_.share_min > 0) {
+    if (phase_.share_min > 0) {
       checker_.check(share >= phase_.share_min, "phase %s: ingest share %.4f below %.4f", phase_.name, share,
                      phase_.share_min);
+    }
+    if (phase_.window_check) {
+      checker_.progress("phase %s: %llu bursts in %llu windows of ingest ready at every post grant, worst window "
+                        "%.2f beats short of the ingest share",
+                        phase_.name, (unsigned long long)windows_.bursts, (unsigned long long)windows_.runs,
+                        windows_.shortfall());
+      checker_.check(windows_.bursts > 0, "phase %s: no burst in a window of ingest ready", phase_.name);
+      checker_.check(windows_.within_rule(), "phase %s: a window falls %.2f beats short of the ingest share, "
+                     "%u or more", phase_.name, windows_.shortfall(), kMaxBurst);
     }
     if (phase_.share_max > 0) {
       checker_.check(share <= phase_.share_max, "phase %s: ingest share %.4f above %.4f", phase_.name, share,
@@ -566,6 +625,7 @@ class Bench {
     // Forget dropped bursts and reads, then restart as after a new frame start
     for (Writer &writer : writers_) {
       writer.issued.clear();
+      writer.data_cycle.clear();
       checker_.check(writer.awaiting_b.empty(), "abort: writer keeps writes without response");
     }
     for (Reader &reader : readers_) reader.issued.clear();
@@ -584,10 +644,13 @@ class Bench {
   // Arbiter alone
 
   // Drive the lone arbiter from reset with random requests, bursts and weights
-  // Both classes request in most cycles and the weights change every 400 cycles, so credits
-  // pass through zero, debt and refills many times.
+  // Both classes request in most cycles and the weights change every 400 cycles, so the balance
+  // crosses the turn of class 1 many times and is cleared with every change. The share windows
+  // restart at each change and at each grant of class 1 alone.
   void check_arbiter(uint64_t cycles) {
     WrrReference reference;
+    ShareWindows windows;
+    double worst_shortfall = 0;
     hr_unit::Random random(0x77727272);
     std::array<unsigned, 2> weight{};
     uint64_t mismatches = 0;
@@ -595,6 +658,10 @@ class Bench {
     for (uint64_t cycle = 0; cycle < cycles; cycle++) {
       if (cycle % 400 == 0) {
         for (unsigned &value : weight) value = random.chance(0.1) ? 0 : 1 + random.below(random.chance(0.5) ? 8 : 255);
+        checker_.check(windows.within_rule(), "arbiter cycle %llu: a window falls %.2f beats short of the share",
+                       (unsigned long long)cycle, windows.shortfall());
+        worst_shortfall = std::max(worst_shortfall, windows.shortfall());
+        windows.start(weight[0], weight[1]);
       }
       bool enable = cycle < 64 || random.chance(0.9);
       unsigned request = random.chance(0.7) ? 3 : static_cast<unsigned>(random.bits(2));
@@ -608,16 +675,25 @@ class Bench {
       top_->eval();
       unsigned expected = reference.grant(enable, request, beats, weight);
       if (top_->wrr_grant != expected && mismatches++ < 10) {
-        checker_.check(false, "arbiter cycle %llu: grant %u, expected %u, credits %lld and %lld after it",
+        checker_.check(false, "arbiter cycle %llu: grant %u, expected %u, balance %lld after it",
                        (unsigned long long)cycle, (unsigned)top_->wrr_grant, expected,
-                       (long long)reference.credit[0], (long long)reference.credit[1]);
+                       (long long)reference.balance);
       }
+
+      // Count the grant in the share windows, except in the cycle of a weight change
+      unsigned granted = top_->wrr_grant;
+      if (cycle % 400 != 0 && granted == 1 && (request & 1)) windows.add(true, beats[0]);
+      if (cycle % 400 != 0 && granted == 2 && request == 3) windows.add(false, beats[1]);
+      if (granted == 2 && request == 2) windows.restart();
       top_->clk = 1;
       top_->eval();
       cycle_++;
       checker_.count_cycle();
     }
     checker_.check(mismatches == 0, "arbiter: %llu grants differ from the reference", (unsigned long long)mismatches);
+    checker_.check(windows.within_rule(), "arbiter: a window falls %.2f beats short of the share", windows.shortfall());
+    worst_shortfall = std::max(worst_shortfall, windows.shortfall());
+    checker_.progress("arbiter: worst window %.2f beats short of the weighted share", worst_shortfall);
     top_->wrr_request = 0;
   }
 
@@ -848,6 +924,7 @@ class Bench {
     Writer &writer = writers_[w];
     WriteBurst *burst = find_gen(writer, writer.cmd_seq);
     burst->cmd_sent = true;
+    burst->cmd_cycle = cycle_;
     writer.cmd_on = false;
     writer.segment_left--;
     tags_.command(int(burst->tag));
@@ -862,6 +939,7 @@ class Bench {
     Writer &writer = writers_[w];
     WriteBurst *burst = find_gen(writer, writer.beat_seq);
     burst->beats_sent++;
+    if (burst->beats_sent == burst->beats) writer.data_cycle[burst->seq] = cycle_;
     writer.beat_on = false;
     retire_gen(writer);
   }
@@ -1011,8 +1089,10 @@ class Bench {
       return;
     }
     Writer &writer = writers_[w];
+    bool ingest_waiting = w >= 2 && ingest_ready();
     WriteBurst burst = writer.issued.front();
     writer.issued.pop_front();
+    writer.data_cycle.erase(burst.seq);
     checker_.check(address == burst.address && len + 1 == burst.beats,
                    "cycle %llu: %s AW 0x%llx len %u, expected 0x%llx len %u", (unsigned long long)cycle_,
                    kWriterNames[w], (unsigned long long)address, len, (unsigned long long)burst.address,
@@ -1023,6 +1103,32 @@ class Bench {
     // Counting at the last data beat instead would leave out the bursts still in flight when the
     // window closes, up to two bursts of 64 beats.
     if (measuring_) share_beats_[w] += len + 1;
+
+    // Restart the share windows at a post burst granted while ingest had no whole burst
+    if (measuring_ && phase_.window_check) {
+      if (w < 2 || ingest_waiting) {
+        windows_.add(w < 2, len + 1);
+      } else {
+        windows_.restart();
+      }
+    }
+  }
+
+  // Ingest has a whole burst in the port that was not granted yet
+  // The arbiter sees a burst a cycle after its last command or beat handshake, and the address
+  // leaves a cycle after the grant when AWREADY is always high. A burst counts here only when it
+  // was whole four cycles before the address, so that a burst that became whole just after the
+  // grant is never taken for a waiting one. Windows may therefore end early, never late.
+  bool ingest_ready() const {
+    for (int w = 0; w < 2; w++) {
+      const Writer &writer = writers_[w];
+      if (writer.issued.empty()) continue;
+      const WriteBurst &head = writer.issued.front();
+      auto found = writer.data_cycle.find(head.seq);
+      if (found == writer.data_cycle.end()) continue;
+      if (std::max(head.cmd_cycle, found->second) + kReadyMargin <= cycle_) return true;
+    }
+    return false;
   }
 
   void memory_w(const Beat &data, bool last) {
@@ -1209,6 +1315,7 @@ class Bench {
   std::unique_ptr<Vtb> top_;
   hr_unit::Checker checker_;
   hr_unit::Random random_;
+  uint64_t seed_;
   ref_mem_tags::TagModel tags_;
   Phase phase_{};
   uint64_t cycle_ = 0;
@@ -1238,6 +1345,7 @@ class Bench {
   std::map<uint64_t, Beat> image_;
   std::array<uint64_t, kWriters> share_beats_{};
   std::array<uint64_t, kReaders> read_share_beats_{};
+  ShareWindows windows_;
   bool measuring_ = false;
   bool offer_now_ = false;
   bool stall_readers_ = false;
@@ -1281,7 +1389,8 @@ Phase base_phase(const char *name) {
   phase.read_share_min = 0;
   phase.share_max = 0;
   phase.read_share_max = 0;
-  phase.share_known_issue = false;
+  phase.window_check = false;
+  phase.seed_offset = 0;
   phase.expect_limits = false;
   phase.resets = 0;
   phase.abort = false;
@@ -1312,6 +1421,7 @@ std::vector<Phase> phases() {
   share.write_error = 0;
   share.share_min = kIngestShareTarget;
   share.share_max = 6.0 / 10.0 + kShareTolerance;
+  share.window_check = true;
   list.push_back(share);
 
   // Both classes with random bursts at the full grant and short latency
@@ -1324,16 +1434,25 @@ std::vector<Phase> phases() {
   full.writer_on = {true, true, true, true};
   list.push_back(full);
 
-  // Ingest bursts of up to 64 beats at the full grant
-  // Known issue: the ingest buffer cannot always present a whole next burst while two wait for the
-  // data channel, and the post bursts granted alone in those cycles can cost ingest up to 0.1 % of
-  // the beats, so a shortfall is reported rather than failed.
-  Phase long_ingest = full;
-  long_ingest.name = "share_full_long_ingest";
-  long_ingest.min_beats = {1, 1, 1, 1};
-  long_ingest.max_beats = {kMaxBurst, kMaxBurst, kMaxBurst, kMaxBurst};
-  long_ingest.share_known_issue = true;
-  list.push_back(long_ingest);
+  // Ingest bursts of up to 64 beats at the full grant, at several seeds
+  // The cube writer's next burst is at times still filling when the data channel frees, and the
+  // post burst granted alone then is not charged, so the share is checked over the windows of the
+  // interface rule rather than over the phase. The last run keeps the 60 % split with weights of
+  // 192 and 128 beats, far above the burst length.
+  for (uint64_t offset : {1, 2, 3, 4, 5}) {
+    Phase long_ingest = full;
+    long_ingest.name = "share_full_long_ingest";
+    long_ingest.seed_offset = offset;
+    long_ingest.min_beats = {1, 1, 1, 1};
+    long_ingest.max_beats = {kMaxBurst, kMaxBurst, kMaxBurst, kMaxBurst};
+    long_ingest.share_min = 0;
+    long_ingest.share_max = 0;
+    if (offset == 5) {
+      long_ingest.ingest_weight = 192;
+      long_ingest.post_weight = 128;
+    }
+    list.push_back(long_ingest);
+  }
 
   // Programmed weights and reserved slots
   Phase custom = full;
@@ -1427,8 +1546,13 @@ std::vector<Phase> phases() {
 
 }  // namespace
 
+// The stimulus seed is fixed, and +seed=N picks another one for exploration
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
-  Bench bench;
+  uint64_t seed = 0x6D656D70;
+  const char *match = Verilated::commandArgsPlusMatch("seed=");
+  if (match[0] != '\0') seed = std::strtoull(match + 6, nullptr, 10);
+  std::printf("mem_port: stimulus seed %llu\n", static_cast<unsigned long long>(seed));
+  Bench bench(seed);
   return bench.run(phases());
 }
