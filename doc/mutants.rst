@@ -130,12 +130,23 @@ Draws
    * - 3
      - M71
      - The files of seed 2, one row to replace M64.
+   * - 6
+     - M83 to M85
+     - The write and read arbiter's round robin (``hr_mem_port_wrr.sv``), after
+       it was rewritten as a balance counter.
+   * - 7
+     - M86 to M88
+     - The report writer, the memory port's tag tracking and the frame
+       sequencer, after the abort changes. All three rows fell on the frame
+       sequencer.
 
 The lines of ``hr_aligner_builder.sv``, ``hr_angle_elevation.sv`` and
 ``hr_angle_correct.sv`` were drawn from the versions of these files that were
 about to be merged at the time of the draw. Their rows apply by old text, so
 they hold as long as those lines are unchanged. M64 changed a width cast, its
-copy does not build, and it has left the table.
+copy does not build, and it has left the table. M42, M47 and M59 left the table when
+``hr_mem_port_wrr.sv`` was rewritten as a balance counter, because their
+lines are gone.
 
 Current table
 ~~~~~~~~~~~~~
@@ -159,9 +170,9 @@ Current table
      - 2
      - 0
    * - Seeds 2 and 3
-     - 40
-     - 28
      - 37
+     - 26
+     - 34
      - 3
      - 0
      - 0
@@ -172,10 +183,17 @@ Current table
      - 2
      - 0
      - 0
+   * - Seeds 6 and 7
+     - 6
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
    * - All
-     - 81
-     - 48
-     - 70
+     - 84
+     - 52
+     - 73
      - 9
      - 2
      - 0
