@@ -181,10 +181,10 @@ writer and angle engine that this build contains.
 | Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 568,004 cycles | `make latency` (`latency-rows`) |
 | Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 (255.97 in steady state) | `make test` (`angle` unit test) |
 | Angle engine with a 4-row antenna table, empty grid halves skipped | no requirement (the unit test bounds it at 160) | 155.1 (155.5 in steady state) | `make test` (`angle` unit test) |
-| Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.04 % with two-beat rows | `make test` (`mem_port` unit test) |
+| Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.03 % with two-beat rows (60.02 % to 60.14 % over stimulus seeds 1 to 50). With 1 to 64-beat ingest bursts every window in which ingest has a burst ready at each post grant falls short of the weights by fewer than 64 beats, as the specification states (worst 63.80 beats over seeds 1 to 50) | `make test` (`mem_port` unit test) |
 | Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 98.9 % | `make test` (`doppler` unit test) |
 | Doppler reads per range group at full size, V = 192, D = 64, 50 % grant, 144-cycle latency | compute rate | 97.0 %, before this build | `make full` (`full-array`) |
-| Sustained ingest (16 RX at 25 Msample/s, 64 chirps of 512 samples at full duty, K = 512, 25 % grant, 144-cycle latency, previous frame's post running) | no dropped chirp, no backpressure beyond the 64-beat skid | no chirp missing, `tready` never low, worst skid occupancy 1 of 64 beats (`SKID_HIGH_WATER`); the cube writer took 56.1 % of the W beats, measured with the register-file bin buffers and before the stamp deadline of the aligner | `make sustained` |
+| Sustained ingest (16 RX at 25 Msample/s, 64 chirps of 512 samples at full duty, K = 512, 25 % grant, 144-cycle latency, previous frame's post running) | no dropped chirp, no backpressure beyond the 64-beat skid | no chirp missing, `tready` never low, worst skid occupancy 1 of 64 beats (`SKID_HIGH_WATER`); the cube writer took 56.0 % of the W beats, measured again with the balance counter of the write arbiter | `make sustained` |
 | Steady-state frames, 1,024 chirps of 256 samples at D = 256, back to back at full duty | no frame skipped | four frames, none skipped, all bit-exact; each post stage 2.66 M cycles of the 3.81 M-cycle frame, before this build | `make full` (`full-steady`) |
 | Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB integrated SNR at input noise of 4, 16 and 64 LSB (noise floor moved by 24.06 dB), one descriptor (model) | 0.5 dB or less | worst 0.319 dB, mean 0.286 dB at 4 LSB; 0.021 dB and 0.019 dB at 16 LSB; 0.001 dB at 64 LSB | `make accuracy` |
 | Angle against the float model, same targets and descriptor (model) | within 0.05 bin | worst 0.031 bin at 4 LSB (elevation, at 12.1 dB), 0.011 bin at 16 LSB, 0.004 bin at 64 LSB; no angle saturation event | `make accuracy` |
@@ -198,7 +198,7 @@ writer and angle engine that this build contains.
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
 | Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build, with the stamp close of the aligner and the exact prediction of the testbench, in about 34 minutes on four jobs of a shared machine | `make random SEEDS=100` |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
-| Mutant table, 81 rows | every row killed or proved equivalent, at most two waived | 70 killed, 8 proved equivalent, 2 waived; M36 neither killed nor proved (a known issue). The 11 rows drawn on the rewritten files (M72 to M82) ran on this build: 9 killed, M73 and M75 proved equivalent | `make mutants` |
+| Mutant table, 84 rows | every row killed or proved equivalent, at most two waived | 73 killed, 9 proved equivalent, 2 waived. M36 is proved equivalent by k-induction with three strengthening invariants (31 s, `python3 scripts/mutants.py run M36`). M42, M47 and M59 left the table with the rewritten round robin of the memory port, and the six rows drawn on it and on the sequencer (M83 to M88) are killed (`python3 scripts/mutants.py run M83 M84 M85 M86 M87 M88`) | `make mutants` |
 | Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | +1,033.7 ps worst, no failing endpoint of 20,350, without the angle engine, whose model was not built. The 20 worst endpoints are the top-level inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input) and `u_frame_seq/ctx_info` into the range FFT (+1,165.0 ps and up). The aligner's `frag_beat` to `frag_ready` path has +2,124.7 ps. Before the model step buffered each unit's ports, the aligner's `map_write_bits` into the events unit and the fragment map failed by up to -642.3 ps on 160 fF of unbuffered input load. The glue and 15 units are from the RTL before the multiplier, FFT and accumulator changes of this build, the range FFT and Doppler engine after them. Each unit alone after buffering: ingress +818.7 ps, aligner +711.9, CFAR +664.7, conditioner +776.6, cube writer +584.7, Doppler +528.2, events +368.5, fragment map +1,403.5, frame sequencer +1,223.2, memory port +803.7, range FFT +259.1 (216,451 cells), registers +856.8, report writer +567.9, reset synchronizer +1,735.6 | `make hier-timing` |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -531.9 ps as synthesized, before buffering (total -2,178,367 ps), against -2,452 ps in the previous build. The worst endpoints are the abort broadcast `u_frame_seq/abort_active` into the flop FIFOs of the CFAR verdict lanes (`u_cfar/u_emit`), a net of many loads that only buffering can judge. The buffering step was stopped unfinished for time, so the buffered figure is not known | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
@@ -380,17 +380,15 @@ fast corner with the fast-corner delay of the arc.
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
 | Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
 | Aligner lane and deadline proofs bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule and the ring slot rule by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The lane readout holds only to 30 cycles, with one frame of two chirps and fragments on MMIC 0 only, and the first watched sample leaves lane 0 at cycle 25, so no whole chirp passes a lane within the bound. The chirp deadline holds to 18 cycles, and its first chirp closed by the deadline with a fragment received comes at cycle 17, the last of the bound. No induction invariants were written for either. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
-| Two findings of the third review without a fix or test | The review of the per-buffer raw tags, the stamp deadline, the close by a later chirp and the floating accumulator found three faults (rows 14 to 16 of `doc/design_review.rst`). Row 14 is fixed: the aligner closes such a chirp by the stamps and the testbench predicts it exactly. Row 15 (the order of one frame's raw zero rows against the next frame's samples, specified two ways) and row 16 (a late fragment with a CRC or length fault, counted two ways) have neither a specification fix nor a test |
-| Later-chirp close proved only in simulation | The aligner decides a close by a later chirp by the ingress stamps, and the top-level tracker predicts every fragment from the port stamps. The aligner's deadline proof runs one frame of two chirps, so it never reaches such a close, and the cutoff is checked in simulation only. A close by the frame-end timer is still decided by arrival, as the specification says, and the tracker does not predict it. The late pulse that the builder carries to the next cycle relies on a port's header decisions being at least three cycles apart, which `a_late_owed` checks in simulation only. No case holds the later header behind a full skid as in the specification's example |
+| Later-chirp close proved only in simulation | The aligner decides a close by a later chirp by the ingress stamps, and the top-level tracker predicts every fragment from the port stamps. The aligner's deadline proof runs one frame of two chirps, so it never reaches such a close, and the cutoff is checked in simulation only. A close by the frame-end timer is still decided by arrival, as the specification says, and the tracker does not predict it. The late pulse that the builder carries to the next cycle relies on a port's header decisions being at least three cycles apart, which `a_late_owed` checks in simulation only. The top-level case `cutoff-example` runs the specification's worked example, with the later header behind at least 63 beats of its port's skid, a bound inferred from the skid rules of the specification rather than observed |
 | SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
-| Ingest share just below 60 % with long ingest bursts | The `mem_port` case `share_full_long_ingest` (1 to 64-beat ingest bursts, full grant) measured 59.93 % to 59.99 % on some seeds. It reports and does not fail. Cube rows are two beats, where the share measured at least 60.00 % |
+| Ingest share measured over windows | The write arbiter keeps a balance in weighted beats, so over every window in which ingest has a whole burst ready at each post grant it gets its weighted share less fewer than 64 beats. A post burst granted while the next ingest burst is still filling is not charged, as the specification says, so a share taken over a whole run can read below the weights (59.94 % at the lowest of 50 seeds of `share_full_long_ingest`, printed and not checked). Under contention ingest now runs up to about 96 beats at the default weights before post is granted, where the previous round robin alternated in steps of about one weight. A write to `MEM_WRITE_WEIGHTS` clears the balance, and the testbench judges windows only with `awready` held high |
 | Coverage points and bins not reached | The last complete `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins, before the last top-level changes of the previous build. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). Four new top-level cases (`response-errors`, `abort-phases`, `abort-after-header`, `mem-throttle`) reach 24 of the other 37, measured by running each case alone in the coverage build and reading its own counts: DECERR on raw, Doppler and report writes, SLVERR on report writes, late and length errors on ports 1 and 2, aborts while CFAR, the angle engine or the last responses hold post, the six allowed descriptor-size crosses and the Doppler window table request stall. The other 13 are stalls (angle to report, AXI R, read beats, the angle read command, four table requests, cube, raw and report write beats and the report write command) that `mem-throttle` tried for and did not reach, and it was not shown whether the block can produce them. `make coverage` was not run to the end on this build, and it is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,411 s with 6,036 s of CPU time while other jobs kept the load average at 28 to 32, which is not a run on an idle 2-core machine, so the requirement is not shown. `make check` now starts the longest runs first in one parallel make, but no build was made cheaper: the two `hr_top` elaborations (about 510 s of CPU, 70 % of it in `read_slang`), the two harness builds (about 610 s) and the 81 mutant rows remain. No test was dropped to shorten it |
-| Mutant M36 neither killed nor proved equivalent | M36 lets the accumulator's odd-bin path write while it stalls, while stage 4 is empty and on a flush item. Read against the feeder's order, every such write either repeats the latest value of its cell or lands in a cell that the next first channel rewrites before any read, so no test can see it. Its SymbiYosys miter (`dv/mutants/proofs/M36`) fails within 12 steps without the feeder assumption, which shows it is not vacuous, but `abc pdr` with the assumption stopped undecided after 6 to 10 minutes, and so did ABC's signal correspondence followed by `abc pdr` after 15 minutes. No k-induction invariant was written. The table already has its two waived rows, so M36 is listed in `dv/known_issues.txt` and `make mutants` reports it without failing (`doc/mutants.rst`) |
+| Angle checker could fail falsely after an abort | By reading the checker only: its count of owed table reads is cleared during an abort, but the tables stay open through an abort, so a table read taken during an abort and answered after it would trip `a_table_answer`. No run has shown it |
 | Mutant M75 proved for the harness's traffic only | M75 is proved equivalent with an invariant (no header wants to open a chirp while no frame is current) by k-induction under the aligner's formal harness. It holds because the ingress checker passes only headers whose chirp is below the frame's chirp count, and the harness ties `discard` low, so a discard is not covered by the proof |
-| Abort window assumes a fixed response delay | A frame whose header response returns up to the cycle in which the abort write completes is counted as done. The report writer waits three cycles into the abort for the response to reach its tag tracker, which relies on exactly three cycles from the AXI response to the readable bit, and no assertion ties the two units together. By reading the RTL, a frame finished inside that window can lose its `LIST_OVERFLOW` status, because the abort clears the dropped-record count. No test checks it. The top-level case `abort-after-header` runs one lag (4 cycles), and the `report` unit test runs the window's edges |
+| Abort window checked with modelled neighbours | Every unit registers the abort at its input from the sequencer's `abort_next`, and the report writer decides a frame done in an abort from the memory port's `report_answered` mark, so the response delay does not matter and an abort no longer clears the record counts. The top-level case `abort-window` completes the abort write 0 to 3 cycles after the header response, with dropped records, and the `report`, `frame_seq` and `mem_port` unit tests run the window's edges at several response delays. `a_abort_frame_done` and `a_abort_frame_kept` restate the writer's RTL closely, and `a_header_counted_first` cannot see a header whose count and response both land before the writer first sees its tag not readable, which would hang the writer until a test's watchdog. The new `abort_next` net is a few gates of sequencer logic into 13 unit flops and is timed only by `make hier-timing`. A flat synthesis would merge those flops into one |
 | Hierarchical timing incomplete | `make hier-timing` timed 17 of the 18 instances of `hr_top` as buffered unit models, with the glue and 15 units taken from the RTL before the multiplier, FFT and accumulator changes and the range FFT and Doppler engine after them. The angle engine was not synthesized for it, so its paths are not timed and the target reports a failure. The models assume that layout buffers each unit's ports, as the model step does, which `make synth` does not |
-| Some stream checks cannot fail | The angle, FFT and range FFT checkers now bind the shared `hr_stream_chk`. In the angle checker its hold checks of the table response and the end-of-detections stream cannot fail, because their ready is tied high, and the hold check of the read beats repeats another assertion, so only their reset checks add anything. The input reset check of `hr_fft_sdf_chk` tests `in_ready && enable` and so checks nothing while `enable` is low |
