@@ -459,6 +459,9 @@ HIER_ENV = HR_HIER_DIR=$(HIER_DIR) HR_GLUE_NETLIST=$(HIER_GLUE) HR_HIER_MODULES=
 HIER_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	HR_ROOT=$(CURDIR) NUM_CORES=$(JOBS)
 HIER_TIME = /usr/bin/time -f "%e s %M kB" -o
+# Record the commit a netlist was synthesized from, marked when its sources differ from it
+hier_commit = commit=$$(git rev-parse --short HEAD); \
+	[ -z "$$(git status --porcelain -- $(2))" ] || commit="$$commit+modified"; echo $$commit > $(1)/commit.txt
 
 .PHONY: hier-timing hier-models
 hier-timing: hier-models
@@ -478,6 +481,7 @@ hier-models:
 	@TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/top/synth.time $(HIER_FLOW) WORK_HOME=$(HIER_DIR)/top DESIGN_NAME=hr_top \
 	  SYNTH_HIERARCHICAL=0 ABC_AREA=1 SYNTH_BLACKBOXES="$(HIER_MODULES)" $(HIER_GLUE) \
 	  > $(HIER_DIR)/top/synth.log 2>&1 || { tail -20 $(HIER_DIR)/top/synth.log; exit 1; }
+	@$(call hier_commit,$(HIER_DIR)/top,rtl/top/hr_top.sv)
 	@$(HIER_ENV) HR_HIER_STEP=list tclsh syn/hier_timing.tcl > $(HIER_DIR)/instances.txt
 	@last='$(foreach name,$(HIER_LAST),hr_model_$(name))'; \
 	order=$$(awk -v last="$$last" 'BEGIN {split(last, names); for (i in names) late[names[i]] = 1} \
@@ -497,7 +501,8 @@ hier-models:
 	    rm -rf $(HIER_DIR)/$$cell; mkdir -p $(HIER_DIR)/$$cell; \
 	    TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/$$cell/synth.time $$flow VERILOG_TOP_PARAMS="$$params" synth \
 	      > $(HIER_DIR)/$$cell/synth.log 2>&1 || { tail -20 $(HIER_DIR)/$$cell/synth.log; exit 1; }; \
-	  elif [ -f $$model ] && [ $$model -nt syn/timing.tcl ] && [ $$model -nt $$netlist ]; then echo "model: $$cell up to date"; continue; fi; \
+	    $(call hier_commit,$(HIER_DIR)/$$cell,$$sources); \
+	  elif [ -f $$model ] && [ -f $(HIER_DIR)/$$cell/$$cell.ports ] && [ $$model -nt syn/timing.tcl ] && [ $$model -nt $$netlist ]; then echo "model: $$cell up to date"; continue; fi; \
 	  echo "model: $$cell"; \
 	  TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/$$cell/model.time $$flow run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	    RUN_LOG_NAME_STEM=hr_timing HR_TIMING_MODEL=$$model.tmp HR_MODEL_CELL=$$cell \

@@ -1220,8 +1220,20 @@ is one). Paths from reset are left out, as in the unit runs.
 
 The target prints the worst and total negative slack, the number of failing
 endpoints, the 20 worst endpoints with their start points, and a table with
-each unit's slack alone, the worst top-level path through it, and its run
-time and peak memory. A model has no registers of its own, so a path that
+each unit's slack alone, the worst top-level path through it, its run time
+and peak memory, and the commit its netlist was synthesized from (marked
+``+modified`` when its sources differed from that commit).
+
+It also lists every path that runs from one unit's logic into another's with
+no register between. With each model, ``syn/timing.tcl`` writes a port list
+(``<model>.ports``) that follows each port through buffers and inverters to
+the first cell on the unit's own side and marks the port as logic, register,
+wire, constant, through (a wire to a port of the other direction) or open.
+Every pair of a logic output and a logic input that it reaches, through glue
+logic or through another model's input-to-output arc, is timed on its own.
+The pairs are written to ``build/hier/reports/hier_crossings.txt`` and the
+worst bit of each pair of buses to ``hier_crossing_buses.txt``. A crossing
+does not fail the run by itself, only by negative slack. A model has no registers of its own, so a path that
 starts at a model's output pin starts at a register inside that unit, and a
 path that ends at a model's input pin ends at one. The full paths are
 written to ``build/hier/reports/hier_paths.txt``. It fails on negative slack, on a

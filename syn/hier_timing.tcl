@@ -141,6 +141,21 @@ set sta_recovery_removal_checks_enabled 0
 set_false_path -from [get_ports rst_n]
 set_false_path -through [get_pins u_reset_sync/rst_n_sync]
 
+# Read a figure of a unit's own run
+proc unit_figure { file pattern } {
+  if { ![file exists $file] } {
+    return "missing"
+  }
+  set stream [open $file r]
+  set text [read $stream]
+  close $stream
+  set values [regexp -all -inline -line $pattern $text]
+  if { [llength $values] == 0 } {
+    return "missing"
+  }
+  return [lindex $values end]
+}
+
 # Report the worst slack, the 20 worst endpoints and their full paths
 set report_dir $hier_dir/reports
 file mkdir $report_dir
@@ -158,34 +173,21 @@ set tns [sta::time_sta_ui [sta::total_negative_slack_cmd max]]
 set failing [sta::endpoint_violation_count max]
 puts [format "hier-timing: worst slack %.1f ps, total negative slack %.1f ps, %d of %d endpoints failing" \
   $worst $tns $failing [sta::endpoint_count]]
-puts "hier-timing: glue cells [llength [get_cells *]] with [llength $units] unit models"
-
-# Read a figure of a unit's own run
-proc unit_figure { file pattern } {
-  if { ![file exists $file] } {
-    return "missing"
-  }
-  set stream [open $file r]
-  set text [read $stream]
-  close $stream
-  set values [regexp -all -inline -line $pattern $text]
-  if { [llength $values] == 0 } {
-    return "missing"
-  }
-  return [lindex $values end]
-}
+puts "hier-timing: glue cells [llength [get_cells *]] with [llength $units] unit models,\
+  glue from [unit_figure $hier_dir/top/commit.txt {^(\S+)$}]"
 
 # List each unit's own slack, run time and memory, and the worst top-level path through it
 foreach instance [get_cells *] {
   set unit_instance([get_property $instance ref_name]) $instance
 }
 set table [open $report_dir/hier_units.txt w]
-puts $table [format "%-34s %11s %11s %9s %9s  %s" model alone through seconds "peak MB" \
+puts $table [format "%-34s %11s %11s %9s %9s %-16s  %s" model alone through seconds "peak MB" commit \
   "worst path through the model"]
 foreach unit $units {
   lassign $unit cell module params instance
   if { [lsearch -exact $absent $cell] >= 0 } {
-    puts $table [format "%-34s %11s %11s %9s %9s  %s" $cell "not run" none - - "no model, paths not timed"]
+    puts $table [format "%-34s %11s %11s %9s %9s %-16s  %s" $cell "not run" none - - - \
+      "no model, paths not timed"]
     continue
   }
   set alone [unit_figure $hier_dir/$cell/reports/asap7/$module/base/hr_synth_summary.txt \
@@ -216,14 +218,119 @@ foreach unit $units {
     set path_text "[get_full_name [get_property $path startpoint]] to\
       [get_full_name [get_property $path endpoint]]"
   }
-  puts $table [format "%-34s %11s %11s %9.0f %9d  %s" $cell $alone $through $seconds $peak $path_text]
+  set commit [unit_figure $hier_dir/$cell/commit.txt {^(\S+)$}]
+  puts $table [format "%-34s %11s %11s %9.0f %9d %-16s  %s" $cell $alone $through $seconds $peak \
+    $commit $path_text]
 }
 close $table
+# Read the port list of each model
+# syn/timing.tcl marks a port as logic when the unit has logic between it and its first register.
+foreach unit $units {
+  lassign $unit cell module params instance
+  if { [lsearch -exact $absent $cell] >= 0 } {
+    continue
+  }
+  set file $hier_dir/$cell/$cell.ports
+  if { ![file exists $file] } {
+    error "hier_timing: missing port list $file"
+  }
+  set stream [open $file r]
+  while { [gets $stream line] >= 0 } {
+    if { ![regexp {^(input|output) (logic|wire|register|constant|through|open) (\S+)$} $line -> \
+      direction kind port] } {
+      close $stream
+      error "hier_timing: unparsed line in $file: $line"
+    }
+    set port_kind($cell,$port) $kind
+  }
+  close $stream
+}
+
+# Time every path from one unit's logic into another's with no register between
+# Each pair of a logic output and a logic input that it reaches is timed on its own, through
+# glue logic and through other models' input-to-output arcs alike.
+set crossings {}
+foreach instance [get_cells *] {
+  set cell [get_property $instance ref_name]
+  set prefix "[get_full_name $instance]/"
+  foreach pin [get_pins -of_objects $instance -filter "direction == output"] {
+    set port [string range [get_full_name $pin] [string length $prefix] end]
+    if { ![info exists port_kind($cell,$port)] || $port_kind($cell,$port) != "logic" } {
+      continue
+    }
+    foreach endpoint [get_fanout -from $pin -endpoints_only -flat] {
+      set name [get_full_name $endpoint]
+      if { [catch { get_cells -of_objects $endpoint } target] || [llength $target] == 0 } {
+        continue
+      }
+      set target_port [string range $name [expr { [string length [get_full_name $target]] + 1 }] end]
+      set target_cell [get_property $target ref_name]
+      if { $target == $instance || ![info exists port_kind($target_cell,$target_port)]
+           || $port_kind($target_cell,$target_port) != "logic" } {
+        continue
+      }
+      set paths [find_timing_paths -path_delay max -through $pin -to $endpoint]
+      if { [llength $paths] == 0 } {
+        lappend crossings [list unconstrained [get_full_name $pin] $name]
+      } else {
+        lappend crossings [list [get_property [lindex $paths 0] slack] [get_full_name $pin] $name]
+      }
+    }
+  }
+}
+
+# Write each crossing, then the worst bit of each pair of buses
+set stream [open $report_dir/hier_crossings.txt w]
+puts $stream [format "%13s  %-52s  %s" slack "from (logic output)" "to (logic input)"]
+foreach crossing [lsort -real -index 0 [lsearch -all -inline -not -index 0 $crossings unconstrained]] {
+  puts $stream [format "%13.1f  %-52s  %s" {*}$crossing]
+}
+foreach crossing [lsearch -all -inline -index 0 $crossings unconstrained] {
+  puts $stream [format "%13s  %-52s  %s" {*}$crossing]
+}
+close $stream
+set buses [dict create]
+foreach crossing $crossings {
+  lassign $crossing slack from to
+  set key [list [regsub {\[\d+\]$} $from ""] [regsub {\[\d+\]$} $to ""]]
+  if { ![dict exists $buses $key] } {
+    dict set buses $key [list $slack 0]
+  }
+  lassign [dict get $buses $key] worst_slack bits
+  if { $slack != "unconstrained" && ($worst_slack == "unconstrained" || $slack < $worst_slack) } {
+    set worst_slack $slack
+  }
+  dict set buses $key [list $worst_slack [expr { $bits + 1 }]]
+}
+set rows {}
+dict for {key value} $buses {
+  lappend rows [concat $value $key]
+}
+set stream [open $report_dir/hier_crossing_buses.txt w]
+puts $stream [format "%13s %5s  %-44s  %s" "worst slack" bits "from (logic output)" "to (logic input)"]
+foreach row [lsort -index 0 -command { apply {{a b} {
+  if { $a == $b } { return 0 }
+  if { $a == "unconstrained" } { return 1 }
+  if { $b == "unconstrained" } { return -1 }
+  return [expr { $a < $b ? -1 : 1 }]
+}} } $rows] {
+  lassign $row worst_slack bits from to
+  if { $worst_slack != "unconstrained" } {
+    set worst_slack [format "%.1f" $worst_slack]
+  }
+  puts $stream [format "%13s %5d  %-44s  %s" $worst_slack $bits $from $to]
+}
+close $stream
+
 puts "hier-timing: units (slack in ps, alone after buffering and through the model at the top)"
 puts [exec cat $report_dir/hier_units.txt]
 puts "hier-timing: 20 worst endpoints"
 puts [exec cat $report_dir/hier_endpoints.txt]
-puts "hier-timing: full paths in $report_dir/hier_paths.txt"
+puts "hier-timing: [llength $crossings] paths from one unit's logic into another's with no register\
+  between, by bus"
+puts [exec cat $report_dir/hier_crossing_buses.txt]
+puts "hier-timing: full paths in $report_dir/hier_paths.txt, each crossing in\
+  $report_dir/hier_crossings.txt"
 if { [llength $absent] > 0 } {
   puts "hier-timing: FAILED, no model for $absent, whose paths are not timed"
   exit 1

@@ -91,6 +91,121 @@ if { [info exists ::env(HR_BUFFERING)] } {
   set buffering $::env(HR_BUFFERING)
 }
 
+# Sort a cell as logic, wire, register or constant by its ASAP7 name
+# Inverters count as wire, because every ASAP7 flop has an inverted output only.
+proc port_cell_kind { inst } {
+  set name [[$inst getMaster] getName]
+  if { [regexp {^(BUF|HB|INV)} $name] } {
+    return wire
+  }
+  if { [regexp {^(DFF|SDF|ASYNC_DFF|DHL|DLL|ICG|fake)} $name] } {
+    return register
+  }
+  if { [regexp {^TIE} $name] } {
+    return constant
+  }
+  return logic
+}
+
+# Follow an input port through buffers to the first logic or register
+proc input_port_kind { bterm } {
+  set kind open
+  set nets [list [$bterm getNet]]
+  set seen [dict create]
+  while { [llength $nets] > 0 } {
+    set next {}
+    foreach net $nets {
+      if { $net == "NULL" || [dict exists $seen [$net getName]] } {
+        continue
+      }
+      dict set seen [$net getName] 1
+      foreach other [$net getBTerms] {
+        if { [$other getIoType] == "OUTPUT" && $kind == "open" } {
+          set kind through
+        }
+      }
+      foreach iterm [$net getITerms] {
+        if { ![$iterm isInputSignal] } {
+          continue
+        }
+        set inst [$iterm getInst]
+        switch [port_cell_kind $inst] {
+          logic { return logic }
+          register { set kind register }
+          wire {
+            foreach output [$inst getITerms] {
+              if { [$output isOutputSignal] } {
+                lappend next [$output getNet]
+              }
+            }
+          }
+        }
+      }
+    }
+    set nets $next
+  }
+  return $kind
+}
+
+# Follow an output port back through buffers to its driver
+proc output_port_kind { bterm } {
+  set net [$bterm getNet]
+  for { set depth 0 } { $depth < 64 } { incr depth } {
+    if { $net == "NULL" } {
+      return open
+    }
+    set driver NULL
+    foreach iterm [$net getITerms] {
+      if { [$iterm isOutputSignal] } {
+        set driver [$iterm getInst]
+      }
+    }
+    if { $driver == "NULL" } {
+      foreach other [$net getBTerms] {
+        if { [$other getIoType] == "INPUT" } {
+          return through
+        }
+      }
+      return open
+    }
+    set kind [port_cell_kind $driver]
+    if { $kind != "wire" } {
+      return $kind
+    }
+    set net NULL
+    foreach iterm [$driver getITerms] {
+      if { [$iterm isInputSignal] } {
+        set net [$iterm getNet]
+      }
+    }
+  }
+  error "timing: no driver found behind output [$bterm getName]"
+}
+
+# List what each port of a model meets on its own side
+# make hier-timing reads this list to find the paths that run from one unit's logic into
+# another's with no register between. Logic means any cell other than a buffer, an inverter, a
+# register, a RAM macro or a tie cell.
+if { [info exists ::env(HR_TIMING_MODEL)] } {
+  set start [clock seconds]
+  set ports_file [file dirname $::env(HR_TIMING_MODEL)]/$::env(HR_MODEL_CELL).ports
+  set stream [open $ports_file.tmp w]
+  foreach bterm [[ord::get_db_block] getBTerms] {
+    set sig [[$bterm getNet] getSigType]
+    if { $sig == "POWER" || $sig == "GROUND" } {
+      continue
+    }
+    if { [$bterm getIoType] == "INPUT" } {
+      puts $stream "input [input_port_kind $bterm] [$bterm getName]"
+    } else {
+      puts $stream "output [output_port_kind $bterm] [$bterm getName]"
+    }
+  }
+  close $stream
+  file rename -force $ports_file.tmp $ports_file
+  puts "timing: port kinds written in [expr { [clock seconds] - $start }] s"
+}
+
 # Buffer every port of a unit that is written out as a model
 # The top level connects the units port to port, so an input that fans out inside the unit would
 # load the driving unit with all its gates, and an output would drive the next unit from a gate
