@@ -459,12 +459,16 @@ HIER_ENV = HR_HIER_DIR=$(HIER_DIR) HR_GLUE_NETLIST=$(HIER_GLUE) HR_HIER_MODULES=
 HIER_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	HR_ROOT=$(CURDIR) NUM_CORES=$(JOBS)
 HIER_TIME = /usr/bin/time -f "%e s %M kB" -o
-# Record the commit a netlist was synthesized from, marked when its sources differ from it
+# Name the commit of the sources before synthesis reads them, marked when they differ from it
 hier_commit = commit=$$(git rev-parse --short HEAD); \
-	[ -z "$$(git status --porcelain -- $(2))" ] || commit="$$commit+modified"; echo $$commit > $(1)/commit.txt
+	[ -z "$$(git status --porcelain -- $(1))" ] || commit="$$commit+modified"
 
-.PHONY: hier-timing hier-models
+.PHONY: hier-timing hier-models hier-top
 hier-timing: hier-models
+	@$(MAKE) --no-print-directory hier-top
+
+# Time the glue with the models as they stand, without checking them against the sources
+hier-top:
 	@echo "hier-timing: hr_top with the unit models"
 	@libs=$$($(HIER_FLOW) DESIGN_NAME=hr_top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
 	$(HIER_ENV) HR_HIER_STEP=top HR_LIB_FILES="$$libs" HR_SDC_FILE=$(CURDIR)/syn/constraint.sdc \
@@ -478,10 +482,11 @@ hier-models:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "hier-timing: FLOW_HOME is not set"; exit 1; fi
 	@mkdir -p $(HIER_DIR)/top
 	@echo "synth: hr_top glue"
-	@TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/top/synth.time $(HIER_FLOW) WORK_HOME=$(HIER_DIR)/top DESIGN_NAME=hr_top \
+	@$(call hier_commit,rtl/top/hr_top.sv); \
+	TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/top/synth.time $(HIER_FLOW) WORK_HOME=$(HIER_DIR)/top DESIGN_NAME=hr_top \
 	  SYNTH_HIERARCHICAL=0 ABC_AREA=1 SYNTH_BLACKBOXES="$(HIER_MODULES)" $(HIER_GLUE) \
-	  > $(HIER_DIR)/top/synth.log 2>&1 || { tail -20 $(HIER_DIR)/top/synth.log; exit 1; }
-	@$(call hier_commit,$(HIER_DIR)/top,rtl/top/hr_top.sv)
+	  > $(HIER_DIR)/top/synth.log 2>&1 || { tail -20 $(HIER_DIR)/top/synth.log; exit 1; }; \
+	echo $$commit > $(HIER_DIR)/top/commit.txt
 	@$(HIER_ENV) HR_HIER_STEP=list tclsh syn/hier_timing.tcl > $(HIER_DIR)/instances.txt
 	@last='$(foreach name,$(HIER_LAST),hr_model_$(name))'; \
 	order=$$(awk -v last="$$last" 'BEGIN {split(last, names); for (i in names) late[names[i]] = 1} \
@@ -499,9 +504,10 @@ hier-models:
 	  if [ ! -f $$netlist ] || [ -n "$$(find $$sources syn/config.mk syn/constraint.sdc -newer $$netlist)" ]; then \
 	    echo "synth: $$cell ($$module $$params$$extra)"; \
 	    rm -rf $(HIER_DIR)/$$cell; mkdir -p $(HIER_DIR)/$$cell; \
+	    $(call hier_commit,$$sources); \
 	    TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/$$cell/synth.time $$flow VERILOG_TOP_PARAMS="$$params" synth \
 	      > $(HIER_DIR)/$$cell/synth.log 2>&1 || { tail -20 $(HIER_DIR)/$$cell/synth.log; exit 1; }; \
-	    $(call hier_commit,$(HIER_DIR)/$$cell,$$sources); \
+	    echo $$commit > $(HIER_DIR)/$$cell/commit.txt; \
 	  elif [ -f $$model ] && [ -f $(HIER_DIR)/$$cell/$$cell.ports ] && [ $$model -nt syn/timing.tcl ] && [ $$model -nt $$netlist ]; then echo "model: $$cell up to date"; continue; fi; \
 	  echo "model: $$cell"; \
 	  TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/$$cell/model.time $$flow run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \

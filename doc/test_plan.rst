@@ -1375,7 +1375,11 @@ changes. The units run one at a time. ``HIER_LAST`` names the instances that
 run after all others (by default the range FFT, the Doppler engine and the
 angle engine), ``HIER_ONLY`` limits a run to the instances it names, and
 ``HIER_SETTINGS`` adds flow settings to one instance, for example
-``HIER_SETTINGS=u_doppler:HR_BUFFERING=design``.
+``HIER_SETTINGS=u_doppler:HR_BUFFERING=design``. ``make hier-top`` runs the
+last step alone on the glue and models as they stand, without synthesizing
+the glue again or checking the models against the sources, so you can time
+models that are older than the checked-out RTL. The commit column then tells
+which RTL each one was built from.
 
 You can run the reset check on a netlist written by ``make hier-timing`` by
 naming it, for example ``make reset-x SYN_TOP=hr_aligner
