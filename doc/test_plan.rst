@@ -1353,8 +1353,20 @@ is one). Paths from reset are left out, as in the unit runs.
 
 The target prints the worst and total negative slack, the number of failing
 endpoints, the 20 worst endpoints with their start points, and a table with
-each unit's slack alone, the worst top-level path through it, and its run
-time and peak memory. A model has no registers of its own, so a path that
+each unit's slack alone, the worst top-level path through it, its run time
+and peak memory, and the commit its netlist was synthesized from (marked
+``+modified`` when its sources differed from that commit).
+
+It also lists every path that runs from one unit's logic into another's with
+no register between. With each model, ``syn/timing.tcl`` writes a port list
+(``<model>.ports``) that follows each port through buffers and inverters to
+the first cell on the unit's own side and marks the port as logic, register,
+wire, constant, through (a wire to a port of the other direction) or open.
+Every pair of a logic output and a logic input that it reaches, through glue
+logic or through another model's input-to-output arc, is timed on its own.
+The pairs are written to ``build/hier/reports/hier_crossings.txt`` and the
+worst bit of each pair of buses to ``hier_crossing_buses.txt``. A crossing
+does not fail the run by itself, only by negative slack. A model has no registers of its own, so a path that
 starts at a model's output pin starts at a register inside that unit, and a
 path that ends at a model's input pin ends at one. The full paths are
 written to ``build/hier/reports/hier_paths.txt``. It fails on negative slack, on a
@@ -1365,7 +1377,11 @@ changes. The units run one at a time. ``HIER_LAST`` names the instances that
 run after all others (by default the range FFT, the Doppler engine and the
 angle engine), ``HIER_ONLY`` limits a run to the instances it names, and
 ``HIER_SETTINGS`` adds flow settings to one instance, for example
-``HIER_SETTINGS=u_doppler:HR_BUFFERING=design``.
+``HIER_SETTINGS=u_doppler:HR_BUFFERING=design``. ``make hier-top`` runs the
+last step alone on the glue and models as they stand, without synthesizing
+the glue again or checking the models against the sources, so you can time
+models that are older than the checked-out RTL. The commit column then tells
+which RTL each one was built from.
 
 You can run the reset check on a netlist written by ``make hier-timing`` by
 naming it, for example ``make reset-x SYN_TOP=hr_aligner
