@@ -417,13 +417,22 @@ coverage:
 # then timed at the slow corner before placement, on data pins only because resets are not
 # buffered yet. SYN_TOP picks one unit as top for a quicker run.
 
-SYN_DIR := $(abspath $(BUILD_DIR))/syn
 SYN_TOP ?= hr_top
+# SYN_BUILD=small synthesizes hr_top at the sizes of the smoke case for the netlist tests, in a
+# folder of its own. The default is the full build.
+SYN_BUILD ?= full
+SMALL_PARAMS := RANGE_LEN_MAX=64 KEPT_BINS_MAX=32 DOPPLER_LEN_MAX=32 TX_MAX=2 AZIMUTH_LEN_MAX=16 \
+	MAP_CELLS_MAX=512 LIST_RECORDS_MAX=256
+SYN_DIR := $(abspath $(BUILD_DIR))/syn$(if $(filter small,$(SYN_BUILD)),_small)
 # Map each kept module on its own with the area script. ABC on the flat full build did not finish,
 # and on the angle engine alone it ran out of memory.
 SYN_SETTINGS ?= SYNTH_HIERARCHICAL=1 ABC_AREA=1
+# Top-level parameters as NAME=VALUE pairs. Give other parameters than those of SYN_BUILD their own
+# BUILD_DIR, because the netlist path does not name them.
+SYN_PARAMS ?= $(if $(filter small,$(SYN_BUILD)),$(SMALL_PARAMS))
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	HR_ROOT=$(CURDIR) WORK_HOME=$(SYN_DIR) NUM_CORES=$(JOBS) DESIGN_NAME=$(SYN_TOP) $(SYN_SETTINGS)
+	HR_ROOT=$(CURDIR) WORK_HOME=$(SYN_DIR) NUM_CORES=$(JOBS) DESIGN_NAME=$(SYN_TOP) $(SYN_SETTINGS) \
+	$(if $(SYN_PARAMS),VERILOG_TOP_PARAMS="$(subst =, ,$(SYN_PARAMS))")
 
 .PHONY: synth
 synth:
@@ -526,7 +535,7 @@ pnr:
 	python3 scripts/pnr_report.py $(PNR_DIR) $(SYN_TOP)
 
 # ---------------------------------------------------------------------------
-# Gate-level unit tests
+# Gate-level tests
 #
 # The unit test of SYN_TOP runs on the netlist that make synth wrote for that top, with the
 # platform's cell functions and the macro models of the RAM test. The netlist has the unit's default
@@ -535,7 +544,14 @@ pnr:
 # With GATE_FROM=hr_top the unit is taken from the full-build netlist instead. Hierarchical
 # synthesis names every kept module after its instance path, so the modules below the unit's
 # instance are cut out by name and the unit's own module is renamed back to the unit name.
-# These runs are not part of CI.
+#
+# SYN_TOP=hr_top runs the top-level case GATE_CASE (smoke by default) with the top-level testbench
+# on the hr_top netlist of SYN_BUILD, normally the small build, whose sizes the case fits. The bound
+# checkers and cover points of rtl/sva are not built, because the signals they watch are gone from
+# the netlist. GATE_FROM=rtl builds the same harness from the RTL without the checkers at the
+# same parameters, to compare with. GATE_TOP_UNITS names unit instances (u_regs, u_doppler) whose
+# kept modules are cut from the hr_top netlist and run in the RTL of the rest of hr_top, for a
+# netlist too large to build whole. These runs are not part of CI.
 
 GATE_UNIT_hr_range_fft := range_fft
 GATE_VARIANT_hr_range_fft := default
@@ -545,11 +561,16 @@ GATE_VARIANT_hr_cube_writer := default
 GATE_INSTANCE_hr_cube_writer := u_cube_writer
 GATE_UNIT_hr_angle := angle
 GATE_VARIANT_hr_angle := full
+GATE_CASE ?= smoke
+GATE_UNIT_hr_top := top
+GATE_VARIANT_hr_top := $(GATE_CASE)
 
 GATE_UNIT = $(GATE_UNIT_$(SYN_TOP))
 GATE_VARIANT = $(GATE_VARIANT_$(SYN_TOP))
 GATE_FROM ?= $(SYN_TOP)
-GATE_DIR = $(BUILD_DIR)/gate/$(SYN_TOP)_from_$(GATE_FROM)
+GATE_TOP_UNITS ?=
+GATE_DIR = $(BUILD_DIR)/gate/$(SYN_TOP)_from_$(GATE_FROM)$(if $(filter small,$(SYN_BUILD)),_small)$(subst \
+	$(eval) ,,$(addprefix _,$(GATE_TOP_UNITS)))
 GATE_NETLIST = $(SYN_DIR)/results/asap7/$(GATE_FROM)/base/1_2_yosys.v
 GATE_MODULE = \\$(SYN_TOP)\$$$(GATE_FROM)\.$(GATE_INSTANCE_$(SYN_TOP))
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -574,32 +595,56 @@ GATE_VERILATOR_FLAGS := -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Wno-SP
 # gcc at -Os had not finished either of its two default files after 11 minutes.
 GATE_VERILATOR_FLAGS += --output-groups 64 -CFLAGS -O0 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
+# Design, testbench and run arguments of a unit test and of the top-level case
+GATE_BUILD_unit = --top-module $($(GATE_UNIT)_TOP) $($(GATE_UNIT)_FLAGS) $($(GATE_UNIT)_FLAGS_$(GATE_VARIANT)) \
+	$(GATE_PACKAGES) $(filter dv/%,$($(GATE_UNIT)_SOURCES)) dv/unit/ram/asap7_macro_models.sv \
+	$(GATE_DIR)/netlist_flat.v $(abspath $($(GATE_UNIT)_CPP))
+GATE_RUN_unit = $($(GATE_UNIT)_ARGS)
+GATE_TOP_PARAMS = $(foreach param,$(SYN_PARAMS),-G$(param))
+GATE_TOP_NETLIST = $(if $(GATE_TOP_UNITS),-f $(GATE_DIR)/units/rtl.f $(GATE_TOP_PARAMS) \
+	$(foreach instance,$(GATE_TOP_UNITS),$(GATE_DIR)/units/$(instance)_flat.v),$(GATE_DIR)/netlist_flat.v)
+GATE_TOP_DESIGN = $(if $(filter rtl,$(GATE_FROM)),-f $(RTL_LIST) $(GATE_TOP_PARAMS), \
+	$(GATE_VERILATOR_FLAGS) dv/unit/ram/asap7_macro_models.sv $(GATE_TOP_NETLIST))
+GATE_BUILD_top = --top-module hr_top -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
+	$(GATE_TOP_DESIGN) $(abspath $(TOP_CPP))
+GATE_RUN_top = +case=$(GATE_CASE) +scenes=$(abspath $(TOP_SCENES))
+GATE_KIND = $(if $(filter hr_top,$(SYN_TOP)),top,unit)
+
 .PHONY: gate
-gate:
+gate: $(if $(filter hr_top,$(SYN_TOP)),$(TOP_SCENES)/$(GATE_CASE).stamp)
 	@if [ -z "$(GATE_UNIT)" ]; then echo "gate: no unit test for SYN_TOP=$(SYN_TOP)"; exit 1; fi
-	@if [ ! -f $(GATE_NETLIST) ]; then \
-	  echo "gate: missing netlist $(GATE_NETLIST), run make synth SYN_TOP=$(GATE_FROM) first"; exit 1; fi
 	@mkdir -p $(GATE_DIR)
-	@echo "netlist: $(SYN_TOP) from the $(GATE_FROM) netlist"
-	@if [ "$(GATE_FROM)" = "$(SYN_TOP)" ]; then cp $(GATE_NETLIST) $(GATE_DIR)/netlist.v; \
+	@if [ "$(GATE_FROM)" = rtl ]; then \
+	  if [ "$(SYN_TOP)" != hr_top ]; then echo "gate: GATE_FROM=rtl is for SYN_TOP=hr_top only"; exit 1; fi; \
+	  echo "design: hr_top from the RTL without checkers, parameters $(or $(SYN_PARAMS),of the full build)"; \
+	  exit 0; \
+	fi; \
+	if [ ! -f $(GATE_NETLIST) ]; then \
+	  echo "gate: missing netlist $(GATE_NETLIST), run make synth SYN_TOP=$(GATE_FROM) first"; exit 1; fi; \
+	if [ -n "$(GATE_TOP_UNITS)" ]; then \
+	  if [ "$(SYN_TOP)" != hr_top ]; then echo "gate: GATE_TOP_UNITS is for SYN_TOP=hr_top only"; exit 1; fi; \
+	  echo "netlist: $(GATE_TOP_UNITS) from the hr_top netlist, the rest of hr_top from the RTL"; \
+	  $(PYTHON) scripts/gate_units.py --netlist $(GATE_NETLIST) --out $(GATE_DIR)/units --rtl-list $(RTL_LIST) \
+	    --liberty $(GATE_LIBERTY) --macro-liberty $(GATE_MACRO_LIBERTY) --yosys $(YOSYS) $(GATE_TOP_UNITS); \
+	  exit; \
+	fi; \
+	echo "netlist: $(SYN_TOP) from the $(GATE_FROM) netlist"; \
+	if [ "$(GATE_FROM)" = "$(SYN_TOP)" ]; then cp $(GATE_NETLIST) $(GATE_DIR)/netlist.v; \
 	else awk -v path='$$$(GATE_FROM).$(GATE_INSTANCE_$(SYN_TOP))' \
 	  '/^module / {keep = index($$0, path " ") || index($$0, path ".")} keep {print} /^endmodule/ {keep = 0}' \
-	  $(GATE_NETLIST) | sed -e 's/$(GATE_MODULE) /$(SYN_TOP) /g' > $(GATE_DIR)/netlist.v; fi
-	@grep -q "^module $(SYN_TOP) *(" $(GATE_DIR)/netlist.v \
-		|| { echo "netlist: no module $(SYN_TOP) in $(GATE_NETLIST)"; exit 1; }
-	@echo "flatten: $(SYN_TOP) onto the Liberty cell functions"
-	@TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "$(GATE_FLATTEN)" > /dev/null \
-		|| { echo "flatten: FAILED, see $(GATE_DIR)/flatten.log"; grep ERROR $(GATE_DIR)/flatten.log; exit 1; }
-	@echo "build: gate $(GATE_UNIT)/$(GATE_VARIANT)"
-	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(GATE_VERILATOR_FLAGS) \
-		--Mdir $(GATE_DIR)/obj -o Vtb --top-module $($(GATE_UNIT)_TOP) \
-		$($(GATE_UNIT)_FLAGS) $($(GATE_UNIT)_FLAGS_$(GATE_VARIANT)) $(GATE_PACKAGES) \
-		$(filter dv/%,$($(GATE_UNIT)_SOURCES)) dv/unit/ram/asap7_macro_models.sv \
-		$(GATE_DIR)/netlist_flat.v $(abspath $($(GATE_UNIT)_CPP)) > $(GATE_DIR)/build.log 2>&1 \
+	  $(GATE_NETLIST) | sed -e 's/$(GATE_MODULE) /$(SYN_TOP) /g' > $(GATE_DIR)/netlist.v; fi; \
+	grep -q "^module $(SYN_TOP) *(" $(GATE_DIR)/netlist.v \
+	  || { echo "netlist: no module $(SYN_TOP) in $(GATE_NETLIST)"; exit 1; }; \
+	echo "flatten: $(SYN_TOP) onto the Liberty cell functions"; \
+	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "$(GATE_FLATTEN)" > /dev/null \
+	  || { echo "flatten: FAILED, see $(GATE_DIR)/flatten.log"; grep ERROR $(GATE_DIR)/flatten.log; exit 1; }
+	@echo "build: gate $(GATE_UNIT)/$(GATE_VARIANT) from $(GATE_FROM)"
+	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(if $(filter unit,$(GATE_KIND)),$(GATE_VERILATOR_FLAGS)) \
+		--Mdir $(GATE_DIR)/obj -o Vtb $(GATE_BUILD_$(GATE_KIND)) > $(GATE_DIR)/build.log 2>&1 \
 		|| { echo "build: gate FAILED, see $(GATE_DIR)/build.log"; \
 		     grep -E '%Error|error:' $(GATE_DIR)/build.log | head -20; exit 1; }
-	@echo "run: gate $(GATE_UNIT)/$(GATE_VARIANT)"
-	@scripts/run_test.sh gate/$(GATE_UNIT) $(GATE_DIR) ./obj/Vtb $(RUN_FLAGS) $($(GATE_UNIT)_ARGS)
+	@echo "run: gate $(GATE_UNIT)/$(GATE_VARIANT) from $(GATE_FROM)"
+	@scripts/run_test.sh gate/$(GATE_UNIT)/$(GATE_VARIANT) $(GATE_DIR) ./obj/Vtb $(RUN_FLAGS) $(GATE_RUN_$(GATE_KIND))
 	@[ "$$(cat $(GATE_DIR)/status)" = pass ]
 
 # ---------------------------------------------------------------------------
@@ -608,8 +653,10 @@ gate:
 # Icarus runs the netlist that make synth wrote for SYN_TOP with the platform's cell models, in
 # which every flop starts unknown, and the macro models of the RAM test. Every input is held low
 # through 16 cycles of reset and after it. Every one-bit output, and every valid, ready or pulse
-# vector, must be known in each of the 32 cycles after reset. Other wider outputs are data buses
-# and are only counted. Not part of CI.
+# vector and the interrupt-set and counter-step vectors, must be known in each of the 32 cycles
+# after reset. Other wider outputs are data buses
+# and are only counted. The ports are read from the top module alone, because Yosys took 5.8 GB to
+# read the whole netlist of the small hr_top build. Not part of CI.
 
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -622,7 +669,9 @@ reset-x:
 	  echo "reset-x: missing netlist $(RESET_X_NETLIST), run make synth SYN_TOP=$(SYN_TOP) first"; exit 1; fi
 	@mkdir -p $(RESET_X_DIR)
 	@echo "ports: $(SYN_TOP)"
-	@TMPDIR=/tmp $(YOSYS) -q -p "read_verilog -lib $(RESET_X_NETLIST); write_json $(RESET_X_DIR)/ports.json"
+	@awk '/^module / {keep = $$2 == "$(SYN_TOP)" || index($$2, "$(SYN_TOP)(") == 1} keep {print} /^endmodule/ {keep = 0}' \
+	  $(RESET_X_NETLIST) > $(RESET_X_DIR)/top.v
+	@TMPDIR=/tmp $(YOSYS) -q -p "read_verilog -lib $(RESET_X_DIR)/top.v; write_json $(RESET_X_DIR)/ports.json"
 	@$(PYTHON) scripts/gate_ports.py $(RESET_X_DIR)/ports.json $(SYN_TOP) > $(RESET_X_DIR)/ports.svh \
 	  || { cat $(RESET_X_DIR)/ports.svh; exit 1; }
 	@echo "build: reset-x $(SYN_TOP)"

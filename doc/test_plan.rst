@@ -1178,7 +1178,8 @@ Netlist checks
 --------------
 
 Two checks run on the netlist that ``make synth SYN_TOP=<unit>`` writes for
-one unit, and a third times the whole block from the netlists of its units.
+one unit or for a small build of ``hr_top``, and a third times the whole
+block from the netlists of its units.
 None is part of CI, and the README gives their last results.
 
 ``make gate SYN_TOP=<unit>`` builds the unit test of the range FFT, the cube
@@ -1197,12 +1198,84 @@ starts unknown, and the same macro models. Yosys lists the netlist's ports
 and ``scripts/gate_ports.py`` writes the instance and one check per output.
 Every input is held low through 16 cycles of reset and after it. The
 control outputs are every one-bit output and every output whose name ends in
-``valid``, ``ready`` or ``pulse``. Each must be known in each of the 32
-cycles after reset. The run names every one that is not and fails, and it
+``valid``, ``ready``, ``pulse``, ``irq_set`` or ``counter_step`` (the last
+two are the interrupt and counter strobes of ``hr_top_events``). Each must
+be known in each of the 32 cycles after reset. The run names every one that
+is not and fails, and it
 also fails when the unit has no control output. The other outputs are taken
 as data, address and count buses. The run names those with unknown bits and
 counts the bits, but they do not fail it, so a multi-bit control field (a
 state or an owner carried in a bus) is not checked by this target.
+
+``hr_top`` can be synthesized at smaller sizes for the netlist checks.
+``make synth SYN_TOP=hr_top SYN_BUILD=small`` synthesizes it at the sizes
+below under ``build/syn_small``, and ``make reset-x`` and ``make gate`` take
+that netlist when you give them the same ``SYN_BUILD=small``. The sizes are
+those of the ``smoke`` case, except that ``DOPPLER_LEN_MAX`` is 32, because
+``hr_doppler_reader`` does not elaborate at 16 (its burst counter has no
+bits). Most of the logic does not shrink with these sizes, so the small
+build is still too large for a Verilator model or an Icarus run of the whole
+netlist here (see the README for its size and what was run).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full build
+     - Reduced build
+     - Small build
+   * - ``RANGE_LEN_MAX``
+     - 1,024
+     - 256
+     - 64
+   * - ``KEPT_BINS_MAX``
+     - 512
+     - 128
+     - 32
+   * - ``DOPPLER_LEN_MAX``
+     - 256
+     - 64
+     - 32
+   * - ``TX_MAX``
+     - 12
+     - 4
+     - 2
+   * - ``AZIMUTH_LEN_MAX``
+     - 128
+     - 64
+     - 16
+   * - ``MAP_CELLS_MAX``
+     - 65,536
+     - 8,192
+     - 512
+   * - ``LIST_RECORDS_MAX``
+     - 4,096
+     - 1,024
+     - 256
+
+``make gate SYN_TOP=hr_top SYN_BUILD=small`` runs one top-level case,
+``GATE_CASE`` (``smoke`` by default), with the top-level testbench on that
+netlist, flattened onto the Liberty cell functions as for a unit. The scenes,
+the model and every comparison are those of ``make test``. The bound
+checkers and cover points of ``rtl/sva`` are not built, because the signals
+they watch are not in a netlist, so the run checks only what the testbench
+sees at the ports and in its memory model. ``GATE_FROM=rtl`` builds the same
+harness from the RTL at the same sizes, also without the checkers, so that
+you can compare a failing netlist run with the RTL.
+
+``GATE_TOP_UNITS`` runs the same case on part of the netlist. It names
+instances of ``hr_top`` (``u_regs``, ``u_doppler``, or a path such as
+``u_angle.u_search``) whose kept modules ``scripts/gate_units.py`` cuts from
+the hierarchical netlist and flattens one by one. The RTL files of those
+modules are left out of the file list, and the rest of ``hr_top`` is built
+from the RTL at the same sizes. A module must have one instance only,
+because every instance of it binds to the netlist of the one named. Synthesis
+dissolved the top modules of the aligner, the conditioner, the memory port
+and the angle engine into ``hr_top``, so only their kept sub-units can be
+named, and the four ingress checkers share one module and cannot be named.
+For example::
+
+   make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS="u_regs u_report"
 
 ``make hier-timing`` times ``hr_top`` at the slow corner from its units. The
 full build is too large to buffer in one OpenROAD run, and a unit timed alone
@@ -1236,4 +1309,7 @@ angle engine), ``HIER_ONLY`` limits a run to the instances it names, and
 
 You can run the reset check on a netlist written by ``make hier-timing`` by
 naming it, for example ``make reset-x SYN_TOP=hr_aligner
-RESET_X_NETLIST=build/hier/hr_model_u_aligner/results/asap7/hr_aligner/base/1_2_yosys.v``.
+RESET_X_NETLIST=build/hier/hr_model_u_aligner/results/asap7/hr_aligner/base/1_2_yosys.v``. A unit that
+``make gate`` cut from the ``hr_top`` netlist is named the same way, with
+its own module name as ``SYN_TOP`` and its piece
+``build/gate/<run>/units/<instance>.v`` (before flattening) as the netlist.

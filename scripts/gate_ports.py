@@ -7,8 +7,9 @@ import sys
 
 # Clock and reset are driven by the testbench itself
 DRIVEN = ("clk", "rst_n")
-# Handshake and strobe vectors count as control outputs beside every one-bit output
-CONTROL_NAME = re.compile(r".*(valid|ready|pulse)$")
+# Handshake, strobe, interrupt-set and counter-step vectors count as control outputs beside every
+# one-bit output
+CONTROL_NAME = re.compile(r".*(valid|ready|pulse|irq_set|counter_step)$")
 WIDTH_MAX = 4096
 
 
