@@ -26,12 +26,15 @@ def main():
     print(f"gate_units: cutting {', '.join(args.instances)} from {args.netlist}", flush=True)
     pieces = {instance: open(os.path.join(args.out, f"{instance}.v"), "w") for instance in args.instances}
     units = {}
+    copies = {}
     module_name = re.compile(r"module \\?(\S+)")
     current = None
     with open(args.netlist) as netlist:
         for line in netlist:
             if line.startswith("module "):
                 name = module_name.match(line).group(1)
+                base = name.split("$")[0]
+                copies[base] = copies.get(base, 0) + 1
                 current = None
                 for instance in args.instances:
                     path = f"${TOP}.{instance}"
@@ -50,6 +53,12 @@ def main():
     missing = [instance for instance in args.instances if instance not in units]
     if missing:
         print(f"gate_units: no kept module for {', '.join(missing)} in the netlist")
+        return 1
+
+    # Refuse a module with other instances, which would bind to the same netlist
+    shared = [f"{instance} ({units[instance]})" for instance in args.instances if copies[units[instance]] > 1]
+    if shared:
+        print(f"gate_units: {', '.join(shared)} has other instances in the netlist")
         return 1
 
     # Flatten each unit onto the Liberty cell functions
