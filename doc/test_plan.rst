@@ -1269,10 +1269,16 @@ instances of ``hr_top`` (``u_regs``, ``u_doppler``, or a path such as
 the hierarchical netlist and flattens one by one. The RTL files of those
 modules are left out of the file list, and the rest of ``hr_top`` is built
 from the RTL at the same sizes. A module must have one instance only,
-because every instance of it binds to the netlist of the one named. Synthesis
+because every instance of it binds to the netlist of the one named, and the
+script refuses one with other kept instances. A module with an unpacked
+array port cannot be named either, because its netlist has a flat vector in
+its place and Verilator refuses the connection (``hr_cfar_engine``,
+``hr_cfar_emit``, ``hr_angle_azimuth``, ``hr_angle_grid``,
+``hr_angle_profile`` and ``hr_angle_elevation`` have one). Synthesis
 dissolved the top modules of the aligner, the conditioner, the memory port
 and the angle engine into ``hr_top``, so only their kept sub-units can be
-named, and the four ingress checkers share one module and cannot be named.
+named. The four ingress checkers share one module, and so do the two
+conditioner lanes, so none of them can be named.
 For example::
 
    make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS="u_regs u_report"
