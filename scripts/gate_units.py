@@ -15,9 +15,10 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--rtl-list", required=True)
-    parser.add_argument("--liberty", nargs="+", required=True)
-    parser.add_argument("--macro-liberty", nargs="+", required=True)
+    parser.add_argument("--liberty", nargs="+", default=[])
+    parser.add_argument("--macro-liberty", nargs="+", default=[])
     parser.add_argument("--yosys", default="yosys")
+    parser.add_argument("--cut-only", action="store_true")
     parser.add_argument("instances", nargs="+")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
@@ -60,6 +61,10 @@ def main():
     if shared:
         print(f"gate_units: {', '.join(shared)} has other instances in the netlist")
         return 1
+
+    if args.cut_only:
+        print(f"gate_units: {len(units)} units cut, not flattened", flush=True)
+        return 0
 
     # Flatten each unit onto the Liberty cell functions
     for instance, unit in units.items():
