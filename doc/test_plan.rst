@@ -1315,7 +1315,14 @@ angle engine), ``HIER_ONLY`` limits a run to the instances it names, and
 
 You can run the reset check on a netlist written by ``make hier-timing`` by
 naming it, for example ``make reset-x SYN_TOP=hr_aligner
-RESET_X_NETLIST=build/hier/hr_model_u_aligner/results/asap7/hr_aligner/base/1_2_yosys.v``. A unit that
-``make gate`` cut from the ``hr_top`` netlist is named the same way, with
-its own module name as ``SYN_TOP`` and its piece
-``build/gate/<run>/units/<instance>.v`` (before flattening) as the netlist.
+RESET_X_NETLIST=build/hier/hr_model_u_aligner/results/asap7/hr_aligner/base/1_2_yosys.v``. A unit cut from
+the ``hr_top`` netlist is named the same way, with its own module name as
+``SYN_TOP`` and its piece before flattening as the netlist. ``make gate``
+leaves the pieces in ``build/gate/<run>/units/<instance>.v``, and
+``scripts/gate_units.py --cut-only`` writes them without flattening, for a
+unit that cannot run in the RTL of ``hr_top``, for example::
+
+   python3 scripts/gate_units.py u_angle.u_profile --cut-only \
+     --netlist build/syn_small/results/asap7/hr_top/base/1_2_yosys.v \
+     --out build/cut --rtl-list rtl/hr.f
+   make reset-x SYN_TOP=hr_angle_profile RESET_X_NETLIST=build/cut/u_angle.u_profile.v
