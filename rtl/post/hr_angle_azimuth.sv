@@ -280,12 +280,22 @@ module hr_angle_azimuth
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (path_out_valid[0]) begin
+  // Reset the framing flags, which leave the unit as outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_z_q <= 1'b0;
+      last_z_q  <= 1'b0;
+      tag_z_q   <= '0;
+    end else if (path_out_valid[0]) begin
       first_z_q <= path_out_first[0];
       last_z_q  <= path_out_last[0];
       tag_z_q   <= path_out_tag[0];
-      bin_z_q   <= path_out_bin[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (path_out_valid[0]) begin
+      bin_z_q <= path_out_bin[0];
     end
   end
 

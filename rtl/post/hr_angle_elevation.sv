@@ -173,9 +173,17 @@ module hr_angle_elevation
     end
   end
 
+  // Reset the job, whose buffer leaves the unit with the release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_q <= '0;
+    end else if (job_valid && job_ready) begin
+      job_q <= job;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (job_valid && job_ready) begin
-      job_q <= job;
       detection_q <= spectrum_detection[job.buffer];
       halves_q    <= spectrum_halves[job.buffer];
     end

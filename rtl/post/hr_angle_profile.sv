@@ -67,20 +67,27 @@ module hr_angle_profile
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (z_valid) begin
-      framing_q[1] <= '{
-          first: z_first,
-          last: z_last,
-          half: z_half,
-          alone: z_alone,
-          buffer: z_buffer,
-          bin: z_bin
-      };
-    end
-    for (int stage = 2; stage <= Stages; stage++) begin
-      if (valid_q[stage-1]) begin
-        framing_q[stage] <= framing_q[stage-1];
+  // Reset the framing, which leaves the unit with the profile
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 1; stage <= Stages; stage++) begin
+        framing_q[stage] <= '0;
+      end
+    end else begin
+      if (z_valid) begin
+        framing_q[1] <= '{
+            first: z_first,
+            last: z_last,
+            half: z_half,
+            alone: z_alone,
+            buffer: z_buffer,
+            bin: z_bin
+        };
+      end
+      for (int stage = 2; stage <= Stages; stage++) begin
+        if (valid_q[stage-1]) begin
+          framing_q[stage] <= framing_q[stage-1];
+        end
       end
     end
   end

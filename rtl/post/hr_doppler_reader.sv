@@ -41,7 +41,8 @@ module hr_doppler_reader
 );
 
   localparam int unsigned BeatIndexWidth = Log2DopplerMax + 1;
-  localparam int unsigned BurstCountWidth = Log2DopplerMax - 4;
+  // Keep one bit at a 16-row maximum, where every channel is one burst
+  localparam int unsigned BurstCountWidth = Log2DopplerMax > 5 ? Log2DopplerMax - 4 : 1;
 
   // Issue side
   logic                          issue_active_q;
