@@ -39,6 +39,11 @@ TOP_DESIGN_DEPS ?= $(RTL_SOURCES)
 
 PYTHON ?= python3
 
+# Split the model's functions at 2,000 statements
+# The evaluation functions of hr_top reach 13,000 lines, and gcc's alias analysis at -O1 takes
+# time that grows faster than the size of a function.
+TOP_VERILATOR_FLAGS := --output-split-cfuncs 2000
+
 # The makefile that includes this one, for the parallel runs
 TOP_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 
@@ -49,7 +54,7 @@ $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 	@mkdir -p $(TOP_BUILD_DIR)
 	@echo "build: top"
 	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_BUILD_DIR)/obj -o Vtb \
-		--top-module hr_top $(call EXTRA_VERILATOR_FLAGS,hr_top) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
+		--top-module hr_top $(TOP_VERILATOR_FLAGS) $(call EXTRA_VERILATOR_FLAGS,hr_top) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
 		$(TOP_DESIGN) $(abspath $(TOP_CPP)) > $(TOP_BUILD_DIR)/build.log 2>&1 \
 		|| { echo "build: top FAILED, see $(TOP_BUILD_DIR)/build.log"; \
 		     grep -E '%(Error|Warning)|error:' $(TOP_BUILD_DIR)/build.log | head -20; exit 1; }
@@ -62,7 +67,7 @@ $(TOP_REDUCED_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/t
 	@mkdir -p $(TOP_BUILD_DIR)
 	@echo "build: top reduced"
 	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_BUILD_DIR)/obj_reduced -o Vtb \
-		--top-module hr_top $(REDUCED_FLAGS) $(call EXTRA_VERILATOR_FLAGS,hr_top) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
+		--top-module hr_top $(REDUCED_FLAGS) $(TOP_VERILATOR_FLAGS) $(call EXTRA_VERILATOR_FLAGS,hr_top) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
 		$(TOP_DESIGN) $(abspath $(TOP_CPP)) > $(TOP_BUILD_DIR)/build_reduced.log 2>&1 \
 		|| { echo "build: top reduced FAILED, see $(TOP_BUILD_DIR)/build_reduced.log"; \
 		     grep -E '%(Error|Warning)|error:' $(TOP_BUILD_DIR)/build_reduced.log | head -20; exit 1; }
