@@ -84,14 +84,23 @@ elaboration (31) and the tests (94) were counted at 1,364 s, and the 81
 mutant rows took the remaining 633 s. That run had M73 and M75 among the
 known issues, and both were proved equivalent after it (`doc/mutants.rst`).
 
-On two cores (`taskset -c 0,1`, empty home folder), the one run with this
-run order, made before the aligner's stamp close and at a load average of 28
-to 32 from other jobs, passed in 6,411 s of wall time and 6,036 s of CPU time
-(5,731 s user, 305 s system). Alone, the Yosys elaboration of the full
-`hr_top` took 288 s of CPU time, of the reduced one 225 s, and the two harness
-builds 348 s and 265 s, where `read_slang` is about 70 % of each elaboration
-and g++ most of each build. No step was made cheaper, so the 60-minute
-requirement on two cores is not shown (see Known issues).
+The two `hr_top` harness builds split the model's functions at 2,000
+statements (`--output-split-cfuncs`), because gcc's alias analysis at `-O1`
+grows faster than the size of a function. Without ccache on a loaded
+machine, the reduced build then took 214 s of CPU time instead of 266 s and
+the full build 313 s instead of 331 s.
+
+On two cores (`taskset -c 0,1`, empty home folder, every other process of the
+machine held on cores 2 to 7 at a load average of 23 to 28, sharing memory
+bandwidth and cache), `.ci/run` passed in 4,363 s of wall time and 7,260 s of
+CPU time (6,908 s user, 352 s system), on the tree before the abort, share,
+stall and review changes of this build. The proofs had passed by 1,140 s,
+lint, elaboration and the tests were counted at 3,191 s, and the 81 mutant
+rows took the remaining 1,172 s. The 94 test runs add up to 2,317 s (2,076 s
+for the 48 top-level cases) and the mutant rows to 2,347 s. Measured alone on
+the reduced build, the `hr_top` elaborations take about 69 s and 55 s of CPU
+time, with `read_slang` about a sixth of it, so they were left as they are.
+The 60-minute requirement on two cores is not met (see Known issues).
 
 Tests and mutant rows listed in `dv/known_issues.txt` run and report without
 failing `make test` or `make mutants`. Other targets:
@@ -160,7 +169,7 @@ also a line of the known issues.
 | Condition | State | Make target |
 | --- | --- | --- |
 | Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met, in 1,997 s on eight cores of a shared machine | `.ci/run` |
-| `.ci/run` within 60 minutes on two cores | Not shown, 6,411 s on two cores of a machine at a load of 28 to 32 | `.ci/run` |
+| `.ci/run` within 60 minutes on two cores | Not met, 4,363 s on two cores with every other process held on the other six | `.ci/run` |
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker is routed with no violation and meets setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. It failed on the profile, elevation and azimuth stages of the angle engine, whose framing flags now have a reset in the RTL (see Known issues for the run after the fix). It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
@@ -391,7 +400,7 @@ fast corner with the fast-corner delay of the arc.
 | Ingest share measured over windows | The write arbiter keeps a balance in weighted beats, so over every window in which ingest has a whole burst ready at each post grant it gets its weighted share less fewer than 64 beats. A post burst granted while the next ingest burst is still filling is not charged, as the specification says, so a share taken over a whole run can read below the weights (59.94 % at the lowest of 50 seeds of `share_full_long_ingest`, printed and not checked). Under contention ingest now runs up to about 96 beats at the default weights before post is granted, where the previous round robin alternated in steps of about one weight. A write to `MEM_WRITE_WEIGHTS` clears the balance, and the testbench judges windows only with `awready` held high |
 | Coverage points and bins not reached | The last complete `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins, before the last top-level changes of the previous build. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). Four new top-level cases (`response-errors`, `abort-phases`, `abort-after-header`, `mem-throttle`) reach 24 of the other 37, measured by running each case alone in the coverage build and reading its own counts: DECERR on raw, Doppler and report writes, SLVERR on report writes, late and length errors on ports 1 and 2, aborts while CFAR, the angle engine or the last responses hold post, the six allowed descriptor-size crosses and the Doppler window table request stall. The other 13 are stalls (angle to report, AXI R, read beats, the angle read command, four table requests, cube, raw and report write beats and the report write command) that `mem-throttle` tried for and did not reach, and it was not shown whether the block can produce them. `make coverage` was not run to the end on this build, and it is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
-| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last run on two cores of this machine took 6,411 s with 6,036 s of CPU time while other jobs kept the load average at 28 to 32, which is not a run on an idle 2-core machine, so the requirement is not shown. `make check` now starts the longest runs first in one parallel make, but no build was made cheaper: the two `hr_top` elaborations (about 510 s of CPU, 70 % of it in `read_slang`), the two harness builds (about 610 s) and the 81 mutant rows remain. No test was dropped to shorten it |
+| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. On cores 0 and 1 of this machine, with every other process held on the other six, it took 4,363 s (7,260 s of CPU time), where the previous run, on a loaded machine, took 6,411 s. The only cut made, splitting the `hr_top` harness functions, saves about 70 s of CPU time. The test runs take about 47 % of the CPU time and the mutant rows about 32 %, each row compiling its unit's model in full. No test, proof or mutant row was dropped to shorten it. The split may slow the top-level cases by up to about 5 %, which was within the noise of three runs |
 | Angle checker could fail falsely after an abort | By reading the checker only: its count of owed table reads is cleared during an abort, but the tables stay open through an abort, so a table read taken during an abort and answered after it would trip `a_table_answer`. No run has shown it |
 | Mutant M75 proved for the harness's traffic only | M75 is proved equivalent with an invariant (no header wants to open a chirp while no frame is current) by k-induction under the aligner's formal harness. It holds because the ingress checker passes only headers whose chirp is below the frame's chirp count, and the harness ties `discard` low, so a discard is not covered by the proof |
 | Abort window checked with modelled neighbours | Every unit registers the abort at its input from the sequencer's `abort_next`, and the report writer decides a frame done in an abort from the memory port's `report_answered` mark, so the response delay does not matter and an abort no longer clears the record counts. The top-level case `abort-window` completes the abort write 0 to 3 cycles after the header response, with dropped records, and the `report`, `frame_seq` and `mem_port` unit tests run the window's edges at several response delays. `a_abort_frame_done` and `a_abort_frame_kept` restate the writer's RTL closely, and `a_header_counted_first` cannot see a header whose count and response both land before the writer first sees its tag not readable, which would hang the writer until a test's watchdog. The new `abort_next` net is a few gates of sequencer logic into 13 unit flops and is timed only by `make hier-timing`. A flat synthesis would merge those flops into one |
