@@ -170,7 +170,7 @@ also a line of the known issues.
 | --- | --- | --- |
 | Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met, in 1,997 s on eight cores of a shared machine | `.ci/run` |
 | `.ci/run` within 60 minutes on two cores | Not met, 4,363 s on two cores with every other process held on the other six | `.ci/run` |
-| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker is routed with no violation and meets setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
+| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker and the frame sequencer are routed with no violation and meet setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. It failed on the profile, elevation and azimuth stages of the angle engine, whose framing flags now have a reset in the RTL (see Known issues for the run after the fix). It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
 | The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Met hierarchically, not shown flat. Timed from buffered models of all 18 unit instances with the glue synthesized, `hr_top` meets by +1,033.7 ps with no failing endpoint, and the 3,926 bits that cross from one unit's logic into another's with no register between all fit. The models are from the RTL before the abort register stage of this build. The flat full build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and its buffered slack is not known | `make hier-timing`, `make synth` |
@@ -310,23 +310,29 @@ which the ingress checker exceeded, so `syn/pnr_hold.tcl` raises the limit to
 
 ### Unit results
 
-The ingress checker is the one unit routed to the end. Its figures are those
-that `scripts/pnr_report.py` printed for `make pnr SYN_TOP=hr_ingress`, with
-a hold margin of 25 ps for the resizer (`HOLD_SLACK_MARGIN` in the unit block
-of `syn/config.mk`). The run before it, without the margin, missed hold at
-the fast corner by 1.6 ps on one endpoint (the skid read pointer into a
-register-file read address), with setup at +595.1 ps and +781.2 ps.
+Two units are routed to the end. The figures are those that
+`scripts/pnr_report.py` printed for `make pnr SYN_TOP=<unit>`. The ingress
+checker ran with a hold margin of 25 ps for the resizer (`HOLD_SLACK_MARGIN`
+in the unit block of `syn/config.mk`). The run before it, without the margin,
+missed hold at the fast corner by 1.6 ps on one endpoint (the skid read
+pointer into a register-file read address), with setup at +595.1 ps and
++781.2 ps. The frame sequencer ran at 15 % core utilization for its 3,757
+pins and met on its first run.
 
-| Check | Result |
-| --- | --- |
-| Setup, slow corner | +503.6 ps |
-| Hold, fast corner | +21.9 ps |
-| Hold, slow corner | +80.7 ps |
-| Setup, fast corner | +740.3 ps |
-| Cells, without taps and fillers | 19,694, with 3 fakeregfile_64x64 |
-| Core area and utilization | 7,160.2 um^2, 45.6 % |
-| Router DRC and antenna violations | none, every net routed |
-| Run time and peak memory | 157.3 minutes, 6.5 GB, at a machine load of about 10 to 40 on 8 cores |
+| Check | `hr_ingress` | `hr_frame_seq` |
+| --- | --- | --- |
+| Setup, slow corner | +503.6 ps | +572.1 ps |
+| Hold, fast corner | +21.9 ps | +32.0 ps |
+| Hold, slow corner | +80.7 ps | +70.2 ps |
+| Setup, fast corner | +740.3 ps | +1,211.3 ps |
+| Cells, without taps and fillers | 19,694, with 3 fakeregfile_64x64 | 23,195, no macro |
+| Core area and utilization | 7,160.2 um^2, 45.6 % | 9,722.7 um^2, 23.6 % |
+| Router DRC and antenna violations | none, every net routed | none, every net routed |
+| Run time and peak memory | 157.3 minutes, 6.5 GB | 154.2 minutes, 8.0 GB |
+
+Both ran at a machine load of about 10 to 40 on 8 cores. The frame
+sequencer's detailed routing took most of its run, with about 2,500
+violations left after the second pass that the later passes cleared.
 
 In the run without the margin, the detailed router left 3,737 violations
 after its first pass, about 70 %
@@ -337,17 +343,22 @@ congestion, and no placement setting was changed for them.
 
 The other units have not been laid out. The cell counts are from
 `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, which gives the same
-netlist as the synthesis step of `make pnr`.
+netlist as the synthesis step of `make pnr`. The reduced sizes were synthesized
+with the default settings and the parameters added to `SYN_SETTINGS` as
+`VERILOG_TOP_PARAMS="LOG2_MAX 6"`, to find a size below 50,000 cells.
 
 | Unit | Cells after synthesis | Macros | State |
 | --- | --- | --- | --- |
 | `hr_ingress` | 15,014 | 3 fakeregfile_64x64 | Routed, meets setup and hold at both corners |
-| `hr_frame_seq` | 12,266 | none | Not run on this build |
-| `hr_report` | 15,728 | 4 fakeregfile_64x64 | Not run on this build |
+| `hr_frame_seq` | 12,266 | none | Routed, meets setup and hold at both corners |
+| `hr_report` | 15,728 | 4 fakeregfile_64x64 | Started after the sequencer and not finished in this build |
 | `hr_regs` | 23,463 | none | Not run |
 | `hr_conditioner` | 71,240 | 16 fakeram_512x8 | Not run, about 18 GB |
 | `hr_mem_port` | 64,784 | 16 fakeregfile_128x64 | Not run, about 18 GB |
 | `hr_aligner` | 105,471 (earlier RTL) | 24 fakeram7_256x256 | Not run, too large for one layout here |
+| `hr_range_fft` at 64 points (`LOG2_MAX 6`) | 118,224 | 6 fakeregfile_64x64 | Not run, above 50,000 cells |
+| `hr_range_fft` at 16 points (`LOG2_MAX 4`) | 69,516 | 2 fakeregfile_64x64 | Not run, above 50,000 cells, so one path (`hr_range_fft_path`) is the next candidate |
+| `hr_cfar` at `DOPPLER_LEN_MAX 16`, `MAP_CELLS_MAX 1024` | 264,966 | 4 fakeregfile_128x64 | Not run. The rank engine alone has 113,704 cells at any size, and the map falls into flops below the macro sizes, so CFAR needs its sub-units |
 
 ### Synthesis cell counts
 
@@ -389,7 +400,7 @@ fast corner with the fast-corner delay of the arc.
 | Multipliers still a large share of the area | One `hr_cmul3` went from 22,861 to 13,691 cells with the default settings, and the FFT twiddle stages use three multipliers (see Datapath area). The area script of the default settings maps the same multiplier to about twice the cells of the flow's speed script, and the full build was not synthesized with the speed script in this build (a run was started and stopped for time). The angle engine's search (89,625 cells), profile (56,351) and elevation stage (53,830) were not cut |
 | On-chip RAM above the plan's budget | The full build holds 1,183.8 KB against the plan's budget of about 1,004 KB in the Memories table, which already adds the buffers the plan left out. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files, and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The FFT delay lines of 8 and 16 words moved from flops into register files in this build |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
-| Units not laid out | Only the ingress checker has been laid out. The second ingress layout took 157 minutes of this build, and one layout runs at a time here, so `hr_frame_seq` (12,266 cells), `hr_report` (15,728), `hr_regs` (23,463), the cube writer, `hr_conditioner` and `hr_mem_port` were not run. The range FFT, Doppler engine, CFAR, aligner and angle engine need a reduced size or their sub-units one at a time, and none has been laid out |
+| Units not laid out | The ingress checker and the frame sequencer are laid out and meet. Each layout takes about 155 minutes here and one runs at a time, so `hr_report` was started after the sequencer and did not finish in this build, and `hr_regs`, the cube writer, `hr_conditioner` and `hr_mem_port` were not run. The range FFT at 16 points still has 69,516 cells and CFAR at its smallest maxima 264,966, so these and the Doppler engine, aligner and angle engine need their sub-units laid out one at a time, and none has been |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
 | Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
 | Aligner lane and deadline proofs bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule and the ring slot rule by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The lane readout holds only to 30 cycles, with one frame of two chirps and fragments on MMIC 0 only, and the first watched sample leaves lane 0 at cycle 25, so no whole chirp passes a lane within the bound. The chirp deadline holds to 18 cycles, and its first chirp closed by the deadline with a fragment received comes at cycle 17, the last of the bound. No induction invariants were written for either. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
