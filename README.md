@@ -172,7 +172,7 @@ also a line of the known issues.
 | `.ci/run` within 60 minutes on two cores | Not met, 4,363 s on two cores with every other process held on the other six | `.ci/run` |
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker and the frame sequencer are routed with no violation and meet setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
-| The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. It failed on the profile, elevation and azimuth stages of the angle engine, whose framing flags now have a reset in the RTL (see Known issues for the run after the fix). It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
+| The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of this build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
 | The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Met hierarchically, not shown flat. Timed from buffered models of all 18 unit instances with the glue synthesized, `hr_top` meets by +1,033.7 ps with no failing endpoint, and the 3,926 bits that cross from one unit's logic into another's with no register between all fit. The models are from the RTL before the abort register stage of this build. The flat full build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and its buffered slack is not known | `make hier-timing`, `make synth` |
 | 90 % of lines and branches, every cover point and bin hit or listed | Met for lines (99.4 %) and branches (99.2 %) in the last complete run, before this build. 27 of 30 cover points and 117 of 156 bins were hit, and four new cases reach 24 of the 37 that no test produced (measured case by case). The others are listed with their reasons, 13 of them stalls that were not shown to be reachable | `make coverage` |
 | Aligner no loss and no duplication proved | Proved unbounded for record order, the received rule and ring slots. Lane readout and the chirp deadline are bounded at 30 and 18 cycles | `make formal` |
@@ -219,7 +219,7 @@ writer and angle engine that this build contains.
 | Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
 | Cells, flops, area and macros, small build of `hr_top` (`RANGE_LEN_MAX=64 KEPT_BINS_MAX=32 DOPPLER_LEN_MAX=32 TX_MAX=2 AZIMUTH_LEN_MAX=16 MAP_CELLS_MAX=512 LIST_RECORDS_MAX=256`) | none | 1,590,884 cells, 189,816 flops, 249,714 um^2 and 163 macros. Cells per unit: angle engine 532,041, CFAR 215,564, Doppler 164,633, aligner 143,399, range FFT 117,943, conditioner 96,878, cube writer 85,530, memory port 71,654, ingress (four) 66,681, events 30,396, registers 26,961, report writer 17,517, frame sequencer 14,276, fragment map 5,564, glue 1,847. Yosys took 44 min 35 s and 3.3 GB on two jobs of a shared machine. The timing step was stopped, because OpenROAD needs about 10 GB for a netlist of this size | `make synth SYN_TOP=hr_top SYN_BUILD=small` |
 | `smoke` with units of the small `hr_top` netlist, flattened onto the Liberty cell functions, in the RTL of the rest | bit-exact with the model, as on the RTL | every run passes with 20,907 checks. The seven runs took from the netlist: the registers, report writer, sequencer, events and fragment map (94,714 cells, 10 min 10 s, 2.6 GB); the Doppler engine (164,633 cells, 14 min 41 s, 5.2 GB); the angle search, record, gather and correction with the CFAR map, sum and reader (133,791 cells); the aligner builder, readout and skew with five memory-port parts (91,774 cells); the cube writer (85,530 cells); the range FFT (117,943 cells, 3.9 GB); and none (`GATE_FROM=rtl`) | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
-| Netlist reset check of units cut from the small `hr_top` netlist | every control output known | Pass: `hr_top_events` (2 control outputs), `hr_angle_search` (2), `hr_angle_record` (4), `hr_angle_gather` (5), `hr_angle_correct` (9), `hr_angle_grid` (1), `hr_cfar_engine` (6), `hr_cfar_emit` (3). Fail before the framing resets of this build: `hr_angle_profile` (3 of 5 unknown), `hr_angle_elevation` (1 of 5), `hr_angle_azimuth` (5 of 10). `hr_frag_map` has no control output, so the check fails it by its rule. The largest run (azimuth, 230,000 cells) took 64 s and 2.5 GB | `make reset-x SYN_TOP=<module> RESET_X_NETLIST=<cut unit>` |
+| Netlist reset check of units cut from the small `hr_top` netlist | every control output known | Pass: `hr_top_events` (2 control outputs), `hr_angle_search` (2), `hr_angle_record` (4), `hr_angle_gather` (5), `hr_angle_correct` (9), `hr_angle_grid` (1), `hr_cfar_engine` (6), `hr_cfar_emit` (3). Fail before the framing resets of this build: `hr_angle_profile` (3 of 5 unknown), `hr_angle_elevation` (1 of 5), `hr_angle_azimuth` (5 of 10). After the resets each of the three passes on its own netlist of this build, synthesized alone at `AZIMUTH_LEN_MAX=16` with the default settings: `hr_angle_profile` (59,623 cells, 5 control outputs), `hr_angle_elevation` (53,585 cells, 5) and `hr_angle_azimuth` (228,731 cells, 10, 44 s), with `make synth SYN_TOP=<stage> SYN_PARAMS=AZIMUTH_LEN_MAX=16` and `make reset-x` on the same settings. `hr_frag_map` has no control output, so the check fails it by its rule. The largest run (azimuth, 230,000 cells) took 64 s and 2.5 GB | `make reset-x SYN_TOP=<module> RESET_X_NETLIST=<cut unit>` |
 | Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. The aligner (14 control outputs, hierarchical netlist with the area script) failed first on `offset_ctx`, a one-bit output without reset, and passes since that register is reset. Not run on the angle engine or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
 
 ## Datapath area
