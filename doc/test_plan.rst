@@ -119,7 +119,8 @@ Unit tests
        16,384, 16,383, -16,384 and 1, parts of only 0 and -1, all zeros,
        every part at full scale), and saturation events per frame equal to
        the model's, with every event of a detection out before its last
-       record
+       record. Each abort ends with a table read taken in the last, second
+       last or third last cycle of the abort and answered after it
    * - ``report``
      - ``hr_report``
      - Capacity below the record count with two-peak detections, 4 KB

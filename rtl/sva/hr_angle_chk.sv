@@ -107,20 +107,29 @@ module hr_angle_chk
   logic                        stream_withdraw;
   logic                        abort_q;
 
-  // Count read beats still owed and table responses still due
+  // Count read beats still owed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beats_owed_q   <= '0;
-      table_owed_q   <= '0;
       profile_open_q <= 1'b0;
     end else begin
       beats_owed_q <= beats_owed_q + (reserve ? OutstandingWidth'(reserve_beats) : '0) -
           OutstandingWidth'(rd_beat_valid && rd_beat_ready);
-      table_owed_q <= table_owed_q + 4'(table_req_valid && table_req_ready && !table_req.write) -
-          4'(table_rsp_valid);
       if (profile_valid && profile_ready) begin
         profile_open_q <= !profile_last;
       end
+    end
+  end
+
+  // Count table responses still due, through aborts
+  // The tables stay open during an abort, so a read taken in its last cycles is answered after it.
+  // Only the block reset clears this count.
+  always_ff @(posedge clk or negedge stream_rst_n) begin
+    if (!stream_rst_n) begin
+      table_owed_q <= '0;
+    end else begin
+      table_owed_q <= table_owed_q + 4'(table_req_valid && table_req_ready && !table_req.write) -
+          4'(table_rsp_valid);
     end
   end
 
@@ -366,9 +375,9 @@ module hr_angle_chk
   a_record_room :
   assert property (p_record_room);
 
-  // Answer every table read once
+  // Answer every table read once, aborts included
   property p_table_answer;
-    @(posedge clk) disable iff (!rst_n) table_rsp_valid |-> table_owed_q != '0;
+    @(posedge clk) disable iff (!stream_rst_n) table_rsp_valid |-> table_owed_q != '0;
   endproperty
   a_table_answer :
   assert property (p_table_answer);

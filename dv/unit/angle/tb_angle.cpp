@@ -1070,12 +1070,44 @@ class Bench {
     pending_detections_.clear();
     det_offered_ = false;
     top_->det_valid = 0;
+
+    // Take a table read in one of the last three cycles of the abort
+    // The read is answered three cycles after it is taken, so every one of these answers comes
+    // after the abort has ended.
+    const uint32_t before_end = uint32_t(aborts_run_ % 3);
+    aborts_run_++;
+    queue_read(3 + uint32_t(random_.below(2)), uint32_t(random_.below(2)), uint32_t(random_.below(kEntries)));
+    offer_table_access();
+    for (int guard = 0; guard < 16 && !top_->table_req_ready; guard++) step();
+    checker_.check(top_->table_req_ready, "%s: table port closed during the abort", frame.name);
+    for (uint32_t i = 0; i < before_end; i++) step();
+    const uint64_t responses = table_responses_;
     top_->abort_active = 0;
+    step();
+    checker_.check(table_ops_.empty() && table_responses_ == responses && table_expect_.size() == 1,
+                   "%s: table read not taken in the abort or answered within it", frame.name);
     for (int i = 0; i < 4; i++) {
       step();
       checker_.check(!top_->busy && !top_->rd_cmd_valid && !top_->record_valid && !top_->detections_end,
                      "%s: engine active after the abort", frame.name);
     }
+    checker_.check(table_expect_.empty() && table_responses_ == responses + 1,
+                   "%s: table read of the abort not answered after it", frame.name);
+    const char *const positions[] = {"last", "second last", "third last"};
+    checker_.progress("%s: table read taken in the %s cycle of the abort and answered after it", frame.name,
+                      positions[before_end]);
+  }
+
+  // Offer the next table access at once, without the random gap of drive_tables
+  void offer_table_access() {
+    const TableOp &op = table_ops_.front();
+    top_->table_req_table = op.table;
+    top_->table_req_bank = op.bank;
+    top_->table_req_write = op.write;
+    top_->table_req_index = op.index;
+    top_->table_req_data = op.data;
+    top_->table_req_valid = 1;
+    table_offered_ = true;
   }
 
   // Present a detection and a table request at once, so both wait through the first edge
@@ -1086,13 +1118,7 @@ class Bench {
     top_->det_snr = det.snr;
     pending_detections_.pop_front();
     det_offered_ = true;
-    const TableOp &op = table_ops_.front();
-    top_->table_req_table = op.table;
-    top_->table_req_bank = op.bank;
-    top_->table_req_write = op.write;
-    top_->table_req_index = op.index;
-    top_->table_req_data = op.data;
-    table_offered_ = true;
+    offer_table_access();
     settle();
     checker_.check(!top_->det_ready && !top_->table_req_ready,
                    "a port takes a transfer in the first cycle after reset");
@@ -1157,6 +1183,7 @@ class Bench {
   size_t second_records_ = 0;
   uint64_t read_errors_ = 0;
   uint64_t aborts_with_reads_ = 0;
+  uint64_t aborts_run_ = 0;
 };
 
 std::vector<FrameCase> cases() {
