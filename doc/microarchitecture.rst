@@ -93,8 +93,10 @@ may send the command before, with or after its first beat. A read is one
 ``rd_cmd_t``. Its beats come back in order on the requester's ``rd_beat_t``
 stream. A tag close is a pulse with the tag number, sent after the command
 of the tag's last write has been accepted. The port's readable vector has one
-bit per tag, high when the tag is closed and its count is zero. Opening a
-tag for a new frame is a pulse from the frame sequencer.
+bit per tag, high when the tag is closed and its count is zero. The bit falls
+two cycles after the port takes a command of the tag, and rises in the cycle
+after the response that brings the count to zero. Opening a tag for a new
+frame is a pulse from the frame sequencer.
 
 Abort
 -----
@@ -171,8 +173,13 @@ These relations between the units are asserted in the bound checkers:
        which it was taken on AXI
    * - ``a_header_counted_first``
      - ``hr_report_chk``
-     - The report tag's readable bit does not rise while the writer waits to
-       see the header counted
+     - Once the tag has read not readable after the header's last command,
+       the report tag's readable bit rises again only in the writer's done
+       phase
+   * - ``a_header_count_shown``
+     - ``hr_report_chk``
+     - The report tag reads not readable two cycles after the port takes the
+       header's last command, when no abort ran in those cycles
    * - ``a_abort_frame_done``, ``a_abort_frame_kept``
      - ``hr_report_chk``
      - A frame is done in an abort exactly when ``report_answered`` was high

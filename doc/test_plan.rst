@@ -131,7 +131,13 @@ Unit tests
        after the response. The frame is done when the response came back no
        later than the cycle of the abort input, and a frame with dropped
        records keeps its counts through the abort and writes the same list
-       image as without the abort
+       image as without the abort. The header is also answered a few cycles
+       after its last beat, with each command counted two cycles after it is
+       taken, in one burst and split at a page end. In two more frames the testbench holds
+       the header beats and answers the header in the cycle of its count or
+       one cycle after it, which no port does, and each case passes only when
+       the checker reports it in the cycle of the answer
+       (``a_header_count_shown`` and ``a_header_counted_first``)
    * - ``mem_port``
      - ``hr_mem_port``
      - Random bursts of every requester, tag counts and readable bits,

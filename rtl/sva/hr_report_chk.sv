@@ -34,13 +34,14 @@ module hr_report_chk
 
   localparam int unsigned PointerWidth = $clog2(QUEUE_DEPTH);
   localparam int unsigned BeatAddrWidth = AxiAddrWidth - 5;
+  localparam int unsigned HeaderBeats = 2;
 
   logic                     cmd_fire;
   logic                     beat_fire;
   logic                     burst_end;
   logic                     match;
-  logic [  AxiLenWidth-1:0] length_q       [QUEUE_DEPTH];
-  logic [  AxiLenWidth-1:0] sent_q         [QUEUE_DEPTH];
+  logic [  AxiLenWidth-1:0] length_q              [QUEUE_DEPTH];
+  logic [  AxiLenWidth-1:0] sent_q                [QUEUE_DEPTH];
   logic [ PointerWidth-1:0] length_write_q;
   logic [ PointerWidth-1:0] sent_write_q;
   logic [ PointerWidth-1:0] read_pointer_q;
@@ -50,6 +51,13 @@ module hr_report_chk
   logic                     closed_q;
   logic                     header_q;
   logic                     header_sent_q;
+  logic [              1:0] header_beats_q;
+  logic [              1:0] header_beats_next;
+  logic                     header_last_command;
+  logic                     header_commanded;
+  logic [              1:0] header_last_history_q;
+  logic [              1:0] abort_history_q;
+  logic                     header_counted_q;
   logic [BeatAddrWidth-1:0] cmd_beat;
   logic [BeatAddrWidth-1:0] region_end;
 
@@ -114,6 +122,43 @@ module hr_report_chk
     end
   end
 
+  // Note the whole header commanded, then its count on the tag
+  // The header splits into two one-beat bursts at the end of a 4 KB page, and the first may be
+  // answered before the second is counted, so the tag can read readable for a cycle in between.
+  // Only a reading after the last command marks the header counted. Both clear with the header
+  // flags above and once the writer has reached its done phase.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_beats_q   <= '0;
+      header_counted_q <= 1'b0;
+    end else if (start || (abort_active && !phase_response && !phase_done) || phase_done) begin
+      header_beats_q   <= '0;
+      header_counted_q <= 1'b0;
+    end else begin
+      if (cmd_fire && header_q) begin
+        header_beats_q <= header_beats_next;
+      end
+      if (header_commanded && !report_tag_readable) begin
+        header_counted_q <= 1'b1;
+      end
+    end
+  end
+
+  // Delay the header's last command and the abort by two cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_last_history_q <= '0;
+      abort_history_q       <= '0;
+    end else begin
+      header_last_history_q <= {header_last_history_q[0], header_last_command};
+      abort_history_q       <= {abort_history_q[0], abort_active};
+    end
+  end
+
+  assign header_beats_next = header_beats_q + 2'(wr_cmd.beats_minus_one) + 2'd1;
+  assign header_last_command = cmd_fire && header_q && header_beats_next == 2'(HeaderBeats);
+  assign header_commanded = header_beats_q == 2'(HeaderBeats);
+
   // Issue no command during an abort except that of a burst whose beats have begun
   a_abort_no_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,11 +188,22 @@ module hr_report_chk
   ) |-> frame_done);
 
   // See the header counted before its response raises the readable bit
-  // The writer keeps its wait through an abort only once it has seen the count, so a response that
-  // came back earlier would lose a finished frame.
+  // Once the header is counted, the readable bit may rise again only in the done phase, which the
+  // writer reaches by seeing the count. If the count and the response both land before the writer
+  // looks, it waits in its response phase for good, or drops a finished frame in an abort.
   a_header_counted_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phase_response && !report_tag_readable |=> !report_tag_readable || !phase_response);
+    header_counted_q && report_tag_readable |-> phase_done);
+
+  // See the port count the header's last command two cycles after taking it, outside aborts
+  // A count and a response in one cycle would leave the tag readable throughout, which only this
+  // shows. The port may drop a buffered burst in an abort, so the three cycles carry no abort.
+  a_header_count_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    header_last_history_q[1] && !abort_active && abort_history_q == '0 |-> !report_tag_readable);
+
+  a_header_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) header_beats_q <= 2'(HeaderBeats));
 
   // Start only when idle and take records only while busy
   a_start_idle :

@@ -50,6 +50,11 @@ struct Case {
   uint64_t abort_after = 0;       // raise the abort at this cycle of the frame, 0 for none
   bool abort_near_header = false;  // raise the abort relative to the header's response instead
   int header_offset = 0;           // cycles from the header's write response to the abort
+  int count_delay = 1;             // cycles from a taken command to its count on the readable bit
+  // Answer the header this many cycles after its count, before its beats are taken, which no memory
+  // port does (-1 for never). The writer cannot see that count, and the bound checker must report
+  // it, with a_header_counted_first after a gap of one cycle and a_header_count_shown after none.
+  int header_unseen_gap = -1;
 };
 
 struct Burst {
@@ -125,6 +130,12 @@ class Bench {
     retired_.clear();
     aw_queue_.clear();
     tag_count_ = 0;
+    count_due_.clear();
+    counted_ = 0;
+    answered_total_ = 0;
+    early_answers_ = 0;
+    early_due_ = kNever;
+    unseen_answer_ = kNever;
     burst_count_ = 0;
     pending_cmds_ = 0;
     tag_closed_ = false;
@@ -155,6 +166,7 @@ class Bench {
     top_.start = 0;
     const uint64_t start_cycle = cycle_;
 
+    const uint64_t assertion_errors = Verilated::threadContextp()->errorCount();
     size_t sent = 0;
     uint64_t end_cycle = 0;
     bool end_sent = false;
@@ -256,6 +268,8 @@ class Bench {
       // Memory side
       top_.wr_cmd_ready = random_.chance(test.cmd_ready_rate) ? 1 : 0;
       top_.wr_beat_ready = random_.chance(test.beat_ready_rate) ? 1 : 0;
+      const bool hold_header = test.header_unseen_gap >= 0 && tag_closed_ && early_answers_ == 0;
+      if (hold_header) top_.wr_beat_ready = 0;
       top_.report_tag_readable = readable_ ? 1 : 0;
       top_.report_tag_answered = answered_ ? 1 : 0;
       top_.clk = 0;
@@ -325,6 +339,7 @@ class Bench {
           checker_.check(!header_started, "%s: write after the header", test.label.c_str());
         }
         bursts_.push_back(burst);
+        count_due_.push_back({cycle_ + static_cast<uint64_t>(test.count_delay), burst.header});
         pending_cmds_++;
         burst_count_++;
       }
@@ -349,6 +364,22 @@ class Bench {
       }
       top_.clk = 1;
       top_.eval();
+      if (test.header_unseen_gap >= 0) {
+        const uint64_t reported = Verilated::threadContextp()->errorCount() - assertion_errors;
+        if (reported != 0 || (unseen_answer_ != kNever && cycle_ > unseen_answer_ + 16)) {
+          checker_.check(reported == 1 && cycle_ == unseen_answer_,
+                         "%s: %llu assertion reports, the header answered unseen at cycle %llu, this is cycle %llu",
+                         test.label.c_str(), static_cast<unsigned long long>(reported),
+                         static_cast<unsigned long long>(unseen_answer_), static_cast<unsigned long long>(cycle_));
+          checker_.check(!top_.frame_done && top_.busy, "%s: writer left its wait", test.label.c_str());
+          checker_.progress("%s: header counted and answered while the writer held its beats, %llu report "
+                            "by the bound checker %lld cycles after the answer",
+                            test.label.c_str(), static_cast<unsigned long long>(reported),
+                            static_cast<long long>(cycle_) - static_cast<long long>(unseen_answer_));
+          reset_pulse();
+          return;
+        }
+      }
       top_.frag_read_data = frag_read ? frag_[frag_address % kFragWords] : 0xDEADBEEF;
       if (record_fire) top_.record_valid = 0;
       checker_.count_cycle();
@@ -392,6 +423,11 @@ class Bench {
       }
       while (!retired_.empty() && cycle_ >= retired_.front().due) {
         tag_count_--;
+        if (retired_.front().header && early_answers_ != 0) {
+          early_answers_--;
+        } else {
+          answered_total_++;
+        }
         last_early_ = retired_.front().early;
         if (retired_.front().header) {
           header_responses++;
@@ -401,7 +437,20 @@ class Bench {
         retired_.pop_front();
       }
       // Count a burst from its command, as the memory port must for the close to be safe
-      readable_ = tag_closed_ && all_responded() && bursts_.empty();
+      while (!count_due_.empty() && cycle_ >= count_due_.front().first) {
+        if (test.header_unseen_gap >= 0 && count_due_.front().second) {
+          early_due_ = cycle_ + static_cast<uint64_t>(test.header_unseen_gap);
+        }
+        count_due_.pop_front();
+        counted_++;
+      }
+      if (cycle_ >= early_due_) {
+        early_due_ = kNever;
+        early_answers_++;
+        answered_total_++;
+        unseen_answer_ = cycle_;
+      }
+      readable_ = tag_closed_ && counted_ == answered_total_;
       answered_ = readable_ && last_early_;
     }
     top_.record_valid = 0;
@@ -610,6 +659,12 @@ class Bench {
   std::deque<Retired> retired_;
   int pending_cmds_ = 0;
   int tag_count_ = 0;
+  std::deque<std::pair<uint64_t, bool>> count_due_;
+  uint64_t counted_ = 0;
+  uint64_t answered_total_ = 0;
+  int early_answers_ = 0;
+  uint64_t early_due_ = kNever;
+  uint64_t unseen_answer_ = kNever;
   bool tag_closed_ = false;
   bool readable_ = false;
   bool answered_ = false;
@@ -826,7 +881,40 @@ int main(int argc, char **argv) {
     cases.push_back(c);
   }
 
-  for (const Case &c : cases) bench.run(c);
+  // Answer the header as early as a memory port can, with the port's two-cycle count, once in one
+  // burst and once split at a page end with the second command held back
+  for (bool split : {false, true}) {
+    Case c;
+    c.label = split ? "header-fast-split" : "header-fast";
+    c.list_address = split ? 0x3'0000'0FE0ull : 0x3'0000'0040ull;
+    c.capacity = 16;
+    c.detections = 12;
+    c.cmd_ready_rate = split ? 0.2 : 0.5;
+    c.response_latency = 1;
+    c.readable_delay = 0;
+    c.count_delay = 2;
+    cases.push_back(c);
+  }
+  // Answer the header before the writer can see its count, which the bound checker must report
+  for (int gap : {1, 0}) {
+    Case c;
+    c.label = "header-unseen-gap" + std::to_string(gap);
+    c.list_address = 0x3'0000'2000ull;
+    c.capacity = 16;
+    c.detections = 12;
+    c.response_latency = 1;
+    c.readable_delay = 0;
+    c.count_delay = 2;
+    c.header_unseen_gap = gap;
+    cases.push_back(c);
+  }
+
+  // Let exactly one assertion report through in a case that expects it, and stop at any other
+  for (const Case &c : cases) {
+    VerilatedContext &context = *Verilated::threadContextp();
+    context.errorLimit(context.errorCount() + (c.header_unseen_gap >= 0 ? 2 : 1));
+    bench.run(c);
+  }
   checker.progress("%llu aborts with writes outstanding", static_cast<unsigned long long>(bench.aborts_with_writes_));
   checker.check(bench.aborts_with_writes_ >= 2, "too few aborts caught writes in flight");
   return checker.finish();
