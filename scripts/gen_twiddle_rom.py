@@ -13,7 +13,6 @@ OCTANT_ENTRIES = TABLE_POINTS // 8 + 1
 QUARTER = TABLE_POINTS // 4
 ONE = 65536
 MAGNITUDE_WIDTH = 17
-SINE_WIDTH = 16
 ADDRESS_WIDTH = 8
 TWIDDLE_MIN = -(1 << 17)
 TWIDDLE_MAX = (1 << 17) - 1
@@ -117,27 +116,53 @@ def check_table(cosine, sine):
             if not TWIDDLE_MIN <= part <= TWIDDLE_MAX:
                 print(f"k={k}: {part} does not fit 18 bits")
                 mismatches += 1
-    for values, width in ((cosine, MAGNITUDE_WIDTH), (sine, SINE_WIDTH)):
-        for value in values:
-            if not 0 <= value < (1 << width):
-                print(f"magnitude {value} does not fit {width} bits")
-                mismatches += 1
+    for value in cosine + sine:
+        if not 0 <= value < (1 << MAGNITUDE_WIDTH):
+            print(f"magnitude {value} does not fit {MAGNITUDE_WIDTH} bits")
+            mismatches += 1
     return mismatches
 
 
-def case_table(name, values, width, content):
-    # One combinational lookup of the octant entries below the diagonal
+def stored_width(values):
+    # Count the low bits that vary over the entries below the diagonal; the
+    # bits above them are the same in every entry
+    half_entries = OCTANT_ENTRIES - 1
+    entries = values[:half_entries]
+    width = MAGNITUDE_WIDTH
+    while width > 1 and len({value >> (width - 1) for value in entries}) == 1:
+        width -= 1
+    return width
+
+
+def table_read(name, values):
+    # The register input of one table, its constant top bits put back in front
+    width = stored_width(values)
+    if width == MAGNITUDE_WIDTH:
+        return name
+    top = values[0] >> width
+    fixed = MAGNITUDE_WIDTH - width
+    return f"{{{fixed}'b{top:0{fixed}b}, {name}}}"
+
+
+def case_table(name, values, content):
+    # One combinational lookup of the octant entries below the diagonal, without
+    # the top bits that every entry shares
     half_entries = OCTANT_ENTRIES - 1
     low_width = ADDRESS_WIDTH - 1
+    width = stored_width(values)
     label_width = len(f"{low_width}'d{half_entries - 1}:")
-    lines = [
-        f"  // Look up {content} for k below 128",
+    lines = [f"  // Look up {content} for k below 128"]
+    if width < MAGNITUDE_WIDTH:
+        fixed = MAGNITUDE_WIDTH - width
+        top = "The top bit is" if fixed == 1 else f"The top {fixed} bits are"
+        lines.append(f"  // {top} the same for every k, so only the low {width} are stored.")
+    lines += [
         "  always_comb begin",
         f"    unique case (read_address[{low_width - 1}:0])",
     ]
     for k in range(half_entries):
         label = f"{low_width}'d{k}:".ljust(label_width)
-        lines.append(f"      {label} {name} = {width}'d{values[k]};")
+        lines.append(f"      {label} {name} = {width}'d{values[k] & ((1 << width) - 1)};")
     lines += [
         "    endcase",
         "  end",
@@ -149,10 +174,10 @@ def case_table(name, values, width, content):
 def render(cosine, sine):
     # Split the table so each half stays a 128-word ROM, and give the last
     # entry (k = 128, where cosine and sine are equal) its own constant.
-    # The sine table is one bit narrower than the port because no sine of the
-    # octant reaches 2^16. A top bit that is always zero makes Yosys drop that
-    # ROM lane and leave the rest of the output register reading a net with no
-    # driver until the register is trimmed.
+    # Each table stores only the bits that vary, because a top bit that is the
+    # same in every entry makes Yosys drop that ROM lane and merge the rest of
+    # the output register into the read port, which leaves a dead slice of the
+    # register reading the table net with no driver until it is trimmed.
     half_entries = OCTANT_ENTRIES - 1
     low_width = ADDRESS_WIDTH - 1
     assert cosine[half_entries] == sine[half_entries]
@@ -170,20 +195,19 @@ def render(cosine, sine):
         "",
         f"  localparam logic [{MAGNITUDE_WIDTH - 1}:0] Diagonal = {MAGNITUDE_WIDTH}'d{cosine[half_entries]};",
         "",
-        f"  logic [{MAGNITUDE_WIDTH - 1}:0] table_cosine;",
-        f"  logic [{SINE_WIDTH - 1}:0] table_sine;",
+        f"  logic [{stored_width(cosine) - 1}:0] table_cosine;",
+        f"  logic [{stored_width(sine) - 1}:0] table_sine;",
         "",
     ]
-    lines += case_table("table_cosine", cosine, MAGNITUDE_WIDTH,
-                        "round(65536 cos(2 pi k / 1024))")
-    lines += case_table("table_sine", sine, SINE_WIDTH, "round(65536 sin(2 pi k / 1024))")
+    lines += case_table("table_cosine", cosine, "round(65536 cos(2 pi k / 1024))")
+    lines += case_table("table_sine", sine, "round(65536 sin(2 pi k / 1024))")
     lines += [
         "  // Register the table output",
         "  // Address 128 is the only one with the top bit set.",
         "  always_ff @(posedge clk) begin",
         "    if (enable) begin",
-        f"      read_cosine <= read_address[{low_width}] ? Diagonal : table_cosine;",
-        f"      read_sine   <= read_address[{low_width}] ? Diagonal : {{{MAGNITUDE_WIDTH - SINE_WIDTH}'b0, table_sine}};",
+        f"      read_cosine <= read_address[{low_width}] ? Diagonal : {table_read('table_cosine', cosine)};",
+        f"      read_sine   <= read_address[{low_width}] ? Diagonal : {table_read('table_sine', sine)};",
         "    end",
         "  end",
         "",
@@ -212,20 +236,19 @@ def render_terms(total, difference):
         f"  localparam logic [{MAGNITUDE_WIDTH - 1}:0] DiagonalSum = {MAGNITUDE_WIDTH}'d{total[half_entries]};",
         f"  localparam logic [{MAGNITUDE_WIDTH - 1}:0] DiagonalDifference = {MAGNITUDE_WIDTH}'d{difference[half_entries]};",
         "",
-        f"  logic [{MAGNITUDE_WIDTH - 1}:0] table_sum;",
-        f"  logic [{MAGNITUDE_WIDTH - 1}:0] table_difference;",
+        f"  logic [{stored_width(total) - 1}:0] table_sum;",
+        f"  logic [{stored_width(difference) - 1}:0] table_difference;",
         "",
     ]
-    lines += case_table("table_sum", total, MAGNITUDE_WIDTH,
-                        "round(65536 cos) + round(65536 sin) of 2 pi k / 1024")
-    lines += case_table("table_difference", difference, MAGNITUDE_WIDTH,
+    lines += case_table("table_sum", total, "round(65536 cos) + round(65536 sin) of 2 pi k / 1024")
+    lines += case_table("table_difference", difference,
                         "round(65536 cos) - round(65536 sin) of 2 pi k / 1024")
     lines += [
         "  // Register the table output",
         "  always_ff @(posedge clk) begin",
         "    if (enable) begin",
-        f"      read_sum        <= read_address[{low_width}] ? DiagonalSum : table_sum;",
-        f"      read_difference <= read_address[{low_width}] ? DiagonalDifference : table_difference;",
+        f"      read_sum        <= read_address[{low_width}] ? DiagonalSum : {table_read('table_sum', total)};",
+        f"      read_difference <= read_address[{low_width}] ? DiagonalDifference : {table_read('table_difference', difference)};",
         "    end",
         "  end",
         "",

@@ -149,6 +149,7 @@ module hr_twiddle_rom (
   end
 
   // Look up round(65536 sin(2 pi k / 1024)) for k below 128
+  // The top bit is the same for every k, so only the low 16 are stored.
   always_comb begin
     unique case (read_address[6:0])
       7'd0:   table_sine = 16'd0;
