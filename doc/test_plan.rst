@@ -25,12 +25,12 @@ Unit tests
        128-point and 16-point cores, scaling schedules, saturating inputs with
        the event total checked, bubbles, enable stalls, length changes,
        reset in mid-transform
-   * - ``twiddle_terms``
-     - ``hr_twiddle_terms_rom``
-     - Every address, in order and at random, against the sums and
-       differences of the model's twiddles, and the output held while the
-       enable is low. ``make gate SYN_TOP=hr_twiddle_terms_rom`` runs the same
-       test on the netlist of ``make synth``
+   * - ``twiddle_rom``, ``twiddle_terms``
+     - ``hr_twiddle_rom``, ``hr_twiddle_terms_rom``
+     - Every address, in order and at random, against the model's twiddles
+       (cosine and sine, or their sum and difference), and the output held
+       while the enable is low. ``make gate SYN_TOP=<ROM>`` runs the same
+       test on the ROM's netlist from ``make synth``
    * - ``crc32``, ``log2``, ``div``, ``round_sat``
      - Arithmetic library
      - Against independent references written in the test: a bitwise CRC,
