@@ -202,6 +202,7 @@ module hr_report_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     header_last_history_q[1] && !abort_active && abort_history_q == '0 |-> !report_tag_readable);
 
+  // Command no more header beats than the header holds
   a_header_beats :
   assert property (@(posedge clk) disable iff (!rst_n) header_beats_q <= 2'(HeaderBeats));
 
