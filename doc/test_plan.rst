@@ -25,6 +25,12 @@ Unit tests
        128-point and 16-point cores, scaling schedules, saturating inputs with
        the event total checked, bubbles, enable stalls, length changes,
        reset in mid-transform
+   * - ``twiddle_rom``, ``twiddle_terms``
+     - ``hr_twiddle_rom``, ``hr_twiddle_terms_rom``
+     - Every address, in order and at random, against the model's twiddles
+       (cosine and sine, or their sum and difference), and the output held
+       while the enable is low. ``make gate SYN_TOP=<ROM>`` runs the same
+       test on the ROM's netlist from ``make synth``
    * - ``crc32``, ``log2``, ``div``, ``round_sat``
      - Arithmetic library
      - Against independent references written in the test: a bitwise CRC,
@@ -119,7 +125,8 @@ Unit tests
        16,384, 16,383, -16,384 and 1, parts of only 0 and -1, all zeros,
        every part at full scale), and saturation events per frame equal to
        the model's, with every event of a detection out before its last
-       record
+       record. Each abort ends with a table read taken in the last, second
+       last or third last cycle of the abort and answered after it
    * - ``report``
      - ``hr_report``
      - Capacity below the record count with two-peak detections, 4 KB
@@ -130,7 +137,13 @@ Unit tests
        after the response. The frame is done when the response came back no
        later than the cycle of the abort input, and a frame with dropped
        records keeps its counts through the abort and writes the same list
-       image as without the abort
+       image as without the abort. The header is also answered a few cycles
+       after its last beat, with each command counted two cycles after it is
+       taken, in one burst and split at a page end. In two more frames the testbench holds
+       the header beats and answers the header in the cycle of its count or
+       one cycle after it, which no port does, and each case passes only when
+       the checker reports it in the cycle of the answer
+       (``a_header_count_shown`` and ``a_header_counted_first``)
    * - ``mem_port``
      - ``hr_mem_port``
      - Random bursts of every requester, tag counts and readable bits,
