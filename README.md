@@ -117,7 +117,7 @@ failing `make test` or `make mutants`. Other targets:
 | `make pnr SYN_TOP=<unit>` | Synthesis, floorplan, macro placement, placement, clock tree, routing and final reports of one unit with the same flow, then timing at both corners (see Place and route) |
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). `syn/timing.tcl` times the netlist as synthesized, buffers it and times it again, and writes for each stage the 50 worst endpoints with their start points (`hr_synth_paths_<stage>.json`), the 10 worst full paths and the 5 worst from a register with the fanout, load and slew of every net (`.txt`). `HR_BUFFERING` picks the buffering: `pre_placement` (default, `repair_design -pre_placement`), `design` (plain `repair_design`) or `none`, for example `SYN_SETTINGS="ABC_AREA=1 HR_BUFFERING=design"`. Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it. `SYN_TOP=hr_top SYN_BUILD=small` synthesizes `hr_top` at the sizes of the `smoke` case under `build/syn_small` |
 | `make hier-timing` | Hierarchical timing of `hr_top`: the glue is synthesized with every unit as a black box, each unit instance is synthesized alone with the parameters `hr_top` gives it, its ports buffered, `repair_design` run and a timing model written (`syn/timing.tcl`), and OpenSTA then times the glue at the slow corner with the models in place of the units (`syn/hier_timing.tcl`), so that every path between units is timed. A model is rebuilt only when its unit's sources change, and each model records the commit it was synthesized from. Every logic output that reaches a logic input of another unit with no register between is timed and listed (`hier_crossings.txt`). It fails when a unit has no model. `make hier-top` times the glue with the models as they stand. About 2 hours with three units at a time on two cores each. Not run by CI |
-| `make gate SYN_TOP=<unit>` | The unit test of the range FFT, cube writer or angle engine on that unit's netlist from `make synth`, flattened by Yosys onto the cell functions of the ASAP7 Liberty files, with the project's macro models (`GATE_FROM=hr_top` takes the unit from the full-build netlist). `SYN_TOP=hr_top SYN_BUILD=small` runs the top-level case `GATE_CASE` (`smoke`) on the small `hr_top` netlist, `GATE_TOP_UNITS` takes only the named kept units from the netlist with the rest of `hr_top` as RTL, and `GATE_FROM=rtl` builds the same harness from the RTL. The checkers of `rtl/sva` are not built. Not run by CI |
+| `make gate SYN_TOP=<unit>` | The unit test of the range FFT, cube writer, angle engine or either twiddle ROM on that unit's netlist from `make synth`, flattened by Yosys onto the cell functions of the ASAP7 Liberty files, with the project's macro models (`GATE_FROM=hr_top` takes the unit from the full-build netlist). `SYN_TOP=hr_top SYN_BUILD=small` runs the top-level case `GATE_CASE` (`smoke`) on the small `hr_top` netlist, `GATE_TOP_UNITS` takes only the named kept units from the netlist with the rest of `hr_top` as RTL, and `GATE_FROM=rtl` builds the same harness from the RTL. The checkers of `rtl/sva` are not built. Not run by CI |
 | `make reset-x SYN_TOP=<unit>` | Icarus Verilog on that unit's netlist from `make synth` with the ASAP7 cell models, every flop starting unknown: after 16 cycles of reset every control output must be known for 32 cycles (Test plan, Netlist checks). The outputs `irq_set` and `counter_step` count as control outputs, and `RESET_X_NETLIST` can name a unit cut from the `hr_top` netlist. Not run by CI |
 | `make format-check` | Verible formatting of `rtl/` |
 
@@ -395,8 +395,7 @@ fast corner with the fast-corner delay of the arc.
 | Full-build timing not shown flat | The full build synthesized flat in one run (1,930,865 cells, before this build's abort change) missed 2,778 ps by 531.9 ps before buffering, on `u_frame_seq/abort_active` into the CFAR verdict FIFOs. Every unit now registers the abort from the sequencer's `abort_next`, so the broadcast starts each unit's fan-out at a flop. Hierarchical synthesis keeps these 13 flops apart, and a flat synthesis would merge them into one. The full build was not synthesized again, and buffering the flat netlist in one OpenROAD run did not finish here |
 | Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s, which does not extrapolate to a usable run time on 3.3 M cells, and a plain `repair_design` of the Doppler engine was stopped unfinished after 8 minutes to leave memory for the full build. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
 | Top-level netlist test in parts only | Even at the sizes of `smoke`, `hr_top` synthesizes to 1,590,884 cells. Most of the logic does not shrink with the build maxima, and memories below the macro sizes become flops (189,816 flops against 180,171 in the full build). A Verilator model took 5.2 GB for 165,000 netlist cells, and Icarus passed 10 GB compiling the whole small netlist, so neither runs whole within the 6 GB allowed a run here. `smoke` passed in seven runs that take 43.3 % of the cells from the netlist. These did not run in a top-level case: the CFAR top, engine and emitter; the azimuth, grid, profile and elevation stages of the angle engine, whose unpacked array ports Verilator cannot connect to a netlist; the conditioner lanes, ingress checkers, aligner ports and lanes and memory-port writers, which share a module across instances; and the `hr_top` glue. The reduced build was not synthesized. The checkers of `rtl/sva` are not part of any netlist run. `make gate` flattens each netlist with Yosys onto the cell functions of the ASAP7 Liberty files, because Verilator's build time on the platform's Verilog cell models grows much faster than the cell count, so those models run only in `make reset-x` |
-| Undriven twiddle-terms ROM bits | Yosys warns that 15 bits of `table_sum` are used with no driver in 8 `hr_twiddle_terms_rom` instances of the small build (range FFT stages 2 and 4, Doppler stages 1 and 3, azimuth and elevation stage 2), and gives 60 such warnings in the angle engine at full size. The Doppler and range FFT netlists pass `smoke` bit-exact, and the angle instances were not simulated on a netlist. The cause was not found |
-| `hr_twiddle_rom` warning explained by reading Yosys's output only | Every sine of the octant is below 2^16, so bit 16 of the old sine table was constant. Yosys dropped that ROM lane and merged the output register into the read port, which left the rest of the register reading `table_sine[15:0]` with no driver until it was trimmed. A Yosys run of the ROM alone gave the same 604 cells with and without the warning. `scripts/gen_twiddle_rom.py` now writes a 16-bit sine table, which removes the warning. No simulation settled it, and the angle engine's hierarchical run above still had the old table |
+| Twiddle ROM warnings settled on the ROMs alone | Every sum of the octant lies between 2^16 and 92,682, so bits 16 and 15 of the old sum table were the same in every entry, as bit 16 of the old sine table was. Yosys then built a narrower ROM, merged the output register into its read port and left a dead slice of the register reading the table net with no driver until it was trimmed. `scripts/gen_twiddle_rom.py` now stores each table without its shared top bits. `make synth` of each ROM alone gives the same netlist before and after (817 and 823 cells) without the warning, and `make gate SYN_TOP=hr_twiddle_terms_rom` and `SYN_TOP=hr_twiddle_rom` pass every address against the model on both netlists. `hr_top` and the angle engine were not synthesized again, so their 8 and 60 warnings are expected to be gone but have not been shown gone |
 | Multipliers still a large share of the area | One `hr_cmul3` went from 22,861 to 13,691 cells with the default settings, and the FFT twiddle stages use three multipliers (see Datapath area). The area script of the default settings maps the same multiplier to about twice the cells of the flow's speed script, and the full build was not synthesized with the speed script in this build (a run was started and stopped for time). The angle engine's search (89,625 cells), profile (56,351) and elevation stage (53,830) were not cut |
 | On-chip RAM above the plan's budget | The full build holds 1,183.8 KB against the plan's budget of about 1,004 KB in the Memories table, which already adds the buffers the plan left out. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files, and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The FFT delay lines of 8 and 16 words moved from flops into register files in this build |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
@@ -412,7 +411,6 @@ fast corner with the fast-corner delay of the arc.
 | Coverage points and bins not reached | The last complete `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins, before the last top-level changes of the previous build. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). Four new top-level cases (`response-errors`, `abort-phases`, `abort-after-header`, `mem-throttle`) reach 24 of the other 37, measured by running each case alone in the coverage build and reading its own counts: DECERR on raw, Doppler and report writes, SLVERR on report writes, late and length errors on ports 1 and 2, aborts while CFAR, the angle engine or the last responses hold post, the six allowed descriptor-size crosses and the Doppler window table request stall. The other 13 are stalls (angle to report, AXI R, read beats, the angle read command, four table requests, cube, raw and report write beats and the report write command) that `mem-throttle` tried for and did not reach, and it was not shown whether the block can produce them. `make coverage` was not run to the end on this build, and it is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. On cores 0 and 1 of this machine, with every other process held on the other six, it took 4,363 s (7,260 s of CPU time), where the previous run, on a loaded machine, took 6,411 s. The only cut made, splitting the `hr_top` harness functions, saves about 70 s of CPU time. The test runs take about 47 % of the CPU time and the mutant rows about 32 %, each row compiling its unit's model in full. No test, proof or mutant row was dropped to shorten it. The split may slow the top-level cases by up to about 5 %, which was within the noise of three runs |
-| Angle checker could fail falsely after an abort | By reading the checker only: its count of owed table reads is cleared during an abort, but the tables stay open through an abort, so a table read taken during an abort and answered after it would trip `a_table_answer`. No run has shown it |
 | Mutant M75 proved for the harness's traffic only | M75 is proved equivalent with an invariant (no header wants to open a chirp while no frame is current) by k-induction under the aligner's formal harness. It holds because the ingress checker passes only headers whose chirp is below the frame's chirp count, and the harness ties `discard` low, so a discard is not covered by the proof |
-| Abort window checked with modelled neighbours | Every unit registers the abort at its input from the sequencer's `abort_next`, and the report writer decides a frame done in an abort from the memory port's `report_answered` mark, so the response delay does not matter and an abort no longer clears the record counts. The top-level case `abort-window` completes the abort write 0 to 3 cycles after the header response, with dropped records, and the `report`, `frame_seq` and `mem_port` unit tests run the window's edges at several response delays. `a_abort_frame_done` and `a_abort_frame_kept` restate the writer's RTL closely, and `a_header_counted_first` cannot see a header whose count and response both land before the writer first sees its tag not readable, which would hang the writer until a test's watchdog. The new `abort_next` net is a few gates of sequencer logic into 13 unit flops and is timed only by `make hier-timing`. A flat synthesis would merge those flops into one |
+| Abort window checked with modelled neighbours | Every unit registers the abort at its input from the sequencer's `abort_next`, and the report writer decides a frame done in an abort from the memory port's `report_answered` mark, so the response delay does not matter and an abort no longer clears the record counts. The top-level case `abort-window` completes the abort write 0 to 3 cycles after the header response, with dropped records, and the `report`, `frame_seq` and `mem_port` unit tests run the window's edges at several response delays. `a_abort_frame_done` and `a_abort_frame_kept` restate the writer's RTL closely. `a_header_counted_first` and `a_header_count_shown` report a header counted and answered before the writer looks, and the `report` cases `header-unseen-gap0` and `header-unseen-gap1` pass only when they do (each run's log therefore shows the checker's two expected failure lines). `a_header_count_shown` relies on the port's count reaching the readable bit two cycles after the command, which the microarchitecture states and the interface specification does not, and it is not checked within three cycles of an abort. The new `abort_next` net is a few gates of sequencer logic into 13 unit flops and is timed only by `make hier-timing`. A flat synthesis would merge those flops into one |
 | Hierarchical timing from models older than the last RTL | `make hier-timing` meets with all 18 instances, but the glue and every model were synthesized before the abort register stage (`abort_next` into a flop in every unit), the angle framing resets and the balance counter of the memory port. The `abort_next` net, a few gates of sequencer logic into 13 unit flops, is therefore not timed by any figure here. The models assume that layout buffers each unit's ports, as the model step does. Ports are sorted into logic, register and wire by ASAP7 cell name, and logic inside the glue between two registered unit ports is timed but not listed as a crossing |
