@@ -220,7 +220,7 @@ writer and angle engine that this build contains.
 | Cells, flops, area and macros, small build of `hr_top` (`RANGE_LEN_MAX=64 KEPT_BINS_MAX=32 DOPPLER_LEN_MAX=32 TX_MAX=2 AZIMUTH_LEN_MAX=16 MAP_CELLS_MAX=512 LIST_RECORDS_MAX=256`) | none | 1,590,884 cells, 189,816 flops, 249,714 um^2 and 163 macros. Cells per unit: angle engine 532,041, CFAR 215,564, Doppler 164,633, aligner 143,399, range FFT 117,943, conditioner 96,878, cube writer 85,530, memory port 71,654, ingress (four) 66,681, events 30,396, registers 26,961, report writer 17,517, frame sequencer 14,276, fragment map 5,564, glue 1,847. Yosys took 44 min 35 s and 3.3 GB on two jobs of a shared machine. The timing step was stopped, because OpenROAD needs about 10 GB for a netlist of this size | `make synth SYN_TOP=hr_top SYN_BUILD=small` |
 | `smoke` with units of the small `hr_top` netlist, flattened onto the Liberty cell functions, in the RTL of the rest | bit-exact with the model, as on the RTL | every run passes with 20,907 checks. The seven runs took from the netlist: the registers, report writer, sequencer, events and fragment map (94,714 cells, 10 min 10 s, 2.6 GB); the Doppler engine (164,633 cells, 14 min 41 s, 5.2 GB); the angle search, record, gather and correction with the CFAR map, sum and reader (133,791 cells); the aligner builder, readout and skew with five memory-port parts (91,774 cells); the cube writer (85,530 cells); the range FFT (117,943 cells, 3.9 GB); and none (`GATE_FROM=rtl`) | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
 | Netlist reset check of units cut from the small `hr_top` netlist | every control output known | Pass: `hr_top_events` (2 control outputs), `hr_angle_search` (2), `hr_angle_record` (4), `hr_angle_gather` (5), `hr_angle_correct` (9), `hr_angle_grid` (1), `hr_cfar_engine` (6), `hr_cfar_emit` (3). Fail before the framing resets of this build: `hr_angle_profile` (3 of 5 unknown), `hr_angle_elevation` (1 of 5), `hr_angle_azimuth` (5 of 10). After the resets each of the three passes on its own netlist of this build, synthesized alone at `AZIMUTH_LEN_MAX=16` with the default settings: `hr_angle_profile` (59,623 cells, 5 control outputs), `hr_angle_elevation` (53,585 cells, 5) and `hr_angle_azimuth` (228,731 cells, 10, 44 s), with `make synth SYN_TOP=<stage> SYN_PARAMS=AZIMUTH_LEN_MAX=16` and `make reset-x` on the same settings. `hr_frag_map` has no control output, so the check fails it by its rule. The largest run (azimuth, 230,000 cells) took 64 s and 2.5 GB | `make reset-x SYN_TOP=<module> RESET_X_NETLIST=<cut unit>` |
-| Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. The aligner (14 control outputs, hierarchical netlist with the area script) failed first on `offset_ctx`, a one-bit output without reset, and passes since that register is reset. Not run on the angle engine or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
+| Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. The aligner (14 control outputs, hierarchical netlist with the area script) failed first on `offset_ctx`, a one-bit output without reset, and passes since that register is reset. Not run on the whole angle engine, whose stages are checked one by one in the row above, or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
 
 ## Datapath area
 
