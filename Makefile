@@ -26,6 +26,7 @@ UNIT_TOPS := \
 	hr_div_pipe \
 	hr_mul_tree \
 	hr_cmul3 \
+	hr_square_csa \
 	hr_fft_sdf \
 	hr_ingress \
 	hr_aligner \

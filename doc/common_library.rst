@@ -70,6 +70,9 @@ output registers. Latencies below count rising edges with ``enable`` high.
    * - ``hr_mul_tree``
      - ``A_WIDTH``, ``B_WIDTH``
      - Combinational
+   * - ``hr_square_csa``
+     - ``WIDTH``, ``TERMS``, ``SUM_WIDTH``
+     - Combinational, sum and carry rows
 
 FIFO
 ----
@@ -418,6 +421,17 @@ used.
 ``hr_mul_csa`` and an ``hr_prefix_adder``. The library itself does not use
 it.
 
+``hr_square_csa`` gives the sum of the squares of ``TERMS`` signed values as
+sum and carry rows of ``SUM_WIDTH`` bits, whose sum modulo 2^``SUM_WIDTH``
+is exact when the true sum fits. A square needs only the bit products above
+its diagonal, each counted twice by a shift, so a W-bit value adds about half
+the bits of a W x W multiplier and needs no Booth recoding. The sign bit s of
+a value v = u - s 2^(W-1) enters as one row ``s * ~u`` and two single bits,
+and one constant row takes the offset of every term. The rows go through the
+same 3:2 tree as in ``hr_mul_csa``, with the rows of equal weight from every
+term side by side. The angle engine sums the 16 squares of a power profile
+pass in one instance and the two squares of an elevation row in another.
+
 .. list-table:: Size and timing of ``hr_cmul3`` at 24 x 18 bits,
    ``make synth SYN_TOP=hr_cmul3`` (ASAP7, slow corner, 2,778 ps period)
    :header-rows: 1
@@ -535,6 +549,12 @@ specification, with fixed seeds and with state randomized at start.
        propagating bits. The widths are 24 x 18, 16 x 18 and
        17 x 16 bits, which the block uses, and 13 x 20 bits, which gives the
        Booth recoding an odd width
+   * - ``square``
+     - Nine corner values (the most negative and its neighbour, -2 to 2 and
+       the two most positive) on every term, every pair of values at 5 bits
+       and 200,000 random value sets, against C++ integer arithmetic. The
+       sizes are 16 bits with 16 terms and with 2 terms, which the angle
+       engine uses, and 5 bits with 2 terms
 
 The macro stand-ins in ``dv/unit/ram`` are written for simulation because the
 platform's Verilog views are black boxes or do not match their LEF. They

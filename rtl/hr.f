@@ -16,6 +16,7 @@ rtl/common/hr_prefix_adder.sv
 rtl/common/hr_mul_csa.sv
 rtl/common/hr_mul_tree.sv
 rtl/common/hr_cmul3.sv
+rtl/common/hr_square_csa.sv
 rtl/common/hr_twiddle_rom.sv
 rtl/common/hr_twiddle_terms_rom.sv
 rtl/common/hr_fft_twiddle.sv

@@ -32,7 +32,6 @@ module hr_angle_elevation
   localparam int unsigned Rows = ElevationLen;
   localparam int unsigned Peaks = 2;
   localparam int unsigned Words = 2 * Peaks;
-  localparam int unsigned SquareWidth = 2 * SampleWidth - 1;
 
   typedef enum logic [2:0] {
     PhaseIdle  = 3'd0,
@@ -52,7 +51,7 @@ module hr_angle_elevation
   logic                                   read_pending_q;
   logic              [               1:0] read_slot_q;
   logic                                   read_last_q;
-  logic              [  AxiDataWidth-1:0] column_q       [Words];
+  logic              [  AxiDataWidth-1:0] column_q          [Words];
 
   // Transform input
   logic                                   feed_peak_q;
@@ -82,15 +81,18 @@ module hr_angle_elevation
   logic              [               3:1] first_q;
   logic              [               3:1] last_q;
   logic              [               3:1] peak_q;
-  logic              [ElevationWidth-1:0] bin_q          [  3:1];
+  logic              [ElevationWidth-1:0] bin_q             [  3:1];
   iq16_t                                  rounded;
   iq16_t                                  rounded_h1_q;
-  logic              [   SquareWidth-1:0] square_re_h2_q;
-  logic              [   SquareWidth-1:0] square_im_h2_q;
+  logic signed       [   SampleWidth-1:0] square_value      [    2];
+  logic              [    PowerWidth-1:0] square_sum;
+  logic              [    PowerWidth-1:0] square_carry;
+  logic              [    PowerWidth-1:0] square_sum_h2_q;
+  logic              [    PowerWidth-1:0] square_carry_h2_q;
   logic              [    PowerWidth-1:0] power_h3_q;
-  logic              [    PowerWidth-1:0] row_power_q    [Peaks] [Rows];
-  logic              [    PowerWidth-1:0] best_power_q   [Peaks];
-  logic              [ElevationWidth-1:0] best_row_q     [Peaks];
+  logic              [    PowerWidth-1:0] row_power_q       [Peaks] [Rows];
+  logic              [    PowerWidth-1:0] best_power_q      [Peaks];
+  logic              [ElevationWidth-1:0] best_row_q        [Peaks];
   logic                                   best_update;
   logic                                   drained_q;
 
@@ -313,17 +315,30 @@ module hr_angle_elevation
   end
 
   always_ff @(posedge clk) begin
-    first_q        <= {first_q[2:1], out_first};
-    last_q         <= {last_q[2:1], out_last};
-    peak_q         <= {peak_q[2:1], out_tag};
-    bin_q[1]       <= out_bin;
-    bin_q[2]       <= bin_q[1];
-    bin_q[3]       <= bin_q[2];
-    rounded_h1_q   <= rounded;
-    square_re_h2_q <= SquareWidth'(rounded_h1_q.i * rounded_h1_q.i);
-    square_im_h2_q <= SquareWidth'(rounded_h1_q.q * rounded_h1_q.q);
-    power_h3_q     <= PowerWidth'(square_re_h2_q) + PowerWidth'(square_im_h2_q);
+    first_q           <= {first_q[2:1], out_first};
+    last_q            <= {last_q[2:1], out_last};
+    peak_q            <= {peak_q[2:1], out_tag};
+    bin_q[1]          <= out_bin;
+    bin_q[2]          <= bin_q[1];
+    bin_q[3]          <= bin_q[2];
+    rounded_h1_q      <= rounded;
+    square_sum_h2_q   <= square_sum;
+    square_carry_h2_q <= square_carry;
+    power_h3_q        <= square_sum_h2_q + square_carry_h2_q;
   end
+
+  assign square_value[0] = rounded_h1_q.i;
+  assign square_value[1] = rounded_h1_q.q;
+
+  hr_square_csa #(
+      .WIDTH    (SampleWidth),
+      .TERMS    (2),
+      .SUM_WIDTH(PowerWidth)
+  ) u_square (
+      .value(square_value),
+      .sum  (square_sum),
+      .carry(square_carry)
+  );
 
   // Keep every row power and the largest, first row on a tie
   assign best_update = first_q[3] || power_h3_q > best_power_q[peak_q[3]] ||

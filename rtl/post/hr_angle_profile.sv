@@ -28,7 +28,6 @@ module hr_angle_profile
 );
 
   localparam int unsigned Stages = 8;
-  localparam int unsigned SquareWidth = 2 * SampleWidth - 1;
   localparam int unsigned HalfSumWidth = PowerWidth + 3;
   localparam int unsigned TotalWidth = PowerWidth + 4;
 
@@ -41,20 +40,23 @@ module hr_angle_profile
     logic [Log2AzimuthMax-1:0] bin;
   } framing_t;
 
-  logic     [        Stages:1] valid_q;
-  framing_t                    framing_q         [     Stages:1];
-  logic     [ SquareWidth-1:0] square_re_s1_q    [    GridLanes];
-  logic     [ SquareWidth-1:0] square_im_s1_q    [    GridLanes];
-  logic     [  PowerWidth-1:0] power_s2_q        [    GridLanes];
-  logic     [    PowerWidth:0] pair_s3_q         [GridLanes / 2];
-  logic     [  PowerWidth+1:0] quad_s4_q         [GridLanes / 4];
-  logic     [HalfSumWidth-1:0] half_sum_s5_q;
-  logic     [HalfSumWidth-1:0] half_sum_s6_q;
-  logic     [HalfSumWidth-1:0] partial_s6_q;
-  logic     [HalfSumWidth-1:0] partial_read_data;
-  logic     [  TotalWidth-1:0] total_s7_q;
-  logic     [  PowerWidth-1:0] power_s8_q;
-  logic                        sat_event_q;
+  logic        [        Stages:1] valid_q;
+  framing_t                       framing_q         [   Stages:1];
+  logic signed [ SampleWidth-1:0] square_value      [2*GridLanes];
+  logic        [HalfSumWidth-1:0] square_sum;
+  logic        [HalfSumWidth-1:0] square_carry;
+  logic        [HalfSumWidth-1:0] square_sum_s1_q;
+  logic        [HalfSumWidth-1:0] square_carry_s1_q;
+  logic        [HalfSumWidth-1:0] half_sum_s2_q;
+  logic        [HalfSumWidth-1:0] half_sum_s3_q;
+  logic        [HalfSumWidth-1:0] half_sum_s4_q;
+  logic        [HalfSumWidth-1:0] half_sum_s5_q;
+  logic        [HalfSumWidth-1:0] half_sum_s6_q;
+  logic        [HalfSumWidth-1:0] partial_s6_q;
+  logic        [HalfSumWidth-1:0] partial_read_data;
+  logic        [  TotalWidth-1:0] total_s7_q;
+  logic        [  PowerWidth-1:0] power_s8_q;
+  logic                           sat_event_q;
 
   // Advance the framing with the data
   always_ff @(posedge clk or negedge rst_n) begin
@@ -92,34 +94,44 @@ module hr_angle_profile
     end
   end
 
-  // Square, then sum the eight rows of the pass
+  // Square and sum the eight rows of the pass in one carry-save tree
+  // Every power is exact, so one tree over the sixteen squares gives the sum of the per-lane
+  // powers bit for bit. The sum is then delayed to stage 5, where the first pass is read back.
+  for (genvar lane = 0; lane < GridLanes; lane++) begin : g_lane
+    assign square_value[2*lane]   = z_value[lane].i;
+    assign square_value[2*lane+1] = z_value[lane].q;
+  end
+
+  hr_square_csa #(
+      .WIDTH    (SampleWidth),
+      .TERMS    (2 * GridLanes),
+      .SUM_WIDTH(HalfSumWidth)
+  ) u_square (
+      .value(square_value),
+      .sum  (square_sum),
+      .carry(square_carry)
+  );
+
   always_ff @(posedge clk) begin
     if (z_valid) begin
-      for (int lane = 0; lane < GridLanes; lane++) begin
-        square_re_s1_q[lane] <= SquareWidth'(z_value[lane].i * z_value[lane].i);
-        square_im_s1_q[lane] <= SquareWidth'(z_value[lane].q * z_value[lane].q);
-      end
+      square_sum_s1_q   <= square_sum;
+      square_carry_s1_q <= square_carry;
     end
     if (valid_q[1]) begin
-      for (int lane = 0; lane < GridLanes; lane++) begin
-        power_s2_q[lane] <= PowerWidth'(square_re_s1_q[lane]) + PowerWidth'(square_im_s1_q[lane]);
-      end
+      half_sum_s2_q <= square_sum_s1_q + square_carry_s1_q;
     end
     if (valid_q[2]) begin
-      for (int pair = 0; pair < GridLanes / 2; pair++) begin
-        pair_s3_q[pair] <= (PowerWidth + 1)'(power_s2_q[2*pair]) +
-            (PowerWidth + 1)'(power_s2_q[2*pair+1]);
-      end
+      half_sum_s3_q <= half_sum_s2_q;
     end
     if (valid_q[3]) begin
-      for (int quad = 0; quad < GridLanes / 4; quad++) begin
-        quad_s4_q[quad] <= (PowerWidth + 2)'(pair_s3_q[2*quad]) +
-            (PowerWidth + 2)'(pair_s3_q[2*quad+1]);
-      end
+      half_sum_s4_q <= half_sum_s3_q;
     end
     if (valid_q[4]) begin
-      half_sum_s5_q <= HalfSumWidth'(quad_s4_q[0]) + HalfSumWidth'(quad_s4_q[1]);
+      half_sum_s5_q <= half_sum_s4_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       half_sum_s6_q <= half_sum_s5_q;
       partial_s6_q  <= framing_q[5].alone ? '0 : partial_read_data;
