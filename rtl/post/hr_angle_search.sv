@@ -25,11 +25,12 @@ module hr_angle_search
 );
 
   localparam int unsigned Levels = Log2AzimuthMax;
-  localparam int unsigned TreeCycles = (Levels + 1) / 2;
+  localparam int unsigned TreeCycles = Levels / 2;
   localparam int unsigned StepWidth = 4;
   localparam int unsigned ReadStart = 2 + TreeCycles;
   localparam int unsigned JobStep = ReadStart + 4;
   localparam int unsigned ProductWidth = PowerWidth + 8;
+  localparam int unsigned ThresholdWidth = ProductWidth + 2;
 
   typedef struct packed {
     logic                      valid;
@@ -56,6 +57,11 @@ module hr_angle_search
   logic      [AZIMUTH_LEN_MAX-1:0] candidate_q;
   node_t                           leaf                [AZIMUTH_LEN_MAX];
   node_t                           second;
+  logic                            wrap_rising;
+  // The product is below 2^40, so its two sign bits are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [ ThresholdWidth-1:0] threshold_product;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [   ProductWidth-1:0] threshold_product_q;
 
   // Neighbour reads
@@ -113,20 +119,33 @@ module hr_angle_search
   end
 
   // Compare every bin with the next one, modulo A
+  // Only bin A - 1 wraps to bin 0, so its comparison takes bin A - 1 from the neighbour read,
+  // which is free in this step, and every other bin compares with the bin above it.
+  assign wrap_rising = read_power < profile_q[0];
+
   always_ff @(posedge clk) begin
     if (evaluate_q && step_q == '0) begin
       for (int index = 0; index < AZIMUTH_LEN_MAX; index++) begin
-        logic [PowerWidth-1:0] next_power;
-        next_power = Log2AzimuthMax'(index) == index_mask_q ? profile_q[0] :
-            profile_q[(index+1)%AZIMUTH_LEN_MAX];
-        rising_q[index] <= profile_q[index] < next_power;
+        rising_q[index] <= Log2AzimuthMax'(index) == index_mask_q ? wrap_rising :
+            profile_q[index] < profile_q[(index+1)%AZIMUTH_LEN_MAX];
         excluded_q[index] <= Log2AzimuthMax'(index) == first_index_q ||
             Log2AzimuthMax'(index) == ((first_index_q - 1'b1) & index_mask_q) ||
             Log2AzimuthMax'(index) == ((first_index_q + 1'b1) & index_mask_q);
       end
-      threshold_product_q <= ProductWidth'(cfg_second_threshold) * ProductWidth'(first_power_q);
+      threshold_product_q <= threshold_product[ProductWidth-1:0];
     end
   end
+
+  // Scale the largest value by the second-peak threshold
+  // Both operands are unsigned, so each gets a zero sign bit for the signed Booth tree.
+  hr_mul_tree #(
+      .A_WIDTH(PowerWidth + 1),
+      .B_WIDTH(9)
+  ) u_threshold (
+      .a      ({1'b0, first_power_q}),
+      .b      ({1'b0, cfg_second_threshold}),
+      .product(threshold_product)
+  );
 
   // Mark the local peaks outside the first peak and its neighbours
   always_ff @(posedge clk) begin
@@ -141,8 +160,10 @@ module hr_angle_search
   end
 
   // Pick the strongest candidate through a comparison tree
-  // Two tree levels are registered together. The left input always holds the lower indices,
-  // so it wins a tie.
+  // The left input always holds the lower indices, so it wins a tie. A bin next to a local peak
+  // is never a local peak itself, so of each even bin and the odd bin above it at most one is a
+  // candidate, and the first level picks the valid one without a comparison. The bound checker
+  // asserts this. The levels after it are registered two at a time.
   for (genvar index = 0; index < AZIMUTH_LEN_MAX; index++) begin : g_leaf
     assign leaf[index] = '{
             valid: candidate_q[index],
@@ -153,7 +174,7 @@ module hr_angle_search
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
     localparam int unsigned Nodes = AZIMUTH_LEN_MAX >> (level + 1);
-    localparam bit Registered = (level % 2 == 1) || (level == Levels - 1);
+    localparam bit Registered = (level > 0 && level % 2 == 0) || (level == Levels - 1);
 
     node_t level_in [2*Nodes];
     node_t picked   [Nodes];
@@ -166,9 +187,13 @@ module hr_angle_search
     end
 
     for (genvar node = 0; node < Nodes; node++) begin : g_node
-      assign picked[node] = level_in[2*node].valid &&
-          (!level_in[2*node+1].valid || level_in[2*node].power >= level_in[2*node+1].power) ?
-          level_in[2*node] : level_in[2*node+1];
+      if (level == 0) begin : g_pair
+        assign picked[node] = level_in[2*node].valid ? level_in[2*node] : level_in[2*node+1];
+      end else begin : g_compare
+        assign picked[node] = level_in[2*node].valid &&
+            (!level_in[2*node+1].valid || level_in[2*node].power >= level_in[2*node+1].power) ?
+            level_in[2*node] : level_in[2*node+1];
+      end
     end
 
     if (Registered) begin : g_register
@@ -182,14 +207,18 @@ module hr_angle_search
 
   assign second = g_level[Levels-1].level_out[0];
 
-  // Read the neighbours of both peaks, one per cycle
+  // Read the last bin, then the neighbours of both peaks, one per cycle
   always_comb begin
-    unique case (step_q - StepWidth'(ReadStart))
-      StepWidth'(0): read_index = (first_index_q - 1'b1) & index_mask_q;
-      StepWidth'(1): read_index = (first_index_q + 1'b1) & index_mask_q;
-      StepWidth'(2): read_index = (second.index - 1'b1) & index_mask_q;
-      default:       read_index = (second.index + 1'b1) & index_mask_q;
-    endcase
+    if (step_q == '0) begin
+      read_index = index_mask_q;
+    end else begin
+      unique case (step_q - StepWidth'(ReadStart))
+        StepWidth'(0): read_index = (first_index_q - 1'b1) & index_mask_q;
+        StepWidth'(1): read_index = (first_index_q + 1'b1) & index_mask_q;
+        StepWidth'(2): read_index = (second.index - 1'b1) & index_mask_q;
+        default:       read_index = (second.index + 1'b1) & index_mask_q;
+      endcase
+    end
   end
 
   assign read_power = profile_q[read_index];

@@ -79,6 +79,8 @@ module hr_angle_chk
     input logic                               profile_first,
     input logic                               profile_last,
     // Search, elevation and record
+    input logic                               candidates_valid,
+    input logic       [  AZIMUTH_LEN_MAX-1:0] candidates,
     input logic                               job_valid,
     input logic                               job_ready,
     input peak_job_t                          job,
@@ -358,6 +360,16 @@ module hr_angle_chk
   endproperty
   a_profile_taken :
   assert property (p_profile_taken);
+
+  // Keep local peaks apart, which the first level of the search tree relies on
+  localparam logic [AZIMUTH_LEN_MAX-1:0] EvenBins = {(AZIMUTH_LEN_MAX / 2) {2'b01}};
+
+  property p_candidates_apart;
+    @(posedge clk) disable iff (!rst_n)
+        candidates_valid |-> (candidates & (candidates >> 1) & EvenBins) == '0;
+  endproperty
+  a_candidates_apart :
+  assert property (p_candidates_apart);
 
   // Give every record room in the output buffer
   property p_record_room;

@@ -409,6 +409,8 @@ bind hr_angle hr_angle_chk #(
     .profile_ready          (profile_search_ready),
     .profile_first          (profile_search_first),
     .profile_last           (profile_search_last),
+    .candidates_valid       (u_search.evaluate_q && u_search.step_q == 4'd2),
+    .candidates             (u_search.candidate_q),
     .job_valid              (search_elevation_job_valid),
     .job_ready              (search_elevation_job_ready),
     .job                    (search_elevation_job),
