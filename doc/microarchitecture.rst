@@ -550,7 +550,7 @@ and no channel has written it since.
      - 1, second half
      - Sent to the search from the single pass
 
-The search takes no profile for up to 11 cycles after the last value of
+The search takes no profile for up to 10 cycles after the last value of
 one, and it has no back-pressure. The feed therefore starts a one-pass
 detection at least 16 cycles after its previous read. Two-pass detections
 already leave A cycles (16 or more) between their profiles. A one-pass

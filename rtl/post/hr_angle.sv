@@ -369,7 +369,7 @@ module hr_angle
   );
 
   // Let the search take every profile value
-  // The search forms a job within 11 cycles of its last profile value, while the next profile
+  // The search forms a job within 10 cycles of its last profile value, while the next profile
   // starts at least 16 cycles later (the azimuth feed spaces detections of one half). It waits
   // longer only while the elevation stage holds the previous job, and that stage then also holds
   // the spectrum buffer that the next profile needs, so the feed cannot start it. The bound

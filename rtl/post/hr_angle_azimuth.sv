@@ -123,7 +123,7 @@ module hr_angle_azimuth
 
   // Claim the next grid buffer with its spectrum buffer
   // A detection of one half gives its profile from its first read, and the search takes no
-  // profile for up to 11 cycles after the last value of one. Its claim therefore waits until
+  // profile for up to 10 cycles after the last value of one. Its claim therefore waits until
   // ProfileGap cycles separate its first read from the previous last read. Two halves leave
   // A cycles, 16 or more.
   assign claim_buffer = feeding_q ? !read_buffer_q : read_buffer_q;
