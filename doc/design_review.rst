@@ -155,7 +155,7 @@ First review
        channel.
      - ``angle`` unit test, frames ``throughput`` (16-row table, 256.0
        cycles per detection against a bound of 256) and ``throughput four
-       rows`` (155.5 against a bound of 160). ``make latency`` measured
+       rows`` (155.0 against a bound of 160). ``make latency`` measured
        546,718 cycles with a four-row table (``latency``) and 568,004 cycles
        with a 16-row table and the 512 detections in range groups 13 to 15
        (``latency-rows``).

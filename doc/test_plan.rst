@@ -30,6 +30,10 @@ Unit tests
      - Against independent references written in the test: a bitwise CRC,
        the log2 formula (exhaustive below 2**16 and random), C++ division,
        convergent rounding
+   * - ``square``
+     - ``hr_square_csa``
+     - Corner values, every pair of 5-bit values and random value sets
+       against C++ integer arithmetic, at the two sizes the angle engine uses
    * - ``fifo``, ``skid``, ``ram``, ``reset_sync``
      - Storage library
      - Random traffic against a queue model, both FIFO storage styles, full
@@ -173,8 +177,8 @@ table and 4 TX for the four-row table), run by ``make test``.
    * - ``throughput four rows``
      - Rows 0 to 3
      - 160
-     - 155.1
-     - 155.5
+     - 154.6
+     - 155.0
 
 Top-level cases
 ---------------
