@@ -188,8 +188,8 @@ writer and angle engine that this build contains.
 | --- | --- | --- | --- |
 | Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,718 cycles | `make latency` |
 | Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 568,004 cycles | `make latency` (`latency-rows`) |
-| Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 (255.97 in steady state) | `make test` (`angle` unit test) |
-| Angle engine with a 4-row antenna table, empty grid halves skipped | no requirement (the unit test bounds it at 160) | 155.1 (155.5 in steady state) | `make test` (`angle` unit test) |
+| Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 (255.985 in steady state) | `make test` (`angle` unit test) |
+| Angle engine with a 4-row antenna table, empty grid halves skipped | no requirement (the unit test bounds it at 160) | 154.6 (155.0 in steady state) | `make test` (`angle` unit test) |
 | Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.03 % with two-beat rows (60.02 % to 60.14 % over stimulus seeds 1 to 50). With 1 to 64-beat ingest bursts every window in which ingest has a burst ready at each post grant falls short of the weights by fewer than 64 beats, as the specification states (worst 63.80 beats over seeds 1 to 50) | `make test` (`mem_port` unit test) |
 | Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 98.9 % | `make test` (`doppler` unit test) |
 | Doppler reads per range group at full size, V = 192, D = 64, 50 % grant, 144-cycle latency | compute rate | 97.0 %, before this build | `make full` (`full-array`) |
@@ -214,7 +214,7 @@ writer and angle engine that this build contains.
 | Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
 | Cells and macros, units synthesized alone (flat, area script) | none | in this build: range FFT 184,061 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 56,378, 8 fakeregfile_128x64 and 8 fakeregfile_64x64; CFAR 149,494, 256 fakeram_512x8 and 48 fakeregfile_128x64; conditioner 71,240 and 16 fakeram_512x8; memory port 64,784 and 16 fakeregfile_128x64; ingress 15,014 and 3 fakeregfile_64x64; report writer 15,728 and 4 fakeregfile_64x64; registers 23,463; frame sequencer 12,266; Doppler 243,786 with 64 fakeram7_2048x39, 51 fakeregfile_128x64 and 4 fakeregfile_64x64 (677.9 KB, where the accumulator alone had 32 register files before). Before it: angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
 | RAM of the memories changed in this build, each synthesized alone (flat, area script) | none | Doppler window table (`hr_doppler_window`) 1 fakeregfile_128x64 and 655 cells, where two banks of 4,096 bits were flops; accumulator (`hr_doppler_accumulate`) 16 fakeregfile_128x64 (32 before), 19,725 cells, slack +975 ps; CFAR verdict slots (`hr_cfar_emit`) 48 fakeregfile_128x64 (96 before), 12,258 cells, slack +755 ps; angle tables (`hr_angle_tables`) 3 fakeregfile_128x64, where the calibration table had 4 and the antenna table 4,608 bits of flops; fragment maps (`hr_frag_map`) 3 fakeregfile_128x64 and 853 cells, where 16,384 bits of flops took 93,111 cells in the last full build | `make synth SYN_TOP=<module> SYN_SETTINGS=ABC_AREA=1` |
-| Cells, flops, area and macros, full build | none | 1,930,865 cells, 180,171 flops, 636,347 um^2 and 633 macros on this build, synthesized before its last aligner, report-writer and sequencer changes (the stamp close, the arrival-offset reset and the abort window) (2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros in the previous one). Per unit, cells, flops, area in um^2 and macros: angle engine 794,813, 46,249, 111,732, 90 (1,210,840 cells before, its azimuth bank 527,337 against 886,759); Doppler 224,326, 14,220, 258,808, 126 (348,519 cells before); range FFT 216,844, 11,984, 30,657, 22 (306,669); CFAR 183,175, 32,950, 84,004, 304; aligner 148,858, 22,748, 86,992, 24; conditioner 74,853, 7,521, 12,316, 16 (87,125); memory port 69,312, 12,250, 14,004, 16; ingress (four) 66,681, 10,944, 12,173, 12; cube writer 60,284, 10,325, 12,287, 16; top-level events 30,396, 3,682, 3,814, 0; registers 26,827, 3,471, 3,626, 0; report writer 17,552, 2,437, 3,195, 4; frame sequencer 14,278, 1,254, 1,617, 0; fragment map 1,030, 133, 982, 3 (93,093 cells before); glue 1,634. Yosys took 86 minutes and 4.0 GB on a shared machine | `make synth` |
+| Cells, flops, area and macros, full build | none | 1,930,865 cells, 180,171 flops, 636,347 um^2 and 633 macros on this build, synthesized before its last aligner, report-writer and sequencer changes (the stamp close, the arrival-offset reset and the abort window), and before the angle profile, search and elevation cuts (2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros in the previous one). Per unit, cells, flops, area in um^2 and macros: angle engine 794,813, 46,249, 111,732, 90 (1,210,840 cells before, its azimuth bank 527,337 against 886,759); Doppler 224,326, 14,220, 258,808, 126 (348,519 cells before); range FFT 216,844, 11,984, 30,657, 22 (306,669); CFAR 183,175, 32,950, 84,004, 304; aligner 148,858, 22,748, 86,992, 24; conditioner 74,853, 7,521, 12,316, 16 (87,125); memory port 69,312, 12,250, 14,004, 16; ingress (four) 66,681, 10,944, 12,173, 12; cube writer 60,284, 10,325, 12,287, 16; top-level events 30,396, 3,682, 3,814, 0; registers 26,827, 3,471, 3,626, 0; report writer 17,552, 2,437, 3,195, 4; frame sequencer 14,278, 1,254, 1,617, 0; fragment map 1,030, 133, 982, 3 (93,093 cells before); glue 1,634. Yosys took 86 minutes and 4.0 GB on a shared machine | `make synth` |
 | On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories) | 1,183.8 KB on this build: 9,625,344 bits of macro capacity (64 fakeram7_2048x39, 24 fakeram7_256x256, 272 fakeram_512x8, 196 fakeregfile_128x64, 41 fakeregfile_64x64, 36 fakeregfile_32x46) and 72,668 bits of flop arrays of 4,096 bits or less, against 1,247 KB in the previous build. The Doppler engine holds 5,551,040 bits of it, the aligner 1,572,864 and CFAR 1,441,792 | `make synth` |
 | Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
 | Cells, flops, area and macros, small build of `hr_top` (`RANGE_LEN_MAX=64 KEPT_BINS_MAX=32 DOPPLER_LEN_MAX=32 TX_MAX=2 AZIMUTH_LEN_MAX=16 MAP_CELLS_MAX=512 LIST_RECORDS_MAX=256`) | none | 1,590,884 cells, 189,816 flops, 249,714 um^2 and 163 macros. Cells per unit: angle engine 532,041, CFAR 215,564, Doppler 164,633, aligner 143,399, range FFT 117,943, conditioner 96,878, cube writer 85,530, memory port 71,654, ingress (four) 66,681, events 30,396, registers 26,961, report writer 17,517, frame sequencer 14,276, fragment map 5,564, glue 1,847. Yosys took 44 min 35 s and 3.3 GB on two jobs of a shared machine. The timing step was stopped, because OpenROAD needs about 10 GB for a netlist of this size | `make synth SYN_TOP=hr_top SYN_BUILD=small` |
@@ -272,12 +272,38 @@ twiddle sums and differences added 2,481 and the sum `a_re + a_im` with its
 register added 1,861 to the twiddle data path. Two 128-point lanes in one core
 are 172,743 cells against 182,612 for two single-lane cores.
 
-Angle engine sub-units, `make synth SYN_TOP=<module> SYN_SETTINGS="ABC_AREA=1"`,
-before the changes of this build: search 89,625 cells, profile 56,351,
-elevation 53,830, correction 28,000, record 16,655 (13,229 after its two
-dividers became one), gather 14,727, grid 7,265, tables 1,301. Every one
-meets 2,778 ps alone. The search, the profile's 16 squarers and the
-elevation stage were not cut.
+Angle engine sub-units at full size (`AZIMUTH_LEN_MAX=128`, `TX_MAX=12`), each
+synthesized alone with `make synth SYN_TOP=<module> SYN_SETTINGS="ABC_AREA=1"`
+(flat, area script). Slack is after buffering, and each worst path starts at
+an input port that carries a third of the period as external delay:
+
+| Sub-unit | Cells before | Cells after | Area before | Area after | Slack before | Slack after |
+| --- | --- | --- | --- | --- | --- | --- |
+| Power profile (`hr_angle_profile`) | 56,900 | 21,913 | 6,477 um^2 | 2,692 um^2 | +767.4 ps | +480.4 ps |
+| Peak search (`hr_angle_search`) | 89,625 | 69,957 | 9,920 um^2 | 7,774 um^2 | +940.7 ps | +844.1 ps |
+| Elevation stage (`hr_angle_elevation`) | 42,204 | 39,058 | 5,551 um^2 | 5,223 um^2 | +868.4 ps | +923.5 ps |
+
+The profile formed 16 squares with `*` and added the powers in a tree of
+adders. It now sums all 16 squares as bit-product rows in one carry-save tree
+(`hr_square_csa`) with one adder, and the elevation stage uses the same block
+for its two squares. From register to register the three have +1,693, +1,652
+and +1,485 ps. The search no longer compares at the first level of its tree,
+because a bin next to a local peak cannot be a local peak, which
+`a_candidates_apart` asserts in simulation. It registers 21 tree nodes instead
+of 43, compares only bin A - 1 with bin 0 through its neighbour read, and forms
+the threshold product with `hr_mul_tree`. The gather (14,727 cells),
+correction (28,000), record (13,229), grid (7,265) and tables (1,301) were not
+changed or measured again.
+
+The azimuth bank, `make synth SYN_TOP=hr_angle_azimuth` with the default
+settings, has 525,379 cells: 231,864 in the 72 Booth multipliers with their
+adders, 123,923 in the butterflies of its seven stages, 94,510 in the three
+twiddle data paths outside the multipliers, 42,116 in the delay lines, 11,169
+in the FFT control, 10,318 in the feed and output rounding, 6,532 in the RAM
+wrappers and 4,947 in the twiddle tables. Its eight lanes are needed for 256
+cycles per detection, and these parts belong to the FFT core that the range
+FFT and the Doppler engine share, so the bank was not cut. That run was
+stopped after synthesis and has no slack figure.
 
 ## Place and route
 
@@ -396,7 +422,7 @@ fast corner with the fast-corner delay of the arc.
 | Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s, which does not extrapolate to a usable run time on 3.3 M cells, and a plain `repair_design` of the Doppler engine was stopped unfinished after 8 minutes to leave memory for the full build. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
 | Top-level netlist test in parts only | Even at the sizes of `smoke`, `hr_top` synthesizes to 1,590,884 cells. Most of the logic does not shrink with the build maxima, and memories below the macro sizes become flops (189,816 flops against 180,171 in the full build). A Verilator model took 5.2 GB for 165,000 netlist cells, and Icarus passed 10 GB compiling the whole small netlist, so neither runs whole within the 6 GB allowed a run here. `smoke` passed in seven runs that take 43.3 % of the cells from the netlist. These did not run in a top-level case: the CFAR top, engine and emitter; the azimuth, grid, profile and elevation stages of the angle engine, whose unpacked array ports Verilator cannot connect to a netlist; the conditioner lanes, ingress checkers, aligner ports and lanes and memory-port writers, which share a module across instances; and the `hr_top` glue. The reduced build was not synthesized. The checkers of `rtl/sva` are not part of any netlist run. `make gate` flattens each netlist with Yosys onto the cell functions of the ASAP7 Liberty files, because Verilator's build time on the platform's Verilog cell models grows much faster than the cell count, so those models run only in `make reset-x` |
 | Twiddle ROM warnings settled on the ROMs alone | Every sum of the octant lies between 2^16 and 92,682, so bits 16 and 15 of the old sum table were the same in every entry, as bit 16 of the old sine table was. Yosys then built a narrower ROM, merged the output register into its read port and left a dead slice of the register reading the table net with no driver until it was trimmed. `scripts/gen_twiddle_rom.py` now stores each table without its shared top bits. `make synth` of each ROM alone gives the same netlist before and after (817 and 823 cells) without the warning, and `make gate SYN_TOP=hr_twiddle_terms_rom` and `SYN_TOP=hr_twiddle_rom` pass every address against the model on both netlists. `hr_top` and the angle engine were not synthesized again, so their 8 and 60 warnings are expected to be gone but have not been shown gone |
-| Multipliers still a large share of the area | One `hr_cmul3` went from 22,861 to 13,691 cells with the default settings, and the FFT twiddle stages use three multipliers (see Datapath area). The area script of the default settings maps the same multiplier to about twice the cells of the flow's speed script, and the full build was not synthesized with the speed script in this build (a run was started and stopped for time). The angle engine's search (89,625 cells), profile (56,351) and elevation stage (53,830) were not cut |
+| Multipliers still a large share of the area | One `hr_cmul3` went from 22,861 to 13,691 cells with the default settings, and the FFT twiddle stages use three multipliers (see Datapath area). The area script of the default settings maps the same multiplier to about twice the cells of the flow's speed script, and the full build was not synthesized with the speed script in this build (a run was started and stopped for time). The angle engine's azimuth bank (525,379 cells, 231,864 of them in its 72 multipliers) was not cut (see Datapath area) |
 | On-chip RAM above the plan's budget | The full build holds 1,183.8 KB against the plan's budget of about 1,004 KB in the Memories table, which already adds the buffers the plan left out. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files, and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The FFT delay lines of 8 and 16 words moved from flops into register files in this build |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
 | Units not laid out | The ingress checker and the frame sequencer are laid out and meet. Each layout takes about 155 minutes here and one runs at a time, so `hr_report` was started after the sequencer and did not finish in this build, and `hr_regs`, the cube writer, `hr_conditioner` and `hr_mem_port` were not run. The range FFT at 16 points still has 69,516 cells and CFAR at its smallest maxima 264,966, so these and the Doppler engine, aligner and angle engine need their sub-units laid out one at a time, and none has been |
