@@ -69,6 +69,9 @@ void AxiMemory::reset() {
   b_id_ = -1;
   r_id_ = -1;
   r_presenting_ = false;
+  stray_b_ = Stray{};
+  stray_r_ = Stray{};
+  r_last_id_ = -1;
   aw_held_ = Address{};
   ar_held_ = Address{};
   w_held_ = false;
@@ -76,7 +79,7 @@ void AxiMemory::reset() {
   outstanding_writes_ = 0;
 }
 
-int AxiMemory::pick(const std::map<uint32_t, std::deque<Burst>> &queues, uint64_t cycle) {
+int AxiMemory::pick(const std::map<uint32_t, std::deque<Burst>> &queues, uint64_t cycle, bool any) {
   // Oldest ready burst, or any ready ID when reordering
   std::vector<uint32_t> ready;
   int oldest = -1;
@@ -90,7 +93,7 @@ int AxiMemory::pick(const std::map<uint32_t, std::deque<Burst>> &queues, uint64_
     }
   }
   if (ready.empty()) return -1;
-  if (config_.reorder) return static_cast<int>(ready[random_.below(ready.size())]);
+  if (config_.reorder || any) return static_cast<int>(ready[random_.below(ready.size())]);
   return oldest;
 }
 
@@ -114,7 +117,7 @@ void AxiMemory::drive(Vtb &top, uint64_t cycle) {
   }
 
   // Offer a write response
-  if (b_id_ < 0 && random_.chance(config_.b_offer)) b_id_ = pick(write_responses_, cycle);
+  if (b_id_ < 0 && !stray_b_.valid && random_.chance(config_.b_offer)) b_id_ = pick(write_responses_, cycle);
   if (b_id_ >= 0) {
     const Burst &burst = write_responses_[b_id_].front();
     top.m_axi_bvalid = 1;
@@ -127,8 +130,12 @@ void AxiMemory::drive(Vtb &top, uint64_t cycle) {
   }
 
   // Offer a read beat, sending a burst whole before another ID's burst starts
-  if (!r_presenting_) {
-    if (r_id_ < 0) r_id_ = pick(read_responses_, cycle);
+  if (!r_presenting_ && !stray_r_.valid) {
+    if (config_.interleave && random_.chance(0.5)) {
+      r_id_ = pick(read_responses_, cycle, true);
+    } else if (r_id_ < 0) {
+      r_id_ = pick(read_responses_, cycle);
+    }
     if (r_id_ >= 0 && random_.chance(config_.r_grant)) r_presenting_ = true;
   }
   if (r_presenting_) {
@@ -147,6 +154,50 @@ void AxiMemory::drive(Vtb &top, uint64_t cycle) {
     top.m_axi_rid = static_cast<CData>(random_.bits(4));
     top.m_axi_rresp = static_cast<CData>(random_.bits(2));
     top.m_axi_rlast = static_cast<CData>(random_.bits(1));
+  }
+  if (config_.stray > 0.0 && top.rst_n) drive_stray(top);
+}
+
+void AxiMemory::drive_stray(Vtb &top) {
+  // Writes never use ID 3 and reads never use IDs 0, 1 and 4, and IDs 5 to 15 are unused
+  static constexpr uint32_t kWriteIds[] = {3, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
+  static constexpr uint32_t kReadIds[] = {0, 1, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
+  if (!stray_b_.valid && b_id_ < 0 && random_.chance(config_.stray)) {
+    stray_b_.valid = true;
+    stray_b_.id = kWriteIds[random_.below(sizeof kWriteIds / sizeof kWriteIds[0])];
+    stray_b_.response = static_cast<uint32_t>(random_.bits(2));
+  }
+  if (stray_b_.valid) {
+    top.m_axi_bvalid = 1;
+    top.m_axi_bid = static_cast<CData>(stray_b_.id);
+    top.m_axi_bresp = static_cast<CData>(stray_b_.response);
+  }
+
+  // A stray read beat only comes between bursts, so that it never splits a burst of a real ID
+  if (!stray_r_.valid && !r_presenting_ && r_id_ < 0 && random_.chance(config_.stray)) {
+    stray_r_.valid = true;
+    stray_r_.id = kReadIds[random_.below(sizeof kReadIds / sizeof kReadIds[0])];
+    stray_r_.response = static_cast<uint32_t>(random_.bits(2));
+    stray_r_.last = random_.bits(1) != 0;
+    for (uint32_t &word : stray_r_.data) word = static_cast<uint32_t>(random_.bits(32));
+  }
+  if (stray_r_.valid) {
+    for (int i = 0; i < 8; ++i) top.m_axi_rdata[i] = stray_r_.data[i];
+    top.m_axi_rvalid = 1;
+    top.m_axi_rid = static_cast<CData>(stray_r_.id);
+    top.m_axi_rresp = static_cast<CData>(stray_r_.response);
+    top.m_axi_rlast = stray_r_.last;
+  }
+}
+
+void AxiMemory::sample_stray(const Vtb &top) {
+  if (stray_b_.valid && top.m_axi_bready) {
+    stray_b_.valid = false;
+    ++stray_taken_;
+  }
+  if (stray_r_.valid && top.m_axi_rready) {
+    stray_r_.valid = false;
+    ++stray_taken_;
   }
 }
 
@@ -207,6 +258,8 @@ void AxiMemory::match_write_data(uint64_t cycle) {
 }
 
 void AxiMemory::sample(const Vtb &top, uint64_t cycle) {
+  sample_stray(top);
+
   // Hold AW, W and AR stable until accepted
   Address aw;
   aw.valid = top.m_axi_awvalid;
@@ -325,6 +378,11 @@ void AxiMemory::sample(const Vtb &top, uint64_t cycle) {
     ++read_beats_;
     auto &queue = read_responses_[r_id_];
     Burst &burst = queue.front();
+    if (r_last_id_ >= 0 && r_last_id_ != r_id_ && !read_responses_[r_last_id_].empty() &&
+        read_responses_[r_last_id_].front().done_beats > 0) {
+      ++interleaved_beats_;
+    }
+    r_last_id_ = r_id_;
     if (++burst.done_beats == burst.beats) {
       Burst done = std::move(burst);
       queue.pop_front();

@@ -24,6 +24,10 @@ struct MemoryConfig {
   double ar_ready = 1.0;
   double r_grant = 1.0;
   bool reorder = false;
+  // Chance per idle cycle of a B or R response on an ID with nothing outstanding, which the block must drop
+  double stray = 0.0;
+  // Let R beats of different IDs interleave, as an AXI4 interconnect may
+  bool interleave = false;
 };
 
 // Extra write latency and a ready scale for chosen bursts
@@ -105,6 +109,8 @@ class AxiMemory {
   uint64_t error_responses() const { return error_responses_; }
   uint64_t write_beats() const { return write_beats_; }
   uint64_t read_beats() const { return read_beats_; }
+  uint64_t stray_responses() const { return stray_taken_; }
+  uint64_t interleaved_beats() const { return interleaved_beats_; }
 
  private:
   static constexpr uint64_t kPageBytes = 4096;
@@ -133,7 +139,7 @@ class AxiMemory {
   void check_address(const Address &request, bool write, uint64_t cycle);
   uint32_t error_response(bool write, uint32_t id, uint64_t low, uint64_t high);
   void match_write_data(uint64_t cycle);
-  int pick(const std::map<uint32_t, std::deque<Burst>> &queues, uint64_t cycle);
+  int pick(const std::map<uint32_t, std::deque<Burst>> &queues, uint64_t cycle, bool any = false);
 
   hr_unit::Checker &checker_;
   hr_unit::Random &random_;
@@ -152,6 +158,22 @@ class AxiMemory {
   int b_id_ = -1;
   int r_id_ = -1;
   bool r_presenting_ = false;
+
+  // Response on an ID that never has that kind of transaction outstanding, held until the block takes it
+  struct Stray {
+    bool valid = false;
+    uint32_t id = 0;
+    uint32_t response = 0;
+    bool last = false;
+    std::array<uint32_t, 8> data{};
+  };
+  void drive_stray(Vtb &top);
+  void sample_stray(const Vtb &top);
+  Stray stray_b_;
+  Stray stray_r_;
+  uint64_t stray_taken_ = 0;
+  int r_last_id_ = -1;
+  uint64_t interleaved_beats_ = 0;
 
   // Requests held over from the previous cycle, for the stability rules
   Address aw_held_;
