@@ -202,6 +202,11 @@ void CaseRunner::configure() {
   bench_.apb_write(kRegExpectedFrame, kFirstFrame);
   bench_.apb_write(kRegIrqEnable, kIrqAll);
   if (spec_.skew_shift != kSkewShiftReset) bench_.apb_write(kRegSkewShift, spec_.skew_shift);
+  if (spec_.status_mask != 0xFF) {
+    bench_.apb_write(kRegStatusMask, spec_.status_mask);
+    const uint32_t mask = bench_.apb_read(kRegStatusMask);
+    checker_.check(mask == spec_.status_mask, "STATUS_MASK reads 0x%02x after writing 0x%02x", mask, spec_.status_mask);
+  }
 
   // Tables of every bank in use, each read back once
   std::vector<uint32_t> banks;
@@ -298,6 +303,8 @@ void CaseRunner::schedule() {
 }
 
 void CaseRunner::note_status(uint32_t status) {
+  check_frame_done_bits(status, bench_.cycle(), checker_);
+
   // Every bit must belong to a frame in flight
   uint32_t allowed = kIrqFrameDone;
   for (size_t k = 0; k < plans_.size(); ++k) {
@@ -464,23 +471,18 @@ void CaseRunner::check_counters() {
     uint32_t length = 0;
     uint32_t duplicate = 0;
     uint32_t gaps = 0;
-    bool gaps_known = true;
     for (const auto &plan : plans_) {
       aligner_late += plan->aligner_late[port];
       uint32_t next = 0;
       for (uint32_t c = 0; c < plan->desc.chirps(); ++c) {
         const Fault fault = plan->fault_of(c, port);
-        if (fault == Fault::kBadSync || fault == Fault::kBadMmic || fault == Fault::kBadStatus) ++bad_header;
+        if (header_fault(fault)) ++bad_header;
         if (fault == Fault::kCrc) ++crc;
         if (fault == Fault::kShort || fault == Fault::kLong) ++length;
         if (fault == Fault::kDuplicate) ++duplicate;
 
-        // Whether a CRC or length failure moves the next expected index is open, so such a port is not counted
-        if (fault == Fault::kCrc || fault == Fault::kShort || fault == Fault::kLong) gaps_known = false;
-        if (fault == Fault::kDrop || fault == Fault::kBadSync || fault == Fault::kBadMmic ||
-            fault == Fault::kBadStatus) {
-          continue;
-        }
+        // An accepted header moves the next expected index, whatever happens to the rest of its fragment
+        if (fault == Fault::kDrop || header_fault(fault)) continue;
         if (c > next) ++gaps;
         next = c + 1;
       }
@@ -494,12 +496,8 @@ void CaseRunner::check_counters() {
     const uint32_t got_duplicate = bench_.apb_read(kCountLateDuplicate + 4 * port);
     checker_.check(got_duplicate == duplicate, "port %u: %u late or duplicate fragments counted, %u sent", port,
                    got_duplicate, duplicate);
-    if (gaps_known) {
-      const uint32_t got_gaps = bench_.apb_read(kCountGap + 4 * port);
-      checker_.check(got_gaps == gaps, "port %u: %u sequence gaps counted, %u expected", port, got_gaps, gaps);
-    } else {
-      checker_.progress("port %u: sequence-gap counter not checked, a CRC or length fault precedes", port);
-    }
+    const uint32_t got_gaps = bench_.apb_read(kCountGap + 4 * port);
+    checker_.check(got_gaps == gaps, "port %u: %u sequence gaps counted, %u expected", port, got_gaps, gaps);
   }
   const uint32_t got_late = bench_.apb_read(kCountAlignerLate);
   checker_.check(got_late == aligner_late, "%u fragments counted late at the aligner, %u sent late", got_late,

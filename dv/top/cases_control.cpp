@@ -539,6 +539,7 @@ CaseSpec seq_regs() {
     runner.start(first, 0);
     runner.allow_irq(kIrqFrameSkipped | kIrqDescRefused);
     register_rules(runner);
+    check_register_map(bench, checker);
     runner.set_expected_frame(first);
     runner.write_tables(0);
     runner.enable();
@@ -801,6 +802,11 @@ CaseSpec reduced() {
         runner.wait_done(0, kFrameLimit);
         runner.check_stats(0, {0, 0, 0, 0});
         runner.check_counters({0}, static_cast<uint32_t>(refused.size()), true);
+
+        // Gathers of the early groups meet the tile reads of the late ones, and their read beats interleave
+        checker.progress("%llu read beats interleaved with another ID's burst",
+                         static_cast<ull>(bench.memory().interleaved_beats()));
+        checker.check(bench.memory().interleaved_beats() > 0, "no read beat interleaved, so the case did not try it");
       },
       reduced_limits());
   FrameSpec frame;
@@ -811,6 +817,7 @@ CaseSpec reduced() {
   spec.memory.read_latency = 40;
   spec.memory.write_latency = 40;
   spec.memory.reorder = true;
+  spec.memory.interleave = true;
   return spec;
 }
 
@@ -823,6 +830,11 @@ CaseSpec reset_traffic() {
     configure(runner, 0x0500);
     const uint64_t last = runner.send(0, runner.cycle() + 50, 0x0500);
     runner.send(1, last + 100, 0x0501);
+
+    // The first frame leaves arrival-log entries, which the reset must clear
+    runner.run_until([&tracker] { return tracker.in_post(0); }, kFrameLimit, "post of frame 0");
+    const uint32_t arrival_pointer = bench.apb_read(0x0514);
+    checker.check(arrival_pointer != 0, "arrival-log pointer of port 1 is 0 once frame 0 is in post");
     const bool traffic = runner.run_until(
         [&] {
           bool fragment = false;
@@ -877,6 +889,7 @@ CaseSpec reset_traffic() {
                     got);
     }
     bench.apb_write(kRegIrqStatus, kIrqIngressError);
+    check_observe_cleared(bench, checker, "after reset");
 
     // Tables are undefined after reset, so everything is written again before the next frame
     runner.set_expected_frame(0x0600);

@@ -27,9 +27,7 @@ uint32_t word_at(const uint8_t *bytes) {
   return uint32_t{bytes[0]} | uint32_t{bytes[1]} << 8 | uint32_t{bytes[2]} << 16 | uint32_t{bytes[3]} << 24;
 }
 
-bool bad_header(Fault fault) {
-  return fault == Fault::kBadSync || fault == Fault::kBadMmic || fault == Fault::kBadStatus;
-}
+bool bad_header(Fault fault) { return header_fault(fault); }
 
 }  // namespace
 
@@ -252,6 +250,7 @@ void ControlRunner::note_irq(uint32_t status) {
 
 uint32_t ControlRunner::read_irq() {
   const uint32_t status = bench_.apb_read(kRegIrqStatus);
+  check_frame_done_bits(status, cycle(), checker_);
   note_irq(status);
   return status;
 }

@@ -21,7 +21,7 @@ void FramePlan::predict(const hr::Tables &tables) {
   good.assign(size_t{chirps} * 4, 1);
   ingress_error = false;
   for (const FaultSpec &spec : faults) {
-    if (spec.fault == Fault::kNone) continue;
+    if (spec.fault == Fault::kNone || spec.fault == Fault::kMaskedStatus) continue;
     if (spec.fault != Fault::kDrop && spec.fault != Fault::kDeadline) ingress_error = true;
     if (spec.fault == Fault::kDuplicate) continue;
     good[size_t{spec.chirp} * 4 + spec.mmic] = 0;

@@ -201,8 +201,7 @@ std::vector<hr::PortFragment> FrameTracker::port_fragments(std::vector<FragmentS
       const Run &run = runs_[index];
       if (record.chirp >= run.plan->desc.chirps()) continue;
 
-      const bool bad_header = record.fault == Fault::kBadSync || record.fault == Fault::kBadMmic ||
-                              record.fault == Fault::kBadStatus;
+      const bool bad_header = header_fault(record.fault);
       const bool bad_payload = record.fault == Fault::kCrc || record.fault == Fault::kShort ||
                                record.fault == Fault::kLong;
       hr::PortFragment fragment;
@@ -603,6 +602,9 @@ void FrameTracker::read_issued(const Burst &burst, uint64_t cycle) {
                      "frame %d: gather at 0x%llx, %u beats, is not within the cell of a forwarded detection "
                      "(range bin %u, Doppler bin %u)",
                      index, static_cast<ull>(burst.address), burst.beats, range_bin, doppler_bin);
+      auto &gathered = run.gathers[{static_cast<uint32_t>(group), cell}];
+      gathered.first += burst.beats;
+      ++gathered.second;
       return;
     }
   }
@@ -639,6 +641,7 @@ void FrameTracker::compare(uint32_t index, uint64_t cycle) {
   compare_doppler(index);
   if (runs_[index].plan->desc.raw_count > 0) compare_raw(index);
   compare_list(index);
+  check_gathers(index);
   checker_.progress("frame %u: %llu mismatches", index, static_cast<ull>(checker_.errors() - errors));
 }
 
@@ -841,6 +844,36 @@ void FrameTracker::compare_raw(uint32_t index) {
     checker_.progress("frame %u: capture %u (chirp %u) %s, %u of %u beats written", index, i, chirp,
                       complete ? "complete" : "incomplete", written, 16 * row_beats);
   }
+}
+
+}  // namespace top_tb
+
+namespace top_tb {
+
+void FrameTracker::check_gathers(uint32_t index) {
+  // Every forwarded detection reads its V channel values once, in one burst or in two split at a 4 KB boundary
+  const Run &run = runs_[index];
+  const FramePlan &plan = *run.plan;
+  const uint64_t cell_bytes = uint64_t{plan.desc.channels()} * 4;
+  uint32_t wrong = 0;
+  for (const hr::Detection &det : plan.forwarded) {
+    const uint32_t group = det.range_bin / 16;
+    const uint64_t cell = uint64_t{det.range_bin % 16} * plan.desc.doppler() + det.doppler_bin;
+    const uint64_t first = output_base(run, group) + cell * cell_bytes;
+    const uint32_t bursts = first / 4096 == (first + cell_bytes - 1) / 4096 ? 1 : 2;
+    const auto found = run.gathers.find({group, cell});
+    const uint32_t beats_got = found == run.gathers.end() ? 0 : found->second.first;
+    const uint32_t bursts_got = found == run.gathers.end() ? 0 : found->second.second;
+    if (beats_got == cell_bytes / AxiMemory::kBeatBytes && bursts_got == bursts) continue;
+    if (wrong++ < 4) {
+      checker_.progress("frame %u: detection (range bin %u, Doppler bin %u) gathered in %u beats and %u bursts, "
+                        "expected %llu beats in %u",
+                        index, det.range_bin, det.doppler_bin, beats_got, bursts_got,
+                        static_cast<ull>(cell_bytes / AxiMemory::kBeatBytes), bursts);
+    }
+  }
+  checker_.check(wrong == 0, "frame %u: %u of %zu forwarded detections gathered other than once in whole", index,
+                 wrong, plan.forwarded.size());
 }
 
 }  // namespace top_tb

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <map>
 #include <unordered_map>
 #include <unordered_set>
 #include <vector>
@@ -84,6 +85,8 @@ class FrameTracker : public MemoryObserver {
     uint32_t raw_pending = 0;
     uint64_t raw_beats_during_post = 0;
     std::array<uint64_t, 8> errors_by_id{};
+    // Gather beats and bursts per cell, by the cell's offset in the Doppler output of its group
+    std::map<std::pair<uint32_t, uint64_t>, std::pair<uint32_t, uint32_t>> gathers;
   };
 
   // Frame, chirp and fault of a fragment at the ports
@@ -117,6 +120,7 @@ class FrameTracker : public MemoryObserver {
   int raw_frame_at(uint64_t address, uint64_t end) const;
   uint32_t raw_incomplete(const Run &run) const;
   void compare_raw(uint32_t index);
+  void check_gathers(uint32_t index);
 
   hr_unit::Checker &checker_;
   const AxiMemory &memory_;

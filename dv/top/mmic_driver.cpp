@@ -29,6 +29,12 @@ const char *fault_name(Fault fault) {
     case Fault::kDuplicate: return "duplicate";
     case Fault::kLate: return "late";
     case Fault::kDeadline: return "past the deadline";
+    case Fault::kBadTx: return "bad TX index";
+    case Fault::kBadSamples: return "bad sample count";
+    case Fault::kBadChirp: return "chirp index beyond T D";
+    case Fault::kUntriggered: return "chirp not yet triggered";
+    case Fault::kBadFrame: return "bad frame number";
+    case Fault::kMaskedStatus: return "masked status";
   }
   return "?";
 }
@@ -42,15 +48,25 @@ void MmicDriver::build(const FragmentOrder &order) {
   uint32_t mmic = port_;
   uint32_t status = 0;
   uint32_t sync = kSyncWord;
+  uint32_t frame_number = order.frame_number;
+  uint32_t chirp = order.chirp;
+  uint32_t tx = scene.tx_index(slot);
+  uint32_t sample_count = samples;
   if (order.fault == Fault::kBadMmic) mmic = (port_ + 1) & 3;
-  if (order.fault == Fault::kBadStatus) status = 0x04;
+  if (order.fault == Fault::kBadStatus) status = 0x84;
+  if (order.fault == Fault::kMaskedStatus) status = 0x04;
   if (order.fault == Fault::kBadSync) sync ^= 0x100;
+  if (order.fault == Fault::kBadTx) tx ^= 1;
+  if (order.fault == Fault::kBadSamples) sample_count = 2 * samples;
+  if (order.fault == Fault::kBadChirp) chirp = scene.chirps();
+  if (order.fault == Fault::kUntriggered) chirp = scene.chirps() - 1;
+  if (order.fault == Fault::kBadFrame) frame_number ^= 0x8000;
   Beat header;
   header.words[0] = sync;
-  header.words[1] = (order.frame_number & 0xFFFF) | (order.chirp & 0x3FF) << 16 |
+  header.words[1] = (frame_number & 0xFFFF) | (chirp & 0x3FF) << 16 |
                     static_cast<uint32_t>(random_.bits(6)) << 26;
-  header.words[2] = (scene.tx_index(slot) & 0xF) | (mmic & 3) << 4 |
-                    static_cast<uint32_t>(random_.bits(2)) << 6 | (samples & 0x7FF) << 8 |
+  header.words[2] = (tx & 0xF) | (mmic & 3) << 4 |
+                    static_cast<uint32_t>(random_.bits(2)) << 6 | (sample_count & 0x7FF) << 8 |
                     static_cast<uint32_t>(random_.bits(13)) << 19;
   header.words[3] = status | static_cast<uint32_t>(random_.bits(24)) << 8;
 

@@ -27,9 +27,25 @@ enum class Fault {
   kLate,
   // Sent whole, with its trailer after the chirp deadline, so the fragment is missing without an ingress error
   kDeadline,
+  // Header fields that break one check each: the TX index of another slot, twice the sample count, a chirp index
+  // at T D, the frame's last chirp index before it is triggered, and a frame number of no open context
+  kBadTx,
+  kBadSamples,
+  kBadChirp,
+  kUntriggered,
+  kBadFrame,
+  // Status bit 2 set, which a STATUS_MASK without bit 2 lets pass
+  kMaskedStatus,
 };
 
 const char *fault_name(Fault fault);
+
+// Faults that fail a header check, so that the port counts a bad header and drops the fragment
+inline bool header_fault(Fault fault) {
+  return fault == Fault::kBadSync || fault == Fault::kBadMmic || fault == Fault::kBadStatus || fault == Fault::kBadTx ||
+         fault == Fault::kBadSamples || fault == Fault::kBadChirp || fault == Fault::kUntriggered ||
+         fault == Fault::kBadFrame;
+}
 
 struct StreamPins {
   VlWide<4> *tdata = nullptr;

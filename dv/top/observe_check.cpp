@@ -20,10 +20,6 @@ constexpr uint16_t kArrivalPointer = 0x0510;
 constexpr uint16_t kSkidHighWater = 0x0530;
 constexpr uint32_t kSkidDepth = 64;
 
-bool header_fault(Fault fault) {
-  return fault == Fault::kBadSync || fault == Fault::kBadMmic || fault == Fault::kBadStatus;
-}
-
 // A header joins its chirp when every ingress check passed and its stamp came before the chirp's cutoff
 bool joins(const FragmentRecord &record, uint32_t port, const FramePlan &plan) {
   if (!record.header_seen || record.copy != 0 || header_fault(record.fault)) return false;
@@ -98,8 +94,9 @@ void check_observe(Bench &bench, const std::vector<std::unique_ptr<FramePlan>> &
         continue;
       }
       hr::FrameCounts &frame = counts[k];
+      // A header of no open context is charged to no frame
       if (header_fault(record.fault)) {
-        ++frame.bad_header[port];
+        if (record.fault != Fault::kBadFrame) ++frame.bad_header[port];
         continue;
       }
       if (record.copy > 0) {

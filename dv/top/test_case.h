@@ -143,6 +143,9 @@ struct CaseSpec {
   // Table contents other than those of make_tables, applied after it
   std::function<void(hr::Tables &, uint32_t, const hr::Descriptor &)> tables;
   std::shared_ptr<Probe> probe;
+
+  // STATUS_MASK of the case, written at configuration when it differs from the reset value
+  uint32_t status_mask = 0xFF;
 };
 
 // List placement, tag and timeouts of the descriptors of one group of cases
@@ -187,6 +190,10 @@ std::vector<std::string> review_case_names();
 // Full-size cases and target measurements
 bool find_full_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> full_case_names();
+
+// Cases of the header checks and descriptor limits
+bool find_audit_case(const std::string &name, CaseSpec *spec);
+std::vector<std::string> audit_case_names();
 
 // Load frame k of a case, give it its table bank, check the scene against the descriptor, and fill
 // the bank's tables when the bank is first used. Returns nothing after a failed check.

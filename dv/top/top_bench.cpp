@@ -10,7 +10,8 @@ Bench::Bench(hr_unit::Checker &checker, hr_unit::Random &random, VerilatedContex
       top_(new Vtb(context)),
       apb_(random),
       memory_(checker, random),
-      tracker_(checker, memory_) {
+      tracker_(checker, memory_),
+      write_rules_(checker) {
   for (uint32_t port = 0; port < 4; ++port) mmics_[port].reset(new MmicDriver(port, random));
   tracker_.set_ports({mmics_[0].get(), mmics_[1].get(), mmics_[2].get(), mmics_[3].get()});
   pins_[0] = {&top_->s0_axis_tdata, &top_->s0_axis_tvalid, &top_->s0_axis_tready, &top_->s0_axis_tlast};
@@ -18,6 +19,7 @@ Bench::Bench(hr_unit::Checker &checker, hr_unit::Random &random, VerilatedContex
   pins_[2] = {&top_->s2_axis_tdata, &top_->s2_axis_tvalid, &top_->s2_axis_tready, &top_->s2_axis_tlast};
   pins_[3] = {&top_->s3_axis_tdata, &top_->s3_axis_tvalid, &top_->s3_axis_tready, &top_->s3_axis_tlast};
   memory_.set_observer(&tracker_);
+  memory_.add_watcher(&write_rules_);
   top_->clk = 0;
   top_->rst_n = 0;
 }
@@ -57,6 +59,7 @@ void Bench::tick() {
   apb_.sample(*top_);
   for (uint32_t port = 0; port < 4; ++port) mmics_[port]->sample(pins_[port], cycle_);
   memory_.sample(*top_, cycle_);
+  write_rules_.sample(*top_);
   if (cycle_handler_) cycle_handler_(cycle_);
 
   top_->clk = 1;
@@ -73,6 +76,7 @@ void Bench::reset(uint32_t cycles) {
   top_->eval();
   apb_.reset();
   memory_.reset();
+  write_rules_.reset();
   for (auto &mmic : mmics_) mmic->reset();
   for (uint32_t i = 0; i < cycles; ++i) tick();
   top_->rst_n = 1;
@@ -110,6 +114,10 @@ void Bench::apb_write(uint16_t address, uint32_t data, bool expect_error, uint8_
   apb_wait("write", address);
   checker_.check(apb_.error() == expect_error, "APB write of 0x%08x to 0x%04x: PSLVERR %d, expected %d", data, address,
                  apb_.error(), expect_error);
+
+  // Follow MEM_RESERVED for the write-slot rule
+  constexpr uint16_t kMemReserved = 0x0040;
+  if (address == kMemReserved && !apb_.error() && (strobe & 1)) write_rules_.set_ingest_slots(data & 0x3F);
 }
 
 }  // namespace top_tb

@@ -11,6 +11,7 @@
 #include "axi_memory.h"
 #include "frame_tracker.h"
 #include "hr_unit.h"
+#include "interface_rules.h"
 #include "mmic_driver.h"
 #include "timing_driver.h"
 
@@ -48,6 +49,7 @@ class Bench {
 
   AxiMemory &memory() { return memory_; }
   FrameTracker &tracker() { return tracker_; }
+  const WriteRules &write_rules() const { return write_rules_; }
   TimingDriver &timing() { return timing_; }
   MmicDriver &mmic(uint32_t port) { return *mmics_[port]; }
 
@@ -65,6 +67,7 @@ class Bench {
   TimingDriver timing_;
   AxiMemory memory_;
   FrameTracker tracker_;
+  WriteRules write_rules_;
   std::array<std::unique_ptr<MmicDriver>, 4> mmics_;
   std::array<StreamPins, 4> pins_;
   std::function<void(const PulseEvent &, uint64_t)> pulse_handler_;
