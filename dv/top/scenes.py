@@ -232,6 +232,14 @@ CASES.update({
 })
 
 
+# Header checks of the ingress ports and descriptor limits of the sequencer
+CASES.update({
+    "header-checks": [small(371, 2)],
+    "desc-limits": [small(372)],
+    "stray-responses": [small(373, 2)],
+})
+
+
 def wide(seed, count):
     # Point targets in the kept bins of N = 128, K = 48 with three TX slots
     rng = np.random.default_rng(seed)
