@@ -27,7 +27,9 @@ class StrayProbe : public Probe {
   }
 };
 
-// One fragment of each header fault, and two with a status bit that the case's STATUS_MASK leaves out
+// One fragment of each header fault, and two with a status bit that the case's STATUS_MASK leaves out. The second
+// frame starts while the first one's context is open, with its first chirp_trigger in the cycle of its frame_start,
+// so that chirp 0 passes the trigger-count check only when that trigger counts for the new frame.
 CaseSpec header_checks() {
   CaseSpec spec;
   spec.name = "header-checks";
@@ -42,7 +44,13 @@ CaseSpec header_checks() {
       {20, 2, Fault::kBadStatus},    {23, 3, Fault::kBadTx},      {26, 0, Fault::kMaskedStatus},
       {29, 1, Fault::kUntriggered},
   };
-  spec.frames = {frame};
+  FrameSpec second;
+  second.desc = make_descriptor(kCaseFamily, 6, 32, {0, 1}, 4, 4, 1);
+  second.trigger_period = 800;
+  second.first_trigger = 0;
+  second.start_after_previous = 30;
+  second.faults = {{3, 2, Fault::kMaskedStatus}, {6, 3, Fault::kBadTx}};
+  spec.frames = {frame, second};
   spec.status_mask = 0xFB;
   spec.skew = {0, 30, 60, 90};
   spec.check_port_counters = true;
@@ -57,6 +65,7 @@ CaseSpec stray_responses() {
   CaseSpec spec = header_checks();
   spec.name = "stray-responses";
   spec.seed = 133;
+  spec.frames.resize(1);
   spec.frames[0].faults.clear();
   spec.status_mask = 0xFF;
   spec.memory.read_latency = 144;
@@ -70,6 +79,52 @@ CaseSpec stray_responses() {
   spec.memory.stray = 0.02;
   spec.check_port_counters = false;
   spec.probe = std::make_shared<StrayProbe>();
+  return spec;
+}
+
+// Count of the read beats that came between the beats of another ID's burst
+class InterleaveProbe : public Probe {
+ public:
+  void cycle(Bench &bench, uint64_t cycle) override {
+    (void)cycle;
+    const Vtb &top = bench.top();
+    if (top.m_axi_arvalid && top.m_axi_arready) ++outstanding_[top.m_axi_arid & 3];
+    if (top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rlast && outstanding_[top.m_axi_rid & 3] > 0) {
+      --outstanding_[top.m_axi_rid & 3];
+    }
+    if (outstanding_[2] > 0 && outstanding_[3] > 0) ++both_;
+  }
+  void finish(Bench &bench, hr_unit::Checker &checker) override {
+    const uint64_t beats = bench.memory().interleaved_beats();
+    checker.progress("%llu cycles with Doppler and angle reads outstanding together, %llu read beats interleaved "
+                     "with another ID's burst",
+                     static_cast<ull>(both_), static_cast<ull>(beats));
+    checker.check(beats > 0, "no read beat interleaved, so the case did not try it");
+  }
+
+ private:
+  uint64_t outstanding_[4] = {};
+  uint64_t both_ = 0;
+};
+
+// Sixteen targets over the first four of eight range groups, so that their gathers meet the tile reads of the last
+// groups. A long read latency keeps reads of both IDs waiting together, and the memory interleaves their beats.
+CaseSpec read_interleave() {
+  CaseSpec spec;
+  spec.name = "read-interleave";
+  spec.seed = 134;
+  spec.cycle_limit = 400'000;
+  FrameSpec frame;
+  frame.desc = make_descriptor(kCaseFamily, 7, 128, {0}, 4, 4, 0);
+  frame.trigger_period = 1300;
+  spec.frames = {frame};
+  spec.memory.read_latency = 300;
+  spec.memory.r_grant = 0.5;
+  spec.memory.reorder = true;
+  spec.memory.interleave = true;
+  spec.min_detections = 8;
+  spec.check_observe = true;
+  spec.probe = std::make_shared<InterleaveProbe>();
   return spec;
 }
 
@@ -272,7 +327,9 @@ CaseSpec desc_limits() {
 
 }  // namespace
 
-std::vector<std::string> audit_case_names() { return {"header-checks", "desc-limits", "stray-responses"}; }
+std::vector<std::string> audit_case_names() {
+  return {"header-checks", "desc-limits", "stray-responses", "read-interleave"};
+}
 
 bool find_audit_case(const std::string &name, CaseSpec *spec) {
   if (name == "header-checks") {
@@ -281,6 +338,8 @@ bool find_audit_case(const std::string &name, CaseSpec *spec) {
     *spec = desc_limits();
   } else if (name == "stray-responses") {
     *spec = stray_responses();
+  } else if (name == "read-interleave") {
+    *spec = read_interleave();
   } else {
     return false;
   }
