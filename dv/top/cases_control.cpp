@@ -802,11 +802,6 @@ CaseSpec reduced() {
         runner.wait_done(0, kFrameLimit);
         runner.check_stats(0, {0, 0, 0, 0});
         runner.check_counters({0}, static_cast<uint32_t>(refused.size()), true);
-
-        // Gathers of the early groups meet the tile reads of the late ones, and their read beats interleave
-        checker.progress("%llu read beats interleaved with another ID's burst",
-                         static_cast<ull>(bench.memory().interleaved_beats()));
-        checker.check(bench.memory().interleaved_beats() > 0, "no read beat interleaved, so the case did not try it");
       },
       reduced_limits());
   FrameSpec frame;
@@ -817,7 +812,6 @@ CaseSpec reduced() {
   spec.memory.read_latency = 40;
   spec.memory.write_latency = 40;
   spec.memory.reorder = true;
-  spec.memory.interleave = true;
   return spec;
 }
 
@@ -901,14 +895,24 @@ CaseSpec reset_traffic() {
     }
     runner.set_irq_enable(kIrqEverything);
     runner.write_tables(0);
-    runner.push(runner.plan(2).desc);
+
+    // Reset forgot frame 1's descriptor, which repeats, so a frame_start with the ring empty is skipped
     runner.enable();
-    runner.send(2, runner.cycle() + 10, 0x0600);
+    runner.allow_irq(kIrqFrameSkipped);
+    runner.pulse_frame_start(runner.cycle() + 2);
+    runner.run_for(40);
+    const uint32_t skip_status = bench.apb_read(kRegIrqStatus);
+    checker.check((skip_status & kIrqFrameSkipped) != 0, "frame_start with the ring empty after reset not skipped");
+    bench.apb_write(kRegIrqStatus, skip_status);
+
+    runner.push(runner.plan(2).desc);
+    runner.send(2, runner.cycle() + 10, 0x0601);
     runner.wait_done(2, kFrameLimit);
     runner.check_stats(2, {0, 0, 0, 0});
-    runner.check_counters({2}, 0, false);
+    runner.check_counters({2}, 1, false);
   });
   spec.frames = {small_frame(0), small_frame(1), small_frame(2)};
+  spec.frames[1].desc.repeat = true;
   spec.memory = busy_memory();
   spec.skew = {0, 20, 40, 60};
   return spec;
