@@ -539,6 +539,7 @@ CaseSpec seq_regs() {
     runner.start(first, 0);
     runner.allow_irq(kIrqFrameSkipped | kIrqDescRefused);
     register_rules(runner);
+    check_register_map(bench, checker);
     runner.set_expected_frame(first);
     runner.write_tables(0);
     runner.enable();
@@ -823,6 +824,11 @@ CaseSpec reset_traffic() {
     configure(runner, 0x0500);
     const uint64_t last = runner.send(0, runner.cycle() + 50, 0x0500);
     runner.send(1, last + 100, 0x0501);
+
+    // The first frame leaves arrival-log entries, which the reset must clear
+    runner.run_until([&tracker] { return tracker.in_post(0); }, kFrameLimit, "post of frame 0");
+    const uint32_t arrival_pointer = bench.apb_read(0x0514);
+    checker.check(arrival_pointer != 0, "arrival-log pointer of port 1 is 0 once frame 0 is in post");
     const bool traffic = runner.run_until(
         [&] {
           bool fragment = false;
@@ -877,6 +883,7 @@ CaseSpec reset_traffic() {
                     got);
     }
     bench.apb_write(kRegIrqStatus, kIrqIngressError);
+    check_observe_cleared(bench, checker, "after reset");
 
     // Tables are undefined after reset, so everything is written again before the next frame
     runner.set_expected_frame(0x0600);
@@ -888,14 +895,24 @@ CaseSpec reset_traffic() {
     }
     runner.set_irq_enable(kIrqEverything);
     runner.write_tables(0);
-    runner.push(runner.plan(2).desc);
+
+    // Reset forgot frame 1's descriptor, which repeats, so a frame_start with the ring empty is skipped
     runner.enable();
-    runner.send(2, runner.cycle() + 10, 0x0600);
+    runner.allow_irq(kIrqFrameSkipped);
+    runner.pulse_frame_start(runner.cycle() + 2);
+    runner.run_for(40);
+    const uint32_t skip_status = bench.apb_read(kRegIrqStatus);
+    checker.check((skip_status & kIrqFrameSkipped) != 0, "frame_start with the ring empty after reset not skipped");
+    bench.apb_write(kRegIrqStatus, skip_status);
+
+    runner.push(runner.plan(2).desc);
+    runner.send(2, runner.cycle() + 10, 0x0601);
     runner.wait_done(2, kFrameLimit);
     runner.check_stats(2, {0, 0, 0, 0});
-    runner.check_counters({2}, 0, false);
+    runner.check_counters({2}, 1, false);
   });
   spec.frames = {small_frame(0), small_frame(1), small_frame(2)};
+  spec.frames[1].desc.repeat = true;
   spec.memory = busy_memory();
   spec.skew = {0, 20, 40, 60};
   return spec;
