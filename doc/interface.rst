@@ -1370,7 +1370,8 @@ read, and every write on a Doppler group tag or the report tag, belongs to the
 frame in post. The frame runs to completion with its data as returned,
 its header status bit 0 is set, and ``IRQ_STATUS.MEM_ERROR`` is set. The next
 frame starts clean. Responses are never retried. A response whose ID has nothing outstanding is
-dropped.
+dropped. The memory may interleave the read beats of different IDs, and the
+beats of one ID arrive in order.
 
 A bad frame is not stopped or shortened. A Doppler tile read or an angle
 gather read with an error uses the beats as they arrive, and a range row
@@ -1472,7 +1473,8 @@ Control and status
      - RO
      - 0x0000_0001
      - 0 ``ABORT_DONE`` (also set after reset, cleared by the next accepted
-       ``frame_start``), 1 ingest busy, 2 post busy, 5:4 owner of buffer A,
+       ``frame_start``), 1 ingest busy (a buffer owned by ingest), 2 post busy
+       (a buffer owned by post), 5:4 owner of buffer A,
        7:6 owner of buffer B (0 free, 1 ingest, 2 post), 10:8 ring count,
        12 context 0 open, 13 context 1 open
    * - 0x0010
@@ -1689,7 +1691,9 @@ Descriptors
 
 Descriptor entry ``e`` (0 to 3) occupies the 16 words at
 ``0x0800 + 0x40 e``. Fields are written by software before the producer
-index advances and are read by the sequencer at ``frame_start``.
+index advances and are read by the sequencer at ``frame_start``. Descriptor
+words are read-write. A write honours ``pstrb`` as a register write does, and
+reserved bits read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -1889,7 +1893,8 @@ Tables
 ======
 
 Every table has two banks, written through APB as one 32-bit word per entry.
-A descriptor names the bank of each table that its frame uses.
+A descriptor names the bank of each table that its frame uses. Reserved bits
+of table entries read as zero.
 
 .. list-table::
    :header-rows: 1

@@ -377,6 +377,14 @@ module hr_mem_port_chk
   logic [ReadCountWidth-1:0] axi_reads_q;
   logic [WriteCountWidth-1:0] post_writes_q;
   logic [WriteCountWidth-1:0] post_limit;
+  logic b_counted;
+  logic r_last_counted;
+
+  // Count only responses to an outstanding ID
+  // The port drops a response whose ID has nothing outstanding, so such a response is legal input
+  // and leaves every count alone.
+  assign b_counted = b_fire && id_writes_q[m_axi_bid] != '0;
+  assign r_last_counted = r_fire && m_axi_rlast && id_reads_q[m_axi_rid] != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,36 +397,22 @@ module hr_mem_port_chk
       for (int id = 0; id < NumIds; id++) begin
         id_writes_q[id] <= id_writes_q[id] +
             WriteCountWidth'(aw_fire && m_axi_awid == AxiIdWidth'(id)) -
-            WriteCountWidth'(b_fire && m_axi_bid == AxiIdWidth'(id));
+            WriteCountWidth'(b_counted && m_axi_bid == AxiIdWidth'(id));
         id_reads_q[id] <= id_reads_q[id] +
             ReadCountWidth'(ar_fire && m_axi_arid == AxiIdWidth'(id)) -
-            ReadCountWidth'(r_fire && m_axi_rlast && m_axi_rid == AxiIdWidth'(id));
+            ReadCountWidth'(r_last_counted && m_axi_rid == AxiIdWidth'(id));
       end
-      axi_writes_q <= axi_writes_q + WriteCountWidth'(aw_fire) - WriteCountWidth'(b_fire);
-      axi_reads_q <= axi_reads_q + ReadCountWidth'(ar_fire) -
-          ReadCountWidth'(r_fire && m_axi_rlast);
+      axi_writes_q <= axi_writes_q + WriteCountWidth'(aw_fire) - WriteCountWidth'(b_counted);
+      axi_reads_q <= axi_reads_q + ReadCountWidth'(ar_fire) - ReadCountWidth'(r_last_counted);
       post_writes_q <= post_writes_q +
           WriteCountWidth'(aw_fire && (m_axi_awid == IdDoppler || m_axi_awid == IdReport)) -
-          WriteCountWidth'(b_fire && (m_axi_bid == IdDoppler || m_axi_bid == IdReport));
+          WriteCountWidth'(b_counted && (m_axi_bid == IdDoppler || m_axi_bid == IdReport));
     end
   end
 
   assign post_limit = WriteCountWidth'(MaxWritesOutstanding) -
       WriteCountWidth'(cfg_ingest_slots > SlotsWidth'(MaxWritesOutstanding - 1) ?
       SlotsWidth'(MaxWritesOutstanding - 1) : cfg_ingest_slots);
-
-  // Answer only IDs with a transaction outstanding
-  property p_b_outstanding;
-    @(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> id_writes_q[m_axi_bid] != '0;
-  endproperty
-  a_b_outstanding :
-  assert property (p_b_outstanding);
-
-  property p_r_outstanding;
-    @(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> id_reads_q[m_axi_rid] != '0;
-  endproperty
-  a_r_outstanding :
-  assert property (p_r_outstanding);
 
   // Stay within the slot limits
   property p_write_limit;
