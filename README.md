@@ -440,3 +440,5 @@ fast corner with the fast-corner delay of the arc.
 | Mutant M75 proved for the harness's traffic only | M75 is proved equivalent with an invariant (no header wants to open a chirp while no frame is current) by k-induction under the aligner's formal harness. It holds because the ingress checker passes only headers whose chirp is below the frame's chirp count, and the harness ties `discard` low, so a discard is not covered by the proof |
 | Abort window checked with modelled neighbours | Every unit registers the abort at its input from the sequencer's `abort_next`, and the report writer decides a frame done in an abort from the memory port's `report_answered` mark, so the response delay does not matter and an abort no longer clears the record counts. The top-level case `abort-window` completes the abort write 0 to 3 cycles after the header response, with dropped records, and the `report`, `frame_seq` and `mem_port` unit tests run the window's edges at several response delays. `a_abort_frame_done` and `a_abort_frame_kept` restate the writer's RTL closely. `a_header_counted_first` and `a_header_count_shown` report a header counted and answered before the writer looks, and the `report` cases `header-unseen-gap0` and `header-unseen-gap1` pass only when they do (each run's log therefore shows the checker's two expected failure lines). `a_header_count_shown` relies on the port's count reaching the readable bit two cycles after the command, which the microarchitecture states and the interface specification does not, and it is not checked within three cycles of an abort. The new `abort_next` net is a few gates of sequencer logic into 13 unit flops and is timed only by `make hier-timing`. A flat synthesis would merge those flops into one |
 | Hierarchical timing from models older than the last RTL | `make hier-timing` meets with all 18 instances, but the glue and every model were synthesized before the abort register stage (`abort_next` into a flop in every unit), the angle framing resets and the balance counter of the memory port. The `abort_next` net, a few gates of sequencer logic into 13 unit flops, is therefore not timed by any figure here. The models assume that layout buffers each unit's ports, as the model step does. Ports are sorted into logic, register and wire by ASAP7 cell name, and logic inside the glue between two registered unit ports is timed but not listed as a crossing |
+| Read interleaving shown by few beats | `read-interleave` passes bit-exact with R beats of different IDs interleaved, but the block's schedule rarely leaves Doppler and angle reads outstanding together, so only 3 beats were interleaved in the 995 cycles in which both read IDs were outstanding (`make test`) |
+| Top-level rules not checked at the ports | Read from the specification against the testbench: pulses before the synchronized reset is released, CFAR idle within 8 cycles of an abort, the arbitration share bound (checked in the `mem_port` unit test), counter saturation at 2^32 - 1, the arrival-offset clamp at 65,535 and the time at which `INGRESS_ERROR` is set have no top-level check, because they are internal, out of reach in simulation time or not bounded by the specification |
