@@ -552,6 +552,55 @@ bind hr_aligner hr_aligner_lane_chk #(
     .lane_data      (lane_data)
 );
 
+// Aligner readout against its lanes
+bind hr_aligner hr_aligner_readout_chk u_readout_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .discard           (discard_q),
+    .busy              (u_readout.busy_q),
+    .held              (u_readout.held_q),
+    .held_slot         (u_readout.held_slot_q),
+    .frame_end         (u_readout.frame_end_q),
+    .end_ctx           (u_readout.end_job_q.ctx),
+    .end_chirp         (u_readout.end_job_q.chirp),
+    .end_slot          (u_readout.end_job_q.slot),
+    .walk_valid        (u_readout.walk_valid_q),
+    .walk_ctx          (u_readout.walk_ctx_q),
+    .walk_chirp        (u_readout.walk_chirp_q),
+    .queue             (u_readout.queue_q),
+    .queue_read_pointer(u_readout.read_pointer_q),
+    .queue_fill        (u_readout.fill_q),
+    .lane_state        ({g_lane[1].u_lane.state_q, g_lane[0].u_lane.state_q}),
+    .lane_kind         ({g_lane[1].u_lane.job_q.kind, g_lane[0].u_lane.job_q.kind}),
+    .lane_ctx          ({g_lane[1].u_lane.job_q.ctx, g_lane[0].u_lane.job_q.ctx}),
+    .lane_chirp        ({g_lane[1].u_lane.job_q.chirp, g_lane[0].u_lane.job_q.chirp}),
+    .lane_slot         ({g_lane[1].u_lane.job_q.slot, g_lane[0].u_lane.job_q.slot}),
+    .lane_fill         ({g_lane[1].u_lane.fill_q, g_lane[0].u_lane.fill_q}),
+    .lane_reserved     ({g_lane[1].u_lane.reserved_q, g_lane[0].u_lane.reserved_q}),
+    .lane_pending      ({g_lane[1].u_lane.pending_valid_q, g_lane[0].u_lane.pending_valid_q}),
+    .lane_position     ({g_lane[1].u_lane.position_q, g_lane[0].u_lane.position_q}),
+    .lane_head_kind    ({g_lane[1].u_lane.head.kind, g_lane[0].u_lane.head.kind})
+);
+
+// Aligner port ring writes against its end report
+bind hr_aligner_port hr_aligner_port_chk #(
+    .HOLD_COUNT_WIDTH(HoldCountWidth),
+    .COUNT_WIDTH     (CountWidth)
+) u_port_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .discard        (discard),
+    .fragment_active(mode_q != ModeIdle),
+    .beat_count     (beat_count_q),
+    .hold_count     (hold_count_q),
+    .hold_slot      (hold_slot_q),
+    .mean_busy      (mean_busy_q),
+    .mean_last      (mean_last_q),
+    .end_report     (port_builder_end_q),
+    .mean_rx        (mean_rx_q),
+    .mean_slot      (mean_slot_q)
+);
+
 // Cube buffer ownership
 bind hr_frame_seq hr_frame_seq_owner_chk u_owner_chk (
     .clk             (clk),
