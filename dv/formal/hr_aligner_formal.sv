@@ -597,7 +597,11 @@ module hr_aligner_formal
           assert (u_aligner.u_builder.ctx_chirps_q[ctx] == ctx_chirps[ctx]);
           assert (u_aligner.u_builder.ctx_last_q[ctx] == ChirpWidth'(ctx_chirps[ctx] - 1'b1));
           assert (u_aligner.u_builder.ctx_buffer_q[ctx] == ctx_buffer_q[ctx]);
+`ifdef HR_FORMAL_FREE_READOUT
           assert ((&ctx_eof_q[ctx]) == ended_q[ctx] && (|ctx_eof_q[ctx]) == ended_q[ctx]);
+`else
+          assert (ctx_eof_q[ctx] == '0 || ended_q[ctx]);
+`endif
           if (is_current[ctx]) begin
             assert (recorded[ctx] == (ChirpWidth + 1)'(u_aligner.u_builder.close_chirp_q));
             assert ((ChirpWidth + 1)'(u_aligner.u_builder.close_chirp_q) < ctx_chirps[ctx]);
@@ -1031,7 +1035,9 @@ module hr_aligner_formal
               close_slot, SlotWidth'(hold_distance)
           ));
           for (int rx = 0; rx < RxPerMmic; rx++) begin
-            assert (u_aligner.g_mmic[mmic].u_port.hold_q[rx][0] == hold_watched_q[mmic]);
+            for (int position = 0; position < WordSamples; position++) begin
+              assert (u_aligner.g_mmic[mmic].u_port.hold_q[rx][position*32] == hold_watched_q[mmic]);
+            end
           end
           if (hold_watched_q[mmic]) begin
             assert (watch_live_q && watch_mmic_q == MmicWidth'(mmic) &&
@@ -1094,6 +1100,463 @@ module hr_aligner_formal
       end
     end
   end
+
+`ifdef HR_FORMAL_SLOTS
+  // Induction invariants of the lane readout
+  // They follow the watched flag from the port's word buffers through the ring rows, the readout
+  // queue and each lane's job, read, word queue and output register, and count the watched
+  // samples still on their way.
+  localparam int unsigned WordBits = BankAddrWidth - SlotWidth - RxIndexWidth;
+  localparam int unsigned Stages = 7;
+  localparam int unsigned ChirpSamples = RxPerMmic * Samples;
+
+  function automatic logic watched(input logic [ContextWidth-1:0] ctx,
+                                   input logic [ChirpWidth-1:0] chirp,
+                                   input logic [MmicWidth-1:0] mmic);
+    return watch_live_q && ctx == watch_ctx_q && chirp == watch_chirp_q && mmic == watch_mmic_q;
+  endfunction
+
+  function automatic logic flags_are(input logic [RingWordWidth-1:0] word, input logic flag);
+    logic same;
+    same = 1'b1;
+    for (int position = 0; position < WordSamples; position++) begin
+      if (word[position*SampleBits] != flag) begin
+        same = 1'b0;
+      end
+    end
+    return same;
+  endfunction
+
+  // Flag bits of the ring rows of every bank
+  logic [NUM_MMIC-1:0][RingSlots-1:0][RxPerMmic-1:0][RingWordWidth-1:0] ring_row;
+
+  for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_ring_rows
+    for (genvar slot = 0; slot < RingSlots; slot++) begin : g_slot
+      for (genvar rx = 0; rx < RxPerMmic; rx++) begin : g_rx
+        assign ring_row[mmic][slot][rx] = u_aligner.g_mmic[mmic].u_bank.u_ram.g_flops.storage_q[{
+          SlotWidth'(slot), RxIndexWidth'(rx), WordBits'(0)
+        }];
+      end
+    end
+  end
+
+  // Readout queue from its head
+  closed_chirp_t [3:0] queued;
+
+  always_comb begin
+    for (int index = 0; index < 4; index++) begin
+      queued[index] = u_aligner.u_readout.queue_q[2'(u_aligner.u_readout.read_pointer_q+2'(index))];
+    end
+  end
+
+  // Readout position against the watched chirp
+  logic watch_passed;
+  logic watch_queued;
+  logic watch_queued_good;
+
+  always_comb begin
+    watch_passed = watch_live_q &&
+        ((u_aligner.u_readout.walk_valid_q && u_aligner.u_readout.walk_ctx_q == watch_ctx_q &&
+          u_aligner.u_readout.walk_chirp_q > watch_chirp_q) ||
+         (ctx_end && ctx_end_ctx == watch_ctx_q) || ended_q[watch_ctx_q]);
+    watch_queued = 1'b0;
+    watch_queued_good = 1'b0;
+    for (int index = 0; index < 4; index++) begin
+      if (3'(index) < queue_fill && watch_live_q && queued[index].ctx == watch_ctx_q &&
+          queued[index].chirp == watch_chirp_q) begin
+        watch_queued = 1'b1;
+        if (queued[index].opened && queued[index].good[watch_mmic_q]) begin
+          watch_queued_good = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Ring rows that hold a fragment which may still be read
+  logic [NUM_MMIC-1:0] hold_busy;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+        for (int slot = 0; slot < RingSlots; slot++) begin
+          if (u_aligner.u_builder.slot_open_q[slot] && u_aligner.u_builder.ended_q[slot][mmic] &&
+              u_aligner.u_builder.good_q[slot][mmic]) begin
+            for (int rx = 0; rx < RxPerMmic; rx++) begin
+              assert (flags_are(
+                  ring_row[mmic][slot][rx],
+                  watched(
+                      slot_ctx[slot], slot_chirp[slot], MmicWidth'(mmic))
+              ));
+            end
+          end
+        end
+        for (int index = 0; index < 4; index++) begin
+          if (3'(index) < queue_fill && queued[index].opened && queued[index].good[mmic]) begin
+            for (int rx = 0; rx < RxPerMmic; rx++) begin
+              assert (flags_are(
+                  ring_row[mmic][queued[index].slot][rx],
+                  watched(
+                      queued[index].ctx, queued[index].chirp, MmicWidth'(mmic))
+              ));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_pin_check
+    logic [2:0] age;
+    logic [2:0] hold_count;
+
+    assign hold_count = 3'(u_aligner.g_mmic[mmic].u_port.hold_count_q);
+    assign hold_busy[mmic] = hold_count != '0;
+    assign age = u_aligner.g_mmic[mmic].u_port.mean_busy_q ?
+        3'(u_aligner.g_mmic[mmic].u_port.mean_rx_q) + 3'd1 :
+        (u_aligner.g_mmic[mmic].u_port.mean_last_q ? 3'd5 : 3'd6);
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        if (g_port_check[mmic].pipe_live && in_frag_q[mmic]) begin
+          assert (4'(payload_q[mmic]) + 4'd2 <= 4'(age));
+        end
+        if (u_aligner.g_mmic[mmic].u_port.collect_full_q) begin
+          assert (u_aligner.g_mmic[mmic].u_port.collect_word_q == '0);
+        end
+        if (hold_busy[mmic]) begin
+          assert (hold_watched_q[mmic] == watched(
+              hold_ctx_q[mmic], hold_chirp_q[mmic], MmicWidth'(mmic)
+          ));
+          assert (u_aligner.u_builder.slot_open_q[u_aligner.g_mmic[mmic].u_port.hold_slot_q]);
+          assert (!u_aligner.u_builder.ended_q[u_aligner.g_mmic[mmic].u_port.hold_slot_q][mmic]);
+          assert (u_aligner.g_mmic[mmic].u_port.hold_word_q == '0);
+          for (int rx = 0; rx < RxPerMmic; rx++) begin
+            if (rx < int'(u_aligner.g_mmic[mmic].u_port.hold_rx_q)) begin
+              assert (flags_are(
+                  ring_row[mmic][u_aligner.g_mmic[mmic].u_port.hold_slot_q][rx],
+                  hold_watched_q[mmic]
+              ));
+            end
+          end
+          if (g_port_check[mmic].pipe_live) begin
+            assert (u_aligner.g_mmic[mmic].u_port.mean_busy_q);
+            assert (hold_count + 3'(u_aligner.g_mmic[mmic].u_port.mean_rx_q) <= 3'(RxPerMmic));
+            assert (hold_ctx_q[mmic] == pipe_ctx_q[mmic] && hold_chirp_q[mmic] == pipe_chirp_q[mmic]);
+            assert (u_aligner.g_mmic[mmic].u_port.hold_slot_q ==
+                    u_aligner.g_mmic[mmic].u_port.mean_slot_q);
+          end else begin
+            assert (in_frag_q[mmic] && payload_q[mmic] == CountWidth'(Samples));
+            assert (g_port_check[mmic].mode == 2'd2);
+            assert (u_aligner.g_mmic[mmic].u_port.hold_slot_q == u_aligner.g_mmic[mmic].u_port.frag_slot_q);
+            assert (hold_ctx_q[mmic] == frag_ctx_q[mmic] && hold_chirp_q[mmic] == frag_chirp_q[mmic]);
+          end
+        end
+        if (g_port_check[mmic].mode == 2'd1 && payload_q[mmic] == CountWidth'(Samples)) begin
+          assert (u_aligner.g_mmic[mmic].u_port.collect_full_q);
+        end
+        if (g_port_check[mmic].mode == 2'd2 && payload_q[mmic] == CountWidth'(Samples) &&
+            !u_aligner.g_mmic[mmic].u_port.collect_full_q) begin
+          assert (u_aligner.g_mmic[mmic].u_port.hold_slot_q == u_aligner.g_mmic[mmic].u_port.frag_slot_q);
+          assert (hold_ctx_q[mmic] == frag_ctx_q[mmic] && hold_chirp_q[mmic] == frag_chirp_q[mmic]);
+          for (int rx = 0; rx < RxPerMmic; rx++) begin
+            if (!hold_busy[mmic] || rx < int'(u_aligner.g_mmic[mmic].u_port.hold_rx_q)) begin
+              assert (flags_are(
+                  ring_row[mmic][u_aligner.g_mmic[mmic].u_port.frag_slot_q][rx],
+                  watched(
+                      frag_ctx_q[mmic], frag_chirp_q[mmic], MmicWidth'(mmic))
+              ));
+            end
+          end
+        end
+        if (g_port_check[mmic].pipe_live && u_aligner.g_mmic[mmic].u_port.mean_good_q) begin
+          for (int rx = 0; rx < RxPerMmic; rx++) begin
+            if (!hold_busy[mmic] || rx < int'(u_aligner.g_mmic[mmic].u_port.hold_rx_q)) begin
+              assert (flags_are(
+                  ring_row[mmic][u_aligner.g_mmic[mmic].u_port.mean_slot_q][rx],
+                  watched(
+                      pipe_ctx_q[mmic], pipe_chirp_q[mmic], MmicWidth'(mmic))
+              ));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Readout queue and walk against the records and the watched chirp
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (u_aligner.u_readout.walk_valid_q) begin
+        assert ((ChirpWidth + 1)'(u_aligner.u_readout.walk_chirp_q) <=
+                next_write_q[u_aligner.u_readout.walk_ctx_q]);
+      end
+      if (u_aligner.u_readout.frame_end_q) begin
+        assert (u_aligner.u_readout.busy_q && u_aligner.u_readout.walk_valid_q &&
+                u_aligner.u_readout.end_job_q.ctx == u_aligner.u_readout.walk_ctx_q);
+      end
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (ctx_end && ctx_end_ctx == ContextWidth'(ctx)) begin
+          assert (item_count[ctx] == '0);
+        end
+      end
+      if (queue_fill != '0 && u_aligner.u_readout.walk_valid_q && !u_aligner.u_readout.frame_end_q) begin
+        assert (queued[0].chirp >= u_aligner.u_readout.walk_chirp_q);
+      end
+      for (int index = 0; index < 4; index++) begin
+        if (index < 3 && 3'(index + 1) < queue_fill && !queued[index].end_of_frame) begin
+          assert (queued[index+1].chirp > queued[index].chirp);
+        end
+        if (3'(index) < queue_fill) begin
+          assert ((ChirpWidth + 1)'(queued[index].chirp) < recorded[queued[index].ctx]);
+          assert (queued[index].opened || queued[index].end_of_frame);
+          if (queued[index].end_of_frame) begin
+            assert ((ChirpWidth + 1)'(queued[index].chirp) + 1'b1 == ctx_chirps[queued[index].ctx]);
+          end
+        end
+        for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+          if (3'(index) < queue_fill && queued[index].opened && queued[index].good[mmic]) begin
+            assert (has_last_q[mmic][queued[index].ctx] &&
+                    last_chirp_q[mmic][queued[index].ctx] >= queued[index].chirp);
+          end
+        end
+      end
+      if (watch_writes_q == '0) begin
+        assert (!watch_received_q);
+      end
+      if (watch_live_q) begin
+        if (watch_writes_q == '0 && !watch_write) begin
+          assert (!watch_queued_good);
+        end
+        if (watch_queued) begin
+          assert (!watch_passed);
+        end
+        if (!watch_passed && watch_writes_q == 2'd1) begin
+          assert (watch_queued_good == watch_received_q);
+        end
+        if (!watch_passed && watch_write) begin
+          assert (watch_writes_q == '0 && watch_queued_good == map_write_bits[watch_mmic_q]);
+        end
+        if (watch_passed) begin
+          assert (next_write_q[watch_ctx_q] > (ChirpWidth + 1)'(watch_chirp_q));
+        end
+        if (ctx_open_q[watch_ctx_q] && !ctx_open_pulse_q[watch_ctx_q]) begin
+          assert ((ChirpWidth + 1)'(watch_chirp_q) < ctx_chirps[watch_ctx_q]);
+        end
+      end else begin
+        assert (!watch_queued);
+      end
+    end
+  end
+
+  // Stages of each lane, oldest first: output register, word queue, ring read and job
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_check
+    logic       [   Stages-1:0]                   stage_valid;
+    logic       [   Stages-1:0][             1:0] stage_kind;
+    logic       [   Stages-1:0][ContextWidth-1:0] stage_ctx;
+    logic       [   Stages-1:0][  ChirpWidth-1:0] stage_chirp;
+    logic       [   Stages-1:0][   MmicWidth-1:0] stage_mmic;
+    logic       [   Stages-1:0]                   stage_flags_ok;
+    logic       [   Stages-1:0][             5:0] stage_items;
+    logic       [   Stages-1:0]                   stage_watched;
+    logic       [   Stages-1:0]                   stage_past;
+    logic       [          6:0]                   remaining;
+    logic       [          2:0]                   fill;
+    lane_word_t                                   entry;
+    lane_job_t                                    job;
+    logic       [          1:0]                   state;
+    logic       [MmicWidth-1:0]                   job_mmic;
+
+    assign fill = 3'(u_aligner.g_lane[lane].u_lane.fill_q);
+    assign job = u_aligner.g_lane[lane].u_lane.job_q;
+    assign state = u_aligner.g_lane[lane].u_lane.state_q;
+    assign job_mmic = MmicWidth'(lane * MmicPerLane) + MmicWidth'(u_aligner.g_lane[lane].u_lane.select_q);
+
+    always_comb begin
+      stage_valid    = '0;
+      stage_kind     = '0;
+      stage_ctx      = '0;
+      stage_chirp    = '0;
+      stage_mmic     = '0;
+      stage_flags_ok = '1;
+      stage_items    = '0;
+
+      stage_valid[0] = lane_valid[lane];
+      stage_kind[0]  = lane_data[lane].kind;
+      stage_ctx[0]   = lane_data[lane].ctx;
+      stage_chirp[0] = lane_data[lane].chirp;
+      stage_mmic[0]  = MmicWidth'(lane_data[lane].rx / RxWidth'(RxPerMmic));
+      if (lane_data[lane].kind == LaneSample) begin
+        stage_flags_ok[0] = lane_data[lane].sample.i[0] ==
+            watched(stage_ctx[0], stage_chirp[0], stage_mmic[0]);
+        stage_items[0] = 6'd1;
+      end
+
+      for (int index = 0; index < 4; index++) begin
+        entry = u_aligner.g_lane[lane].u_lane.fifo_q[
+            2'(u_aligner.g_lane[lane].u_lane.read_pointer_q+2'(index))];
+        stage_valid[1+index] = 3'(index) < fill;
+        stage_kind[1+index] = entry.kind;
+        stage_ctx[1+index] = entry.ctx;
+        stage_chirp[1+index] = entry.chirp;
+        stage_mmic[1+index] = MmicWidth'(entry.rx / RxWidth'(RxPerMmic));
+        if (entry.kind == LaneSample) begin
+          stage_flags_ok[1+index] =
+              flags_are(entry.data, watched(entry.ctx, entry.chirp, stage_mmic[1+index]));
+          stage_items[1+index] = index == 0 ?
+              6'(WordSamples) - 6'(u_aligner.g_lane[lane].u_lane.position_q) : 6'(WordSamples);
+        end
+      end
+
+      entry          = u_aligner.g_lane[lane].u_lane.pending_q;
+      stage_valid[5] = u_aligner.g_lane[lane].u_lane.pending_valid_q;
+      stage_kind[5]  = entry.kind;
+      stage_ctx[5]   = entry.ctx;
+      stage_chirp[5] = entry.chirp;
+      stage_mmic[5]  = MmicWidth'(entry.rx / RxWidth'(RxPerMmic));
+      if (entry.kind == LaneSample) begin
+        stage_flags_ok[5] = flags_are(
+          u_aligner.bank_lane_data[lane*MmicPerLane+int'(u_aligner.g_lane[lane].u_lane.pending_select_q)],
+          watched(
+            entry.ctx, entry.chirp, stage_mmic[5])
+        );
+        stage_items[5] = 6'(WordSamples);
+      end
+
+      stage_valid[6] = state != 2'd0;
+      stage_kind[6]  = job.kind;
+      stage_ctx[6]   = job.ctx;
+      stage_chirp[6] = job.chirp;
+      stage_mmic[6]  = job_mmic;
+      if (job.kind == LaneSample) begin
+        for (int rx = 0; rx < RxPerMmic; rx++) begin
+          if (rx >= int'(u_aligner.g_lane[lane].u_lane.rx_q) && !flags_are(
+                  ring_row[job_mmic][job.slot][rx], watched(job.ctx, job.chirp, job_mmic)
+              )) begin
+            stage_flags_ok[6] = 1'b0;
+          end
+        end
+        stage_items[6] = 6'(WordSamples) * (6'(RxPerMmic) - 6'(u_aligner.g_lane[lane].u_lane.rx_q));
+      end
+
+      remaining = '0;
+      for (int stage = 0; stage < Stages; stage++) begin
+        stage_watched[stage] = stage_valid[stage] && stage_kind[stage] == LaneSample &&
+            watched(stage_ctx[stage], stage_chirp[stage], stage_mmic[stage]);
+        stage_past[stage] = stage_valid[stage] && watch_live_q && stage_ctx[stage] == watch_ctx_q &&
+            (stage_kind[stage] == LaneEndFrame || stage_chirp[stage] > watch_chirp_q);
+        if (stage_watched[stage]) begin
+          remaining = remaining + 7'(stage_items[stage]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        // Word queue bookkeeping
+        assert (fill <= 3'd4);
+        assert (2'(u_aligner.g_lane[lane].u_lane.write_pointer_q -
+                   u_aligner.g_lane[lane].u_lane.read_pointer_q) == 2'(fill));
+        assert (3'(u_aligner.g_lane[lane].u_lane.reserved_q) ==
+                fill + 3'(u_aligner.g_lane[lane].u_lane.pending_valid_q));
+        if (u_aligner.g_lane[lane].u_lane.position_q != '0) begin
+          assert (fill != '0 && stage_kind[1] == LaneSample);
+        end
+
+        // Job against the readout
+        if (!u_aligner.u_readout.busy_q) begin
+          assert (state == 2'd0);
+        end
+        if (state != 2'd0) begin
+          assert (u_aligner.u_readout.busy_q);
+          assert (state == 2'd1 ? job.kind == LaneSample : job.kind != LaneSample);
+          assert (job.ctx == u_aligner.u_readout.end_job_q.ctx &&
+                  job.chirp == u_aligner.u_readout.end_job_q.chirp &&
+                  job.slot == u_aligner.u_readout.end_job_q.slot);
+          assert (u_aligner.g_lane[lane].u_lane.select_q == '0);
+          if (job.kind == LaneSample) begin
+            assert (job.word_last == '0 && u_aligner.g_lane[lane].u_lane.word_q == '0);
+            assert (u_aligner.u_readout.held_q && u_aligner.u_readout.held_slot_q == job.slot);
+            assert (job.mmic_mask != '0);
+          end
+          if (job.kind == LaneEndFrame) begin
+            assert (!u_aligner.u_readout.held_q && !u_aligner.u_readout.frame_end_q &&
+                    !u_aligner.u_readout.walk_valid_q);
+            assert ((ctx_end && ctx_end_ctx == job.ctx) || ended_q[job.ctx]);
+          end else begin
+            assert (u_aligner.u_readout.walk_valid_q && u_aligner.u_readout.walk_ctx_q == job.ctx &&
+                    (ChirpWidth + 1)'(u_aligner.u_readout.walk_chirp_q) ==
+                    (ChirpWidth + 1)'(job.chirp) + 1'b1);
+          end
+        end
+
+        // Flags, order and frame ends of the stages
+        for (int stage = 0; stage < Stages; stage++) begin
+          if (stage_valid[stage]) begin
+            assert (stage_flags_ok[stage]);
+            assert (ctx_open_q[stage_ctx[stage]] && !ctx_eof_q[stage_ctx[stage]][lane]);
+            assert (int'(stage_mmic[stage]) / MmicPerLane == lane);
+            if (stage_kind[stage] == LaneEndFrame) begin
+              assert (ended_q[stage_ctx[stage]] || (ctx_end && ctx_end_ctx == stage_ctx[stage]));
+            end
+            assert (stage_kind[stage] != 2'd3);
+            if (stage_kind[stage] != LaneEndFrame) begin
+              assert ((u_aligner.u_readout.walk_valid_q &&
+                       u_aligner.u_readout.walk_ctx_q == stage_ctx[stage] &&
+                       u_aligner.u_readout.walk_chirp_q > stage_chirp[stage]) ||
+                      (ctx_end && ctx_end_ctx == stage_ctx[stage]) || ended_q[stage_ctx[stage]]);
+            end
+            if (stage_past[stage]) begin
+              assert (watch_passed);
+            end
+            if (stage_watched[stage]) begin
+              assert (watch_writes_q == 2'd1 && watch_received_q);
+            end
+            if (stage_kind[stage] == LaneSample) begin
+              assert (has_last_q[stage_mmic[stage]][stage_ctx[stage]] &&
+                      last_chirp_q[stage_mmic[stage]][stage_ctx[stage]] >= stage_chirp[stage]);
+            end
+            for (int later = stage + 1; later < Stages; later++) begin
+              if (stage_valid[later]) begin
+                if (stage_past[stage]) begin
+                  assert (!stage_watched[later]);
+                end
+                if (stage_kind[stage] == LaneEndFrame) begin
+                  assert (stage_ctx[later] != stage_ctx[stage]);
+                end
+              end
+            end
+          end
+        end
+        for (int ctx = 0; ctx < NumContexts; ctx++) begin
+          if (ctx_open_q[ctx] && !ctx_open_pulse_q[ctx] && !ctx_eof_q[ctx][lane] &&
+              (ended_q[ctx] || (ctx_end && ctx_end_ctx == ContextWidth'(ctx)))) begin
+            assert ((stage_valid[0] && stage_kind[0] == LaneEndFrame && stage_ctx[0] == ContextWidth'(ctx)) ||
+                    (stage_valid[1] && stage_kind[1] == LaneEndFrame && stage_ctx[1] == ContextWidth'(ctx)) ||
+                    (stage_valid[2] && stage_kind[2] == LaneEndFrame && stage_ctx[2] == ContextWidth'(ctx)) ||
+                    (stage_valid[3] && stage_kind[3] == LaneEndFrame && stage_ctx[3] == ContextWidth'(ctx)) ||
+                    (stage_valid[4] && stage_kind[4] == LaneEndFrame && stage_ctx[4] == ContextWidth'(ctx)) ||
+                    (stage_valid[5] && stage_kind[5] == LaneEndFrame && stage_ctx[5] == ContextWidth'(ctx)) ||
+                    (stage_valid[6] && stage_kind[6] == LaneEndFrame && stage_ctx[6] == ContextWidth'(ctx)));
+          end
+        end
+
+        // Watched samples counted out and still on their way
+        if (!watch_valid_q || lane != int'(watch_mmic_q) / MmicPerLane || !watch_passed) begin
+          assert (remaining == '0);
+          if (!watch_valid_q || lane != int'(watch_mmic_q) / MmicPerLane ||
+              (watch_live_q && !watch_passed)) begin
+            assert (watch_items_q[lane] == '0);
+          end
+        end
+        if (watch_passed && lane == int'(watch_mmic_q) / MmicPerLane) begin
+          assert (7'(watch_items_q[lane]) + remaining ==
+                  (watch_received_q ? 7'(ChirpSamples) : 7'd0));
+        end
+      end
+    end
+  end
+`endif
 `endif
 
 `ifdef HR_FORMAL_DEADLINE
@@ -1197,7 +1660,7 @@ module hr_aligner_formal
       close_cut_q   <= 1'b0;
       close_timer_q <= 1'b0;
     end else if (u_aligner.u_builder.close_fire) begin
-      close_cut_q <= u_aligner.u_builder.frame_close || !u_aligner.u_builder.close_opened;
+      close_cut_q   <= u_aligner.u_builder.frame_close || !u_aligner.u_builder.close_opened;
       close_timer_q <= !(&u_aligner.u_builder.ended_q[u_aligner.u_builder.close_slot_q]);
     end
   end
