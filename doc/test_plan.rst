@@ -950,7 +950,12 @@ compares plain and position-weighted sums of each channel's samples with
 those of the fragment it came from, so a sample written into another
 chirp's slot fails it. The ring task's slot rule has no exact twin: in
 simulation ``a_write_open`` of ``rtl/sva/hr_aligner_chk.sv`` checks only
-that a ring write goes to an open slot.
+that a ring write goes to an open slot. The ``lane`` invariants that read
+only the block's own state also run in Verilator:
+``rtl/sva/hr_aligner_readout_chk.sv`` keeps the readout queue in order and
+each lane on the readout's current job, and ``rtl/sva/hr_aligner_port_chk.sv``
+finishes a fragment's ring writes before its end report. The invariants that
+read the harness's watched fragment or its context model have no twin.
 
 The aligner harness (``dv/formal/hr_aligner_formal.sv``) builds ``hr_aligner``
 with ``NUM_MMIC`` = 2 and ``RANGE_LEN_MAX`` = 16. The ``ring`` and ``lane``
@@ -984,10 +989,10 @@ value and therefore covering more behaviour than the block has:
   deadline is covered, and the lanes' side of the readout and the ring read
   data. A context then closes on the readout's frame end. ``order`` also
   leaves the ports' requests and end reports free.
-* ``lane`` cuts only the deadline compare. To reach a watched sample on a
-  lane within its bound, it runs one frame of two chirps and sends fragments
-  on MMIC 0 only, so it checks lane 0. Lane 1 and the port of MMIC 1 are
-  copies of the same modules with another index.
+* ``lane`` cuts only the deadline compare. It runs one frame of two chirps
+  and sends fragments on MMIC 0 only, so it checks lane 0. Lane 1 and the
+  port of MMIC 1 are copies of the same modules with another index.
+  ``lane_cover`` runs the same stimulus without the induction invariants.
 * ``deadline`` stamps each beat with the harness cycle count at its first
   offer, as the ingress does, and passes the oldest stamp held (the beat on
   offer, or the current cycle). It cuts the lanes' side of the readout. One
@@ -998,11 +1003,11 @@ value and therefore covering more behaviour than the block has:
   timeout is free from 1 to 15 cycles. Every longer timeout puts the
   deadline past the bound, as 15 does, so 15 stands for them.
 
-The ``order``, ``received`` and ``ring`` tasks are proved by k-induction
-(``mode prove``, ``smtbmc yices``, depth 4). A property of this block holds
-for many cycles in states that can never be reached, so the harness also
-asserts invariants that tie the block's state to its own shadow state and
-make the three properties 4-inductive. They are checked like every other
+The ``order``, ``received``, ``ring`` and ``lane`` tasks are proved by
+k-induction (``mode prove``, ``smtbmc bitwuzla``, depth 4). A property of
+this block holds for many cycles in states that can never be reached, so the
+harness also asserts invariants that tie the block's state to its own shadow
+state and make the four properties 4-inductive. They are checked like every other
 assertion, in the base case and the induction step. ``HR_FORMAL_FRAMES``
 keeps every open context in exactly one phase (the builder's current frame,
 its next frame, recorded whole with its end-of-frame marker still in the
@@ -1017,9 +1022,31 @@ slot bits that record it. One of these invariants shows that a header never
 waits at a port, because the trailer before it waits for the decision on its
 own header, so a context can never close and reopen under a waiting
 header. The ``ring`` task adds the slot numbering of each
-context and the watched bits in each port's word buffers. The invariants
-read these internal signals, which must be checked again after a change to
-the aligner:
+context and the watched bits in each port's word buffers. The ``lane`` task
+runs all of these with the lanes and the ring read data in place, and adds
+invariants that follow the watched bit from the word buffers through the ring
+rows, the readout queue and each lane's job, ring read, word queue and output
+register:
+
+* The ring rows of a slot whose fragment ended good, of a queued chirp, of a
+  fragment whose end report is on its way and of the words already written
+  from a port's word buffers carry the watched bit exactly when they belong
+  to the watched (frame, chirp, MMIC).
+* Every item in a lane belongs to an open frame whose end-of-frame marker
+  has not left that lane, and to a chirp the readout's walk has passed. No
+  item of a frame follows its end-of-frame marker, and a frame that the
+  readout has ended has exactly one marker in each lane until it leaves.
+* The queue holds only opened chirps and frame ends, in rising chirp order
+  within a frame, each already recorded. Each lane works on the readout's
+  current job, reads only the slot the readout holds, and keeps its word
+  queue count equal to the reads it has reserved.
+* A watched chirp recorded received is queued with its MMIC's good bit until
+  the walk passes it. From then on, the watched samples that have left the
+  lane plus those still in it number 32 if the chirp was recorded received
+  and 0 otherwise, and no watched sample follows a later item of its frame.
+
+The invariants read these internal signals, which must be checked again
+after a change to the aligner:
 
 .. list-table::
    :header-rows: 1
@@ -1036,9 +1063,9 @@ the aligner:
        ``close_in_time``
    * - ``hr_aligner_readout``
      - ``queue_q``, ``read_pointer_q``, ``write_pointer_q``, ``fill_q``,
-       ``walk_valid_q``, ``walk_ctx_q``, ``frame_end_q``, ``end_job_q``,
-       ``held_q``, ``held_slot_q``, ``busy_q``, ``readout_builder_free_q``,
-       ``readout_builder_free_slot_q``
+       ``walk_valid_q``, ``walk_ctx_q``, ``walk_chirp_q``, ``frame_end_q``,
+       ``end_job_q``, ``held_q``, ``held_slot_q``, ``busy_q``,
+       ``readout_builder_free_q``, ``readout_builder_free_slot_q``
    * - ``hr_aligner_port``
      - ``mode_q``, ``beat_count_q``, ``excess_q``, ``frag_slot_q``,
        ``frag_log2_samples_q``, ``port_builder_request_q``,
@@ -1046,12 +1073,20 @@ the aligner:
        ``mean_busy_q``, ``mean_last_q``, ``mean_slot_q``, ``mean_good_q``,
        ``port_builder_end_q``, ``port_builder_end_slot_q``,
        ``port_builder_end_good_q``, ``collect_full_q``, and in the ``ring``
-       task ``move_now``, ``collect_q``, ``hold_q``, ``hold_count_q``,
-       ``hold_rx_q``, ``hold_slot_q``
+       and ``lane`` tasks ``move_now``, ``collect_q``, ``hold_q``,
+       ``hold_count_q``, ``hold_rx_q``, ``hold_slot_q``, and in the ``lane``
+       task ``mean_rx_q``, ``hold_word_q`` and ``collect_word_q``
+   * - ``hr_aligner_lane`` (``lane`` task)
+     - ``state_q``, ``job_q``, ``select_q``, ``rx_q``, ``word_q``,
+       ``pending_valid_q``, ``pending_q``, ``pending_select_q``, ``fifo_q``,
+       ``read_pointer_q``, ``write_pointer_q``, ``fill_q``, ``reserved_q``,
+       ``position_q``
+   * - ``hr_ram_sp`` of each ``hr_aligner_bank`` (``lane`` task)
+     - ``storage_q``
    * - ``hr_aligner``
      - ``port_bank_write``, ``port_bank_address``, ``port_bank_data``,
-       and for the cuts ``port_builder_*``, ``lane_readout_ready`` and
-       ``bank_lane_data``
+       ``bank_lane_data``, and for the cuts ``port_builder_*`` and
+       ``lane_readout_ready``
 
 The ``deadline`` task also reads ``close_fire``, ``force_close``,
 ``frame_expired_q``, ``close_opened``, ``ended_q`` and ``close_slot_q`` of
@@ -1110,14 +1145,14 @@ the memory port's unit test holds read beats back on purpose.
      - 2 MMICs, N = 2, frames of 2, 4 or 6 chirps
      - k-induction, ``smtbmc bitwuzla``
      - Unbounded (induction depth 4)
-     - Proved by induction (21 s)
+     - Proved by induction (36 s)
    * - The watched fragment is recorded at most once, and as received only
        if it was delivered whole and good
      - ``hr_aligner`` (task ``received``)
      - as above
      - k-induction, ``smtbmc bitwuzla``
      - Unbounded (induction depth 4)
-     - Proved by induction (42 s)
+     - Proved by induction (81 s)
    * - Watched samples are written only into the ring slot of their own
        chirp (sequence number modulo 3), only from their own MMIC and never
        after that chirp is recorded, so a late fragment never reaches a
@@ -1126,16 +1161,16 @@ the memory port's unit test holds read beats back on purpose.
      - 2 MMICs, N = 8, frames of 2, 4 or 6 chirps
      - k-induction, ``smtbmc bitwuzla``
      - Unbounded (induction depth 4)
-     - Proved by induction (67 s)
+     - Proved by induction (109 s)
    * - A lane sample carries the watched bit exactly when it belongs to the
        watched (frame, chirp, MMIC), appears only after that fragment was
        recorded received, and the lane passes the chirp only after all
        32 watched samples (4 RX of 8) have left it
      - ``hr_aligner`` (task ``lane``)
      - 2 MMICs with fragments on MMIC 0 only, N = 8, one frame of 2 chirps
-     - BMC, ``smtbmc yices``
-     - 30 cycles
-     - Pass (158 s). The first watched sample leaves lane 0 at cycle 25
+     - k-induction, ``smtbmc bitwuzla``
+     - Unbounded (induction depth 4)
+     - Proved by induction (395 s)
    * - When the checked chirp closes because its fragments ended or by its
        deadline, the checked fragment is recorded received exactly when it
        was delivered whole and good and its trailer stamp is before
@@ -1144,9 +1179,9 @@ the memory port's unit test holds read beats back on purpose.
      - ``hr_aligner`` (task ``deadline``)
      - 2 MMICs, N = 2, one frame of 2 chirps, chirp timeout 1 to 15,
        stamps from the cycle count
-     - BMC, ``smtbmc yices``
+     - BMC, ``abc bmc3``
      - 18 cycles
-     - Pass (243 s)
+     - Pass (177 s)
    * - Reachability of the record of a second chirp (cycle 7), a frame end
        (cycle 10) and a watched fragment recorded received (cycle 8), with
        the ports' requests and end reports free
@@ -1154,28 +1189,28 @@ the memory port's unit test holds read beats back on purpose.
      - as ``order``
      - Cover, ``smtbmc yices``
      - up to 16 cycles
-     - All reached (22 s)
+     - All reached (34 s)
    * - Reachability of a frame end (cycle 10) and a watched fragment recorded
        received (cycle 16)
      - ``hr_aligner`` (task ``received_cover``)
      - as ``received``
      - Cover, ``smtbmc yices``
      - up to 17 cycles
-     - All reached (27 s)
+     - All reached (64 s)
    * - Reachability of a frame end (cycle 10), a watched ring write (cycle
        14) and a watched fragment recorded received (cycle 21)
      - ``hr_aligner`` (task ``ring_cover``)
      - as ``ring``
      - Cover, ``smtbmc yices``
      - up to 24 cycles
-     - All reached (43 s)
+     - All reached (74 s)
    * - Reachability of a frame end (cycle 10), a watched fragment recorded
        received (cycle 21) and a watched sample on lane 0 (cycle 25)
      - ``hr_aligner`` (task ``lane_cover``)
      - as ``lane``
      - Cover, ``smtbmc yices``
      - up to 28 cycles
-     - All reached (100 s)
+     - All reached (132 s)
    * - Reachability of a frame end (cycle 13), a delivered checked fragment
        recorded missing (cycle 10), a received watched fragment (cycle 16),
        and a chirp closed by its deadline with the checked fragment
@@ -1184,7 +1219,7 @@ the memory port's unit test holds read beats back on purpose.
      - as ``deadline``
      - Cover, ``smtbmc yices``
      - up to 18 cycles
-     - All reached (50 s)
+     - All reached (56 s)
    * - Each cube buffer has exactly one owner, the one its events name;
        ingest and post never hold the same buffer; a buffer is taken only at
        an accepted ``frame_start``, passes to post only with its tag closed
@@ -1195,7 +1230,7 @@ the memory port's unit test holds read beats back on purpose.
      - Full build
      - IC3, ``abc pdr``
      - Unbounded
-     - Proved by induction (39 s)
+     - Proved by induction (46 s)
    * - An abort never runs on for more than 3 consecutive cycles in which
        the memory port and the units are idle (``a_abort_bound``)
      - ``hr_frame_seq`` (task ``prove``)
@@ -1209,14 +1244,14 @@ the memory port's unit test holds read beats back on purpose.
      - Full build
      - IC3, ``abc pdr``
      - Unbounded
-     - Proved by induction (32 s)
+     - Proved by induction (39 s)
    * - Reachability of a frame done, a clean abort with both buffers
        free, and one buffer in post with the other in ingest
      - ``hr_frame_seq`` (task ``cover``)
      - Full build
      - Cover, ``smtbmc boolector``
      - up to 24 cycles
-     - All reached (66 s)
+     - All reached (78 s)
    * - ``m_axi_rready`` is high from the second cycle after reset when
        each requester takes every beat it is offered
      - ``hr_mem_port_resp`` (``dv/formal/hr_mem_port_resp.sby``, task
@@ -1224,28 +1259,28 @@ the memory port's unit test holds read beats back on purpose.
      - Full build
      - IC3, ``abc pdr``
      - Unbounded
-     - Proved by induction (1 s)
+     - Proved by induction (6 s)
    * - Reachability of a beat delivered to each requester and a beat
        dropped during an abort
      - ``hr_mem_port_resp`` (task ``cover``)
      - Full build
      - Cover, ``smtbmc boolector``
      - up to 12 cycles
-     - All reached (3 s)
+     - All reached (7 s)
    * - The gather takes every read beat that the port offers
      - ``hr_angle_gather`` (``dv/formal/hr_angle_gather.sby``, task
        ``prove``)
      - Full build
      - k-induction, ``smtbmc yices``
      - Unbounded (induction depth 3)
-     - Proved by induction (11 s)
+     - Proved by induction (17 s)
    * - Reachability of a beat taken and of the second read of a detection
        split at a 4 KB page
      - ``hr_angle_gather`` (task ``cover``)
      - Full build
      - Cover, ``smtbmc boolector``
      - up to 16 cycles
-     - All reached (7 s)
+     - All reached (13 s)
    * - Every request to the range window, RX calibration, virtual-array
        calibration and antenna tables is taken in the cycle it is made
      - ``hr_regs``, ``hr_conditioner`` and ``hr_angle_tables``
@@ -1253,53 +1288,127 @@ the memory port's unit test holds read beats back on purpose.
      - Full build
      - IC3, ``abc pdr``
      - Unbounded
-     - Proved by induction (50 s)
+     - Proved by induction (121 s)
    * - Reachability of a read and a write of each of the four tables, and
        of a request three cycles after the one before
      - As above (task ``cover``)
      - Full build
      - Cover, ``smtbmc yices``
      - up to 12 cycles
-     - All reached (45 s). The request after a take comes at cycle 5, three
+     - All reached (141 s). The request after a take comes at cycle 5, three
        cycles after the first at cycle 2
 
-The run times above were measured with ``make formal`` on the 8-core build
-machine while it carried other jobs, at a load average of 18 to 22 for the
-aligner tasks and about 25 for the sequencer tasks, which ran beside the
-first aligner tasks of an earlier run. The read response, gather and table
-access harnesses were run by ``make formal`` with ``FORMAL_FILES`` naming
-their three files, at a load average of about 23. ``make formal`` gives
-every proof 1,200 s (``FORMAL_TIMEOUT``). The requirements ask for unbounded proofs of aligner no loss and no duplication.
-The record order, the received rule and the ring slot rule are unbounded,
-while the lane readout and the chirp deadline remain bounded:
+The run times above were measured with ``nice make formal`` on the 8-core
+build machine while it carried other jobs, at a load average of about 20 to
+25, and each proof runs on one core. The ``lane`` induction was timed on its
+own with ``sby`` at the same load. ``make formal`` gives every proof 1,200 s
+(``FORMAL_TIMEOUT``). The requirements ask for unbounded proofs of aligner no
+loss and no duplication. The record order, the received rule, the ring slot
+rule and the lane readout are unbounded, while the chirp deadline remains
+bounded:
 
-* The ``lane`` properties hold to 30 cycles, and the first watched sample
-  leaves lane 0 at cycle 25, so only the first five samples of a received
-  fragment and no whole chirp pass a lane within the bound. With both MMICs
-  sending, BMC took more than 12 minutes to check 24 cycles, so the task
-  sends fragments on MMIC 0 only. No induction invariants were written for
-  the ring contents, the lane jobs and the lane word queues. The lane
-  readout is also covered in simulation by the unit test and by the
-  concurrent assertions of ``rtl/sva/hr_aligner_lane_chk.sv``.
+* The ``lane`` induction runs one frame of two chirps with fragments on
+  MMIC 0 only, as the earlier bounded task did. The invariants hold in every
+  state of the induction step, including states with both contexts open and
+  fragments on MMIC 1, but the proof was not run without these restrictions
+  on the stimulus. IC3 (``abc pdr``) ran 14 minutes on the harness without
+  the lane invariants, reached frame 12 and was stopped, and ``abc bmc3``
+  had spent 228 s of solver time by cycle 30, 90 s of it on the last cycle,
+  so a bound that lets a whole chirp of 32 samples pass a lane (about 60
+  cycles) was out of reach.
 * The ``deadline`` property holds to 18 cycles. The first chirp closed by
   its deadline with the checked fragment received is reached at cycle 17,
-  the last cycle of the bound, so the bound holds only the earliest such
-  close. A run to 21 cycles had checked 18 of them after 448 s, with the
-  ``lane`` task running beside it, and was stopped. Its induction would also
-  need invariants for the builder's
-  deadlines and trailer stamps against the harness's first stamps, which
-  were not written, and stamps of the full 32 bits, because the 8-bit
-  compare is exact only while stamps differ by less than 128 cycles, which
-  an unbounded run with stalled lanes does not keep.
+  so the bound holds only the earliest such close. At a load average of
+  about 43, ``abc bmc3`` reached 18 cycles after 172 s and 19 cycles after
+  414 s of solver time, and ``smtbmc yices`` took 980 s for 18 cycles, so
+  the bound was not deepened. IC3 ran 4 minutes without a result. Its
+  induction would also need invariants for the builder's deadlines and
+  trailer stamps against the harness's first stamps, which were not
+  written, and stamps of the full 32 bits, because the 8-bit compare is
+  exact only while stamps differ by less than 128 cycles, which an unbounded
+  run with stalled lanes does not keep.
+
+The table below gives the run time of every proof before and after the
+``lane`` task moved to k-induction and the ``deadline`` bound to
+``abc bmc3``. The earlier times were measured at a load average of about 43,
+the later ones at about 20 to 25, so only the two changed tasks compare
+engine against engine. The whole ``make formal`` took 2,614 s before and
+1,626 s after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Before
+     - After
+   * - ``abort_bound``
+     - 24 s
+     - 39 s
+   * - ``hr_aligner/order``
+     - 51 s
+     - 36 s
+   * - ``hr_aligner/order_cover``
+     - 52 s
+     - 34 s
+   * - ``hr_aligner/received``
+     - 114 s
+     - 81 s
+   * - ``hr_aligner/received_cover``
+     - 73 s
+     - 64 s
+   * - ``hr_aligner/ring``
+     - 140 s
+     - 109 s
+   * - ``hr_aligner/ring_cover``
+     - 93 s
+     - 74 s
+   * - ``hr_aligner/lane``
+     - 358 s (BMC, 30 cycles, ``smtbmc yices``)
+     - 395 s (k-induction, ``smtbmc bitwuzla``)
+   * - ``hr_aligner/lane_cover``
+     - 171 s
+     - 132 s
+   * - ``hr_aligner/deadline``
+     - 980 s (``smtbmc yices``)
+     - 177 s (``abc bmc3``)
+   * - ``hr_aligner/deadline_cover``
+     - 142 s
+     - 56 s
+   * - ``hr_angle_gather/prove``
+     - 31 s
+     - 17 s
+   * - ``hr_angle_gather/cover``
+     - 21 s
+     - 13 s
+   * - ``hr_frame_seq/prove``
+     - 56 s
+     - 46 s
+   * - ``hr_frame_seq/cover``
+     - 69 s
+     - 78 s
+   * - ``hr_mem_port_resp/prove``
+     - 4 s
+     - 6 s
+   * - ``hr_mem_port_resp/cover``
+     - 4 s
+     - 7 s
+   * - ``hr_table_access/prove``
+     - 119 s
+     - 121 s
+   * - ``hr_table_access/cover``
+     - 112 s
+     - 141 s
 
 With ``N`` = 2 a fragment's trailer is taken at cycle 6 at the earliest and
 its record is written at cycle 16. The induction did not close at depth 3 for
 ``ring`` nor at depth 2 for ``received``. On an earlier version of the
 invariants, ``smtbmc yices`` took 296 s (``received``) and 409 s (``ring``)
-against 75 s and 112 s for ``smtbmc bitwuzla``, while the ``lane`` BMC ran
-slower with bitwuzla and its cover slower with boolector. IC3 (``abc pdr``)
-stopped without a result after 200 s to 400 s on the earlier harness without
-the invariants and was not tried again.
+against 75 s and 112 s for ``smtbmc bitwuzla``, while the earlier ``lane``
+BMC ran slower with bitwuzla and its cover slower with boolector. IC3
+(``abc pdr``) stopped without a result after 200 s to 400 s on the earlier
+harness without the invariants and was not tried again for these three
+tasks. The cover tasks were not changed. ``ring_cover`` once took 695 s on a
+loaded machine and took 93 s and 74 s in the two runs above.
 
 Frames of 2, 4 and 6 chirps are shorter than the descriptor allows (``D``
 of at least 16). The event builder uses the chirp count only to find the
