@@ -1170,7 +1170,7 @@ the memory port's unit test holds read beats back on purpose.
      - 2 MMICs with fragments on MMIC 0 only, N = 8, one frame of 2 chirps
      - k-induction, ``smtbmc bitwuzla``
      - Unbounded (induction depth 4)
-     - Proved by induction (395 s)
+     - Proved by induction (314 s)
    * - When the checked chirp closes because its fragments ended or by its
        deadline, the checked fragment is recorded received exactly when it
        was delivered whole and good and its trailer stamp is before
@@ -1333,7 +1333,7 @@ The table below gives the run time of every proof before and after the
 ``abc bmc3``. The earlier times were measured at a load average of about 43,
 the later ones at about 20 to 25, so only the two changed tasks compare
 engine against engine. The whole ``make formal`` took 2,614 s before and
-1,626 s after.
+1,545 s after.
 
 .. list-table::
    :header-rows: 1
@@ -1364,7 +1364,7 @@ engine against engine. The whole ``make formal`` took 2,614 s before and
      - 74 s
    * - ``hr_aligner/lane``
      - 358 s (BMC, 30 cycles, ``smtbmc yices``)
-     - 395 s (k-induction, ``smtbmc bitwuzla``)
+     - 314 s (k-induction, ``smtbmc bitwuzla``)
    * - ``hr_aligner/lane_cover``
      - 171 s
      - 132 s
