@@ -1065,15 +1065,16 @@ module hr_aligner_formal
 `endif
 
 `ifdef HR_FORMAL_LANE
-  // Open one frame of two chirps and send fragments on MMIC 0 only
+  // Open one frame of two chirps and send fragments on MMIC 0 only in the cover task
   // A watched sample needs 25 cycles to reach its lane, and the full stimulus took more than
-  // 12 minutes to check 24 cycles. The ports and lanes are copies of each other, so MMIC 1 and
-  // lane 1 are left to the other tasks and to simulation.
+  // 12 minutes to reach 24 cycles. The induction task keeps the full stimulus.
+`ifndef HR_FORMAL_SLOTS
   always_comb begin
     assume (!frame_start || !newest_valid_q);
     assume (open_tx_count == 2'd1);
     assume (!frag_valid[1]);
   end
+`endif
 
   // Reach a watched sample on lane 0
   always_ff @(posedge clk) begin
