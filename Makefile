@@ -319,7 +319,7 @@ mutants:
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_FILES := $(wildcard dv/formal/*.sby)
-# Allow every proof about three times the run time of the slowest, the aligner's lane induction,
+# Allow every proof more than twice the run time of the slowest, the aligner's lane induction,
 # on a loaded 8-core machine (see Formal proofs in the test plan).
 FORMAL_TIMEOUT ?= 1200
 SBY ?= sby

@@ -989,10 +989,10 @@ value and therefore covering more behaviour than the block has:
   deadline is covered, and the lanes' side of the readout and the ring read
   data. A context then closes on the readout's frame end. ``order`` also
   leaves the ports' requests and end reports free.
-* ``lane`` cuts only the deadline compare. It runs one frame of two chirps
-  and sends fragments on MMIC 0 only, so it checks lane 0. Lane 1 and the
-  port of MMIC 1 are copies of the same modules with another index.
-  ``lane_cover`` runs the same stimulus without the induction invariants.
+* ``lane`` cuts only the deadline compare and keeps the full stimulus of
+  both MMICs and frames of 2, 4 or 6 chirps. To reach a watched sample on a
+  lane within its bound, ``lane_cover`` runs one frame of two chirps and
+  sends fragments on MMIC 0 only, without the induction invariants.
 * ``deadline`` stamps each beat with the harness cycle count at its first
   offer, as the ingress does, and passes the oldest stamp held (the beat on
   offer, or the current cycle). It cuts the lanes' side of the readout. One
@@ -1167,10 +1167,10 @@ the memory port's unit test holds read beats back on purpose.
        recorded received, and the lane passes the chirp only after all
        32 watched samples (4 RX of 8) have left it
      - ``hr_aligner`` (task ``lane``)
-     - 2 MMICs with fragments on MMIC 0 only, N = 8, one frame of 2 chirps
+     - 2 MMICs, N = 8, frames of 2, 4 or 6 chirps
      - k-induction, ``smtbmc bitwuzla``
      - Unbounded (induction depth 4)
-     - Proved by induction (314 s)
+     - Proved by induction (467 s)
    * - When the checked chirp closes because its fragments ended or by its
        deadline, the checked fragment is recorded received exactly when it
        was delivered whole and good and its trailer stamp is before
@@ -1307,11 +1307,9 @@ loss and no duplication. The record order, the received rule, the ring slot
 rule and the lane readout are unbounded, while the chirp deadline remains
 bounded:
 
-* The ``lane`` induction runs one frame of two chirps with fragments on
-  MMIC 0 only, as the earlier bounded task did. The invariants hold in every
-  state of the induction step, including states with both contexts open and
-  fragments on MMIC 1, but the proof was not run without these restrictions
-  on the stimulus. IC3 (``abc pdr``) ran 14 minutes on the harness without
+* The ``lane`` induction was first closed with one frame of two chirps and
+  fragments on MMIC 0 only (314 s), the stimulus of the earlier bounded
+  task, and then with the full stimulus, which ``make formal`` runs. IC3 (``abc pdr``) ran 14 minutes on the harness without
   the lane invariants, reached frame 12 and was stopped, and ``abc bmc3``
   had spent 228 s of solver time by cycle 30, 90 s of it on the last cycle,
   so a bound that lets a whole chirp of 32 samples pass a lane (about 60
@@ -1333,7 +1331,7 @@ The table below gives the run time of every proof before and after the
 ``abc bmc3``. The earlier times were measured at a load average of about 43,
 the later ones at about 20 to 25, so only the two changed tasks compare
 engine against engine. The whole ``make formal`` took 2,614 s before and
-1,545 s after.
+1,698 s after.
 
 .. list-table::
    :header-rows: 1
@@ -1364,7 +1362,7 @@ engine against engine. The whole ``make formal`` took 2,614 s before and
      - 74 s
    * - ``hr_aligner/lane``
      - 358 s (BMC, 30 cycles, ``smtbmc yices``)
-     - 314 s (k-induction, ``smtbmc bitwuzla``)
+     - 467 s (k-induction, ``smtbmc bitwuzla``)
    * - ``hr_aligner/lane_cover``
      - 171 s
      - 132 s
