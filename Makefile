@@ -454,6 +454,8 @@ synth:
 # timing script. HIER_LAST names the instances built after all others, HIER_ONLY limits a run to the
 # instances it names, and HIER_SETTINGS adds flow settings to one instance (instance:setting).
 # HIER_ABSENT names instances that the top is timed without, as black boxes, which fails the run.
+# HIER_KEEP_GLUE=1 reuses the glue and instance list of an earlier run. Use it to build models in
+# several runs side by side, because each run otherwise writes the glue into the same folder.
 
 HIER_DIR := $(abspath $(BUILD_DIR))/hier
 HIER_MODULES := hr_reset_sync hr_ingress hr_aligner hr_frag_map hr_conditioner hr_range_fft \
@@ -462,6 +464,7 @@ HIER_LAST ?= u_range_fft u_doppler u_angle
 HIER_ONLY ?=
 HIER_SETTINGS ?=
 HIER_ABSENT ?=
+HIER_KEEP_GLUE ?=
 HIER_GLUE := $(HIER_DIR)/top/results/asap7/hr_top/base/1_2_yosys.v
 HIER_ENV = HR_HIER_DIR=$(HIER_DIR) HR_GLUE_NETLIST=$(HIER_GLUE) HR_HIER_MODULES="$(HIER_MODULES)" \
 	HR_FILE_LIST=$(RTL_LIST) HR_HIER_ABSENT="$(HIER_ABSENT)"
@@ -490,6 +493,10 @@ hier-top:
 hier-models:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "hier-timing: FLOW_HOME is not set"; exit 1; fi
 	@mkdir -p $(HIER_DIR)/top
+ifeq ($(HIER_KEEP_GLUE),1)
+	@[ -f $(HIER_GLUE) ] && [ -f $(HIER_DIR)/instances.txt ] || { echo "hier-timing: no glue to keep"; exit 1; }
+	@echo "synth: hr_top glue kept from $$(cat $(HIER_DIR)/top/commit.txt)"
+else
 	@echo "synth: hr_top glue"
 	@$(call hier_commit,rtl/top/hr_top.sv); \
 	TMPDIR=/tmp $(HIER_TIME) $(HIER_DIR)/top/synth.time $(HIER_FLOW) WORK_HOME=$(HIER_DIR)/top DESIGN_NAME=hr_top \
@@ -497,6 +504,7 @@ hier-models:
 	  > $(HIER_DIR)/top/synth.log 2>&1 || { tail -20 $(HIER_DIR)/top/synth.log; exit 1; }; \
 	echo $$commit > $(HIER_DIR)/top/commit.txt
 	@$(HIER_ENV) HR_HIER_STEP=list tclsh syn/hier_timing.tcl > $(HIER_DIR)/instances.txt
+endif
 	@last='$(foreach name,$(HIER_LAST),hr_model_$(name))'; \
 	order=$$(awk -v last="$$last" 'BEGIN {split(last, names); for (i in names) late[names[i]] = 1} \
 	  !($$1 in late) {print $$1} END {for (i = 1; i in names; i++) print names[i]}' $(HIER_DIR)/instances.txt); \
