@@ -454,6 +454,7 @@ synth:
 # timing script. HIER_LAST names the instances built after all others, HIER_ONLY limits a run to the
 # instances it names, and HIER_SETTINGS adds flow settings to one instance (instance:setting).
 # HIER_ABSENT names instances that the top is timed without, as black boxes, which fails the run.
+# HIER_TRACE names glue pins whose paths to every endpoint they reach are each timed and listed.
 # HIER_KEEP_GLUE=1 reuses the glue and instance list of an earlier run. Use it to build models in
 # several runs side by side, because each run otherwise writes the glue into the same folder.
 
@@ -465,9 +466,10 @@ HIER_ONLY ?=
 HIER_SETTINGS ?=
 HIER_ABSENT ?=
 HIER_KEEP_GLUE ?=
+HIER_TRACE ?= u_frame_seq/abort_next
 HIER_GLUE := $(HIER_DIR)/top/results/asap7/hr_top/base/1_2_yosys.v
 HIER_ENV = HR_HIER_DIR=$(HIER_DIR) HR_GLUE_NETLIST=$(HIER_GLUE) HR_HIER_MODULES="$(HIER_MODULES)" \
-	HR_FILE_LIST=$(RTL_LIST) HR_HIER_ABSENT="$(HIER_ABSENT)"
+	HR_FILE_LIST=$(RTL_LIST) HR_HIER_ABSENT="$(HIER_ABSENT)" HR_HIER_TRACE="$(HIER_TRACE)"
 HIER_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	HR_ROOT=$(CURDIR) NUM_CORES=$(JOBS)
 HIER_TIME = /usr/bin/time -f "%e s %M kB" -o

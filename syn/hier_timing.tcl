@@ -223,6 +223,38 @@ foreach unit $units {
     $commit $path_text]
 }
 close $table
+
+# Time each traced pin to every endpoint that it reaches
+set stream [open $report_dir/hier_trace.txt w]
+puts $stream [format "%9s  %-36s  %-44s  %s" slack "through" startpoint endpoint]
+set trace_file $report_dir/hier_trace_paths.txt
+close [open $trace_file w]
+foreach name $::env(HR_HIER_TRACE) {
+  set pin [get_pins -quiet $name]
+  if { [llength $pin] == 0 } {
+    close $stream
+    error "hier_timing: no traced pin $name"
+  }
+  set endpoints [get_fanout -from $pin -endpoints_only -flat]
+  if { [llength $endpoints] == 0 } {
+    close $stream
+    error "hier_timing: traced pin $name reaches no endpoint"
+  }
+  foreach endpoint $endpoints {
+    set paths [find_timing_paths -path_delay max -through $pin -to $endpoint]
+    if { [llength $paths] == 0 } {
+      puts $stream [format "%9s  %-36s  %-44s  %s" unconstrained $name - [get_full_name $endpoint]]
+      continue
+    }
+    set path [lindex $paths 0]
+    puts $stream [format "%9.1f  %-36s  %-44s  %s" [get_property $path slack] $name \
+      [get_full_name [get_property $path startpoint]] [get_full_name $endpoint]]
+    report_checks -path_delay max -through $pin -to $endpoint -fields {fanout capacitance slew} \
+      -digits 1 >> $trace_file
+  }
+}
+close $stream
+
 # Read the port list of each model
 # syn/timing.tcl marks a port as logic when the unit has logic between it and its first register.
 foreach unit $units {
@@ -326,10 +358,12 @@ puts "hier-timing: units (slack in ps, alone after buffering and through the mod
 puts [exec cat $report_dir/hier_units.txt]
 puts "hier-timing: 20 worst endpoints"
 puts [exec cat $report_dir/hier_endpoints.txt]
+puts "hier-timing: paths through the traced pins"
+puts [exec cat $report_dir/hier_trace.txt]
 puts "hier-timing: [llength $crossings] paths from one unit's logic into another's with no register\
   between, by bus"
 puts [exec cat $report_dir/hier_crossing_buses.txt]
-puts "hier-timing: full paths in $report_dir/hier_paths.txt, each crossing in\
+puts "hier-timing: full paths in $report_dir/hier_paths.txt and $trace_file, each crossing in\
   $report_dir/hier_crossings.txt"
 if { [llength $absent] > 0 } {
   puts "hier-timing: FAILED, no model for $absent, whose paths are not timed"
