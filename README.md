@@ -116,7 +116,7 @@ failing `make test` or `make mutants`. Other targets:
 | `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 17 minutes on 6 jobs |
 | `make pnr SYN_TOP=<unit>` | Synthesis, floorplan, macro placement, placement, clock tree, routing and final reports of one unit with the same flow, then timing at both corners (see Place and route) |
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). `syn/timing.tcl` times the netlist as synthesized, buffers it and times it again, and writes for each stage the 50 worst endpoints with their start points (`hr_synth_paths_<stage>.json`), the 10 worst full paths and the 5 worst from a register with the fanout, load and slew of every net (`.txt`). `HR_BUFFERING` picks the buffering: `pre_placement` (default, `repair_design -pre_placement`), `design` (plain `repair_design`) or `none`, for example `SYN_SETTINGS="ABC_AREA=1 HR_BUFFERING=design"`. Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it. `SYN_TOP=hr_top SYN_BUILD=small` synthesizes `hr_top` at the sizes of the `smoke` case under `build/syn_small` |
-| `make hier-timing` | Hierarchical timing of `hr_top`: the glue is synthesized with every unit as a black box, each unit instance is synthesized alone with the parameters `hr_top` gives it, its ports buffered, `repair_design` run and a timing model written (`syn/timing.tcl`), and OpenSTA then times the glue at the slow corner with the models in place of the units (`syn/hier_timing.tcl`), so that every path between units is timed. A model is rebuilt only when its unit's sources change, and each model records the commit it was synthesized from. Every logic output that reaches a logic input of another unit with no register between is timed and listed (`hier_crossings.txt`). It fails when a unit has no model. `make hier-top` times the glue with the models as they stand. About 2 hours with three units at a time on two cores each. Not run by CI |
+| `make hier-timing` | Hierarchical timing of `hr_top`: the glue is synthesized with every unit as a black box, each unit instance is synthesized alone with the parameters `hr_top` gives it, its ports buffered, `repair_design` run and a timing model written (`syn/timing.tcl`), and OpenSTA then times the glue at the slow corner with the models in place of the units (`syn/hier_timing.tcl`), so that every path between units is timed. A model is rebuilt only when its unit's sources change, and each model records the commit it was synthesized from. Every logic output that reaches a logic input of another unit with no register between is timed and listed (`hier_crossings.txt`). It fails when a unit has no model. `make hier-top` times the glue with the models as they stand. `HIER_KEEP_GLUE=1` reuses an earlier glue so that several runs can build models side by side. `HIER_TRACE` names glue pins whose paths to every endpoint are listed (`hier_trace.txt`), by default `u_frame_seq/abort_next`. About 2 hours with three units at a time on two cores each. Not run by CI |
 | `make gate SYN_TOP=<unit>` | The unit test of the range FFT, cube writer, angle engine or either twiddle ROM on that unit's netlist from `make synth`, flattened by Yosys onto the cell functions of the ASAP7 Liberty files, with the project's macro models (`GATE_FROM=hr_top` takes the unit from the full-build netlist). `SYN_TOP=hr_top SYN_BUILD=small` runs the top-level case `GATE_CASE` (`smoke`) on the small `hr_top` netlist, `GATE_TOP_UNITS` takes only the named kept units from the netlist with the rest of `hr_top` as RTL, and `GATE_FROM=rtl` builds the same harness from the RTL. The checkers of `rtl/sva` are not built. Not run by CI |
 | `make reset-x SYN_TOP=<unit>` | Icarus Verilog on that unit's netlist from `make synth` with the ASAP7 cell models, every flop starting unknown: after 16 cycles of reset every control output must be known for 32 cycles (Test plan, Netlist checks). The outputs `irq_set` and `counter_step` count as control outputs, and `RESET_X_NETLIST` can name a unit cut from the `hr_top` netlist. Not run by CI |
 | `make format-check` | Verible formatting of `rtl/` |
@@ -173,7 +173,7 @@ also a line of the known issues.
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker and the frame sequencer are routed with no violation and meet setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of this build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
-| The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Met hierarchically, not shown flat. Timed from buffered models of all 18 unit instances with the glue synthesized, `hr_top` meets by +1,033.7 ps with no failing endpoint, and the 3,926 bits that cross from one unit's logic into another's with no register between all fit. The models are from the RTL before the abort register stage of this build. The flat full build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and its buffered slack is not known | `make hier-timing`, `make synth` |
+| The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not shown. Timed from buffered models of 17 of the 18 unit instances, built from the RTL of this build, with the glue synthesized and the angle engine left out because its model did not finish, `hr_top` meets by +1,033.7 ps with no failing endpoint, and the 3,381 bits that cross from one unit's logic into another's with no register between all fit. The previous run, with all 18 models from older RTL, also met by +1,033.7 ps. The flat full build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and its buffered slack is not known | `make hier-timing`, `make synth` |
 | 90 % of lines and branches, every cover point and bin hit or listed | Met for lines (99.4 %) and branches (99.2 %) in the last complete run, before this build. 27 of 30 cover points and 117 of 156 bins were hit, and four new cases reach 24 of the 37 that no test produced (measured case by case). The others are listed with their reasons, 13 of them stalls that were not shown to be reachable | `make coverage` |
 | Aligner no loss and no duplication proved | Not met. Proved unbounded for record order, the received rule, ring slots and the lane readout. The chirp deadline is bounded at 18 cycles | `make formal` |
 
@@ -208,7 +208,7 @@ writer and angle engine that this build contains.
 | Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build, with the stamp close of the aligner and the exact prediction of the testbench, in about 34 minutes on four jobs of a shared machine | `make random SEEDS=100` |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
 | Mutant table, 84 rows | every row killed or proved equivalent, at most two waived | 73 killed, 9 proved equivalent, 2 waived. M36 is proved equivalent by k-induction with three strengthening invariants (31 s, `python3 scripts/mutants.py run M36`). M42, M47 and M59 left the table with the rewritten round robin of the memory port, and the six rows drawn on it and on the sequencer (M83 to M88) are killed (`python3 scripts/mutants.py run M83 M84 M85 M86 M87 M88`) | `make mutants` |
-| Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | +1,033.7 ps worst, no failing endpoint of 20,606, with all 18 instances modelled. The glue and every model come from the RTL of this build before the abort register stage, the angle framing resets and the round robin of the memory port. The 20 worst endpoints are the top-level inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input) and `u_frame_seq/ctx_info` into the range FFT (+1,140.8 ps and up). The worst unregistered crossings are `u_frame_seq/ctx_info` into the range FFT (+1,140.8 ps), the range FFT's `sat_event_count` into the events unit (+1,278.5 ps), its `lane_in_ready` into the conditioner (+1,380.0 ps) and the angle engine's `record_valid` into the report writer (+1,701.0 ps). Each unit alone after buffering: ingress +818.7 ps, aligner +686.7, angle engine +756.6 (791,631 cells, 33,789 buffers added), CFAR +664.7, conditioner +783.5, cube writer +584.7, Doppler +650.7, events +472.2, fragment map +1,403.5, frame sequencer +1,252.6, memory port +803.7, range FFT +259.1, registers +856.8, report writer +552.1, reset synchronizer +1,735.6. The models took 14,969 s of run time, the angle engine 6,300 s and 3.8 GB | `make hier-timing` |
+| Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | Not shown in full, because the angle engine's model was not finished. With the other 17 instances modelled from the RTL of this build before the angle area cuts (which touch only the angle engine) and the angle engine left as a black box, `hr_top` meets by +1,033.7 ps with no failing endpoint of 20,351. The worst endpoints are the inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input), and `u_frame_seq/ctx_info` into the range FFT (+1,141.2 ps). The 3,381 bits that cross from one unit's logic into another's with no register between all fit. The worst of them are `ctx_info` into the range FFT (+1,141.2 ps), the range FFT's `sat_event_count` into the events unit (+1,278.0 ps), `ctx_info` into the cube writer (+1,377.2 ps) and the range FFT's `lane_in_ready` into the conditioner (+1,380.3 ps). The `abort_next` net reaches each of the 12 modelled unit flops with +2,374.1 ps. Each unit alone after buffering: ingress +1,031.6 ps, aligner +686.7, CFAR +1,132.5 (-63.2 as synthesized), conditioner +1,061.5, cube writer +899.6, Doppler +802.1, events +472.2, fragment map +1,403.5, frame sequencer +858.4, memory port +700.8, range FFT +259.1, registers +856.8, report writer +776.8, reset synchronizer +1,735.6. The 16 finished units took 22,310 s of run time at a machine load of 20 to 49 on 8 cores. The previous run, with all 18 instances modelled from older RTL, met by +1,033.7 ps and gave the angle engine +756.6 ps alone | `make hier-timing` (`make hier-top HIER_ABSENT=u_angle`) |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -531.9 ps as synthesized, before buffering (total -2,178,367 ps), against -2,452 ps in the previous build. The worst endpoints are the abort broadcast `u_frame_seq/abort_active` into the flop FIFOs of the CFAR verdict lanes (`u_cfar/u_emit`), a net of many loads that only buffering can judge. The buffering step was stopped unfinished for time, so the buffered figure is not known | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
 | Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
@@ -439,6 +439,6 @@ fast corner with the fast-corner delay of the arc.
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. On cores 0 and 1 of this machine, with every other process held on the other six, it took 4,363 s (7,260 s of CPU time), where the previous run, on a loaded machine, took 6,411 s. The only cut made, splitting the `hr_top` harness functions, saves about 70 s of CPU time. The test runs take about 47 % of the CPU time and the mutant rows about 32 %, each row compiling its unit's model in full. No test, proof or mutant row was dropped to shorten it. The split may slow the top-level cases by up to about 5 %, which was within the noise of three runs |
 | Mutant M75 proved for the harness's traffic only | M75 is proved equivalent with an invariant (no header wants to open a chirp while no frame is current) by k-induction under the aligner's formal harness. It holds because the ingress checker passes only headers whose chirp is below the frame's chirp count, and the harness ties `discard` low, so a discard is not covered by the proof |
 | Abort window checked with modelled neighbours | Every unit registers the abort at its input from the sequencer's `abort_next`, and the report writer decides a frame done in an abort from the memory port's `report_answered` mark, so the response delay does not matter and an abort no longer clears the record counts. The top-level case `abort-window` completes the abort write 0 to 3 cycles after the header response, with dropped records, and the `report`, `frame_seq` and `mem_port` unit tests run the window's edges at several response delays. `a_abort_frame_done` and `a_abort_frame_kept` restate the writer's RTL closely. `a_header_counted_first` and `a_header_count_shown` report a header counted and answered before the writer looks, and the `report` cases `header-unseen-gap0` and `header-unseen-gap1` pass only when they do (each run's log therefore shows the checker's two expected failure lines). `a_header_count_shown` relies on the port's count reaching the readable bit two cycles after the command, which the microarchitecture states and the interface specification does not, and it is not checked within three cycles of an abort. The new `abort_next` net is a few gates of sequencer logic into 13 unit flops and is timed only by `make hier-timing`. A flat synthesis would merge those flops into one |
-| Hierarchical timing from models older than the last RTL | `make hier-timing` meets with all 18 instances, but the glue and every model were synthesized before the abort register stage (`abort_next` into a flop in every unit), the angle framing resets and the balance counter of the memory port. The `abort_next` net, a few gates of sequencer logic into 13 unit flops, is therefore not timed by any figure here. The models assume that layout buffers each unit's ports, as the model step does. Ports are sorted into logic, register and wire by ASAP7 cell name, and logic inside the glue between two registered unit ports is timed but not listed as a crossing |
+| Angle engine missing from the hierarchical timing | Every model except the angle engine's was built again from the RTL of this build. The angle engine's synthesis took 7,814 s at a machine load of about 30, and its model was not finished in time, so its paths are not timed on this RTL, including `abort_next` into its flop and its crossings into the report writer. That synthesis also predates the angle profile, search and elevation cuts. `make hier-timing` fails until the model exists |
 | Read interleaving shown by few beats | `read-interleave` passes bit-exact with R beats of different IDs interleaved, but the block's schedule rarely leaves Doppler and angle reads outstanding together, so only 3 beats were interleaved in the 995 cycles in which both read IDs were outstanding (`make test`) |
 | Top-level rules not checked at the ports | Read from the specification against the testbench: pulses before the synchronized reset is released, CFAR idle within 8 cycles of an abort, the arbitration share bound (checked in the `mem_port` unit test), counter saturation at 2^32 - 1, the arrival-offset clamp at 65,535 and the time at which `INGRESS_ERROR` is set have no top-level check, because they are internal, out of reach in simulation time or not bounded by the specification |
