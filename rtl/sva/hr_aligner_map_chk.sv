@@ -182,7 +182,18 @@ module hr_aligner_map_chk
     end
   end
 
+  // Flag the headers taken in this cycle
+  logic [NUM_MMIC-1:0] header_fire;
+
+  for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_header
+    assign header_fire[mmic] = frag_valid[mmic] && frag_ready[mmic] &&
+        frag_beat[mmic].kind == BeatHeader;
+  end
+
   // Lower the stamp of a chirp three or more places later, taking the earliest of same-cycle headers
+  // The loop over every chirp is skipped in a cycle without a header, an open or a discard, where
+  // it would write back every entry unchanged. Run each cycle, it was most of the simulation time
+  // of the aligner test and of the top-level cases.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
@@ -190,7 +201,7 @@ module hr_aligner_map_chk
           reuse_valid_q[ctx][chirp] <= 1'b0;
         end
       end
-    end else begin
+    end else if (discard || ctx_open_pulse != '0 || header_fire != '0) begin
       for (int ctx = 0; ctx < NumContexts; ctx++) begin
         for (int chirp = 0; chirp < ChirpsMax; chirp++) begin
           logic valid;
