@@ -232,7 +232,8 @@ $(TEST_DIR)/$(1)/$(2)/obj/Vtb: $(RTL_SOURCES) $$($(1)_CPP) $$($(1)_SOURCES) dv/u
 		$(wildcard dv/unit/common/*)
 	@mkdir -p $(TEST_DIR)/$(1)/$(2)
 	@echo "build: $(1)/$(2)"
-	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TEST_DIR)/$(1)/$(2)/obj -o Vtb \
+	@TIMEFORMAT="build: $(1)/$(2) took %0R s, CPU %1U s user %1S s system"; \
+	time MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TEST_DIR)/$(1)/$(2)/obj -o Vtb \
 		--top-module $$($(1)_TOP) $$($(1)_FLAGS) $$($(1)_FLAGS_$(2)) $$(call EXTRA_VERILATOR_FLAGS,$$($(1)_TOP)) \
 		-f $(RTL_LIST) -f $(SVA_LIST) $$($(1)_SOURCES) $$(abspath $$($(1)_CPP)) \
 		> $(TEST_DIR)/$(1)/$(2)/build.log 2>&1 \

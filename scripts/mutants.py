@@ -25,6 +25,10 @@ COLUMNS = ["id", "file", "line", "class", "operator", "old_text", "new_text", "t
            "reason"]
 MAX_WAIVED = 2
 
+# CPU time of the commands run in each copy
+CPU_SECONDS = {}
+CPU_LOCK = threading.Lock()
+
 # Units with their files and the test that must catch a fault in them
 UNITS = [
     (["rtl/common/hr_fft_*.sv"], "fft_core/default"),
@@ -226,16 +230,26 @@ def copy_tree(folder):
 
 
 def run_group(command, folder, log, timeout):
-    # Run a command in its own process group and stop the whole group at the time limit
+    # Run a command in its own process group, stop the whole group at the time limit, and add the
+    # CPU time of the command and of every process it waited for to the folder's count
     process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                start_new_session=True)
-    try:
-        process.wait(timeout=timeout)
-        return True
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return False
+    deadline = time.monotonic() + timeout
+    finished = True
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(process.pid, 0)
+            finished = False
+            break
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    with CPU_LOCK:
+        CPU_SECONDS[folder] = CPU_SECONDS.get(folder, 0.0) + usage.ru_utime + usage.ru_stime
+    return finished
 
 
 def run_test(folder, test, timeout):
@@ -337,7 +351,8 @@ def command_run(arguments):
                                                                arguments.timeout)
             if outcome == "killed":
                 shutil.rmtree(folder / "build", ignore_errors=True)
-        report(row, outcome, f"{detail or ''} {time.monotonic() - started:.0f} s")
+        report(row, outcome, f"{detail or ''} {time.monotonic() - started:.0f} s, "
+                             f"CPU {CPU_SECONDS.get(folder, 0.0):.0f} s")
 
     # Start the proofs first, then the tests with the longest build in make test
     def build_seconds(row):

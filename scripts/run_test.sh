@@ -13,12 +13,13 @@ shift 2
 cd "$folder" || exit 1
 rm -f status
 start=$SECONDS
-"$@" > run.log 2>&1
-code=$?
+TIMEFORMAT='%1U %1S'
+{ time { "$@" > run.log 2>&1; code=$?; }; } 2> run.time
+read -r user system < run.time
 last=$(tail -n 1 run.log)
 if [ $code -eq 0 ] && [[ "$last" == PASS\ * ]]; then
   echo pass > status
 else
   echo fail > status
 fi
-echo "$name: $last (exit $code, $((SECONDS - start)) s)"
+echo "$name: $last (exit $code, $((SECONDS - start)) s, CPU ${user} s user ${system} s system)"

@@ -55,7 +55,8 @@ TOP_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 	@mkdir -p $(TOP_BUILD_DIR)
 	@echo "build: top"
-	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_BUILD_DIR)/obj -o Vtb \
+	@TIMEFORMAT="build: top took %0R s, CPU %1U s user %1S s system"; \
+	time MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_BUILD_DIR)/obj -o Vtb \
 		--top-module hr_top $(TOP_VERILATOR_FLAGS) $(call EXTRA_VERILATOR_FLAGS,hr_top) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
 		$(TOP_DESIGN) $(abspath $(TOP_CPP)) > $(TOP_BUILD_DIR)/build.log 2>&1 \
 		|| { echo "build: top FAILED, see $(TOP_BUILD_DIR)/build.log"; \
@@ -68,7 +69,8 @@ TOP_BIN_reduced := $(TOP_REDUCED_BIN)
 $(TOP_REDUCED_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 	@mkdir -p $(TOP_BUILD_DIR)
 	@echo "build: top reduced"
-	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_BUILD_DIR)/obj_reduced -o Vtb \
+	@TIMEFORMAT="build: top reduced took %0R s, CPU %1U s user %1S s system"; \
+	time MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_BUILD_DIR)/obj_reduced -o Vtb \
 		--top-module hr_top $(REDUCED_FLAGS) $(TOP_VERILATOR_FLAGS) $(call EXTRA_VERILATOR_FLAGS,hr_top) -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(TOP_TB_DIR) \
 		$(TOP_DESIGN) $(abspath $(TOP_CPP)) > $(TOP_BUILD_DIR)/build_reduced.log 2>&1 \
 		|| { echo "build: top reduced FAILED, see $(TOP_BUILD_DIR)/build_reduced.log"; \
