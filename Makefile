@@ -320,9 +320,9 @@ mutants:
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_FILES := $(wildcard dv/formal/*.sby)
-# Allow every proof at least three times the run time of the slowest, the aligner's deadline bound,
-# on a loaded 8-core machine (see Formal proofs in the test plan).
-FORMAL_TIMEOUT ?= 1200
+# Allow every proof about three times the run time of the slowest, the aligner's ring slot proof,
+# which took 933 s in a make check at a load average of about 45 on eight cores.
+FORMAL_TIMEOUT ?= 3000
 SBY ?= sby
 
 FORMAL_STATUS := $(FORMAL_DIR)/formal.status

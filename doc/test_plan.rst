@@ -1269,7 +1269,7 @@ aligner tasks and about 25 for the sequencer tasks, which ran beside the
 first aligner tasks of an earlier run. The read response, gather and table
 access harnesses were run by ``make formal`` with ``FORMAL_FILES`` naming
 their three files, at a load average of about 23. ``make formal`` gives
-every proof 1,200 s (``FORMAL_TIMEOUT``). The requirements ask for unbounded proofs of aligner no loss and no duplication.
+every proof 3,000 s (``FORMAL_TIMEOUT``). The requirements ask for unbounded proofs of aligner no loss and no duplication.
 The record order, the received rule and the ring slot rule are unbounded,
 while the lane readout and the chirp deadline remain bounded:
 
