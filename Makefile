@@ -320,8 +320,9 @@ mutants:
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_FILES := $(wildcard dv/formal/*.sby)
-# Allow every proof about three times the run time of the slowest, the aligner's ring slot proof,
-# which took 933 s in a make check at a load average of about 45 on eight cores.
+# Allow every proof 3,000 s, because the run time of a proof grows steeply with the machine's load.
+# In a make check at a load average of about 45 on eight cores, the aligner's lane bound took
+# 1,146 s and its deadline bound passed 1,200 s without a verdict, where it took 599 s on two cores.
 FORMAL_TIMEOUT ?= 3000
 SBY ?= sby
 
