@@ -80,7 +80,10 @@ ASSIGNMENT = re.compile(r"^\s*(assign\s+)?[\w.]+(\[[^\]]*\])*(\.\w+)*\s*(<=|=)\s
 
 
 def say(message):
-    print(message, flush=True)
+    # Write each line in one call, because print writes the newline on its own and lines from
+    # parallel rows could run together
+    sys.stdout.write(message + "\n")
+    sys.stdout.flush()
 
 
 def read_table():
