@@ -64,7 +64,9 @@ initial state, and `make formal` runs the SymbiYosys proofs of `dv/formal`.
 tree and runs its test or its equivalence proof, with the results of
 `make test` as its baseline. `.ci/run` installs what these need, runs
 `make check` and stamps each line of its output with the seconds since the
-start.
+start. Every test build, test run and mutant row also prints its own wall
+time and CPU time (user and system), so the log shows where the CPU time
+goes.
 
 The scenes of the top-level cases are written first, then the full `hr_top`
 elaboration, its harness build and the proofs start, then the tests run
@@ -74,7 +76,20 @@ compile the evaluation code, the Verilator runtime and the testbenches at
 `-O1`, and the constructors and initial code (the `__Slow` files, about 40 %
 of the generated C++) at `-O0`. The mutant rows compile into the same
 `ccache` folder as `make test`, and the equivalence proofs run ABC's signal
-correspondence before `abc pdr` (`doc/mutants.rst`).
+correspondence before `abc pdr` (`doc/mutants.rst`). Paths are hashed
+relative to each copy, so an aligner row (`python3 scripts/mutants.py run
+M04`) compiled 1 of its 18 C++ files and took the other 17 from the cache.
+
+The aligner's fragment map checker (`rtl/sva/hr_aligner_map_chk.sv`) used to
+loop over every chirp of both contexts in every cycle and write every entry
+back unchanged. A `perf` profile, run by hand, put 94 % of the aligner unit
+test and about 40 % of the first 90 s of the `full-doppler` case in that
+loop. The loop now runs only in a cycle with a header, a frame open or a
+discard, the only cycles in which an entry can change. On the same two
+loaded cores the run of `make build/test/aligner/default/status` took 7 s
+instead of 220 s, with the same 611,089 checks, and every top-level case that
+ran both in the two-core run below and in a `make check` of the tree before
+the change reports the same check count.
 
 On a clean clone with an empty home folder, on all eight cores of a machine
 that also ran a full-build synthesis, the top-level random seeds on four jobs
@@ -90,17 +105,42 @@ grows faster than the size of a function. Without ccache on a loaded
 machine, the reduced build then took 214 s of CPU time instead of 266 s and
 the full build 313 s instead of 331 s.
 
-On two cores (`taskset -c 0,1`, empty home folder, every other process of the
-machine held on cores 2 to 7 at a load average of 23 to 28, sharing memory
-bandwidth and cache), `.ci/run` passed in 4,363 s of wall time and 7,260 s of
-CPU time (6,908 s user, 352 s system), on the tree before the abort, share,
-stall and review changes of this build. The proofs had passed by 1,140 s,
-lint, elaboration and the tests were counted at 3,191 s, and the 81 mutant
-rows took the remaining 1,172 s. The 94 test runs add up to 2,317 s (2,076 s
-for the 48 top-level cases) and the mutant rows to 2,347 s. Measured alone on
-the reduced build, the `hr_top` elaborations take about 69 s and 55 s of CPU
-time, with `read_slang` about a sixth of it, so they were left as they are.
-The 60-minute requirement on two cores is not met (see Known issues).
+The last complete two-core run (`taskset -c 0,1`, empty home folder, every
+other process of the machine held on cores 2 to 7) passed in 4,363 s of wall
+time and 7,260 s of CPU time, on the tree before the abort, share, stall and
+review changes of this build and before the checker change above. Its 48
+top-level case runs took 2,076 s and its 81 mutant rows 2,347 s.
+
+On this build `.ci/run` was run again on cores 0 and 1 with an empty home
+folder, but every other process of the machine could also run on those two
+cores, at a load average of 16 to 45. A top-level case there took 1.8 to 2.9 s
+of wall time for each second of CPU time. Lint (31), elaboration (31), the
+tests (100) and the proofs (19) passed and were counted at 5,689 s, and the
+mutant rows ended at 6,811 s with 82 of 84 rows passed. Two rows (M06, M15)
+did not apply, because their old text now appears more than once in
+`rtl/post/hr_doppler_reader.sv`, so the run failed. `make check` used 6,955 s
+of CPU time (6,588 s user, 368 s system). The wall time says little about a
+free two-core machine, and whether the 60-minute requirement is met is not
+shown. The CPU time (user and system) that the log gives for each step is:
+
+| Step | Runs | CPU time |
+| --- | --- | --- |
+| `hr_top` harness builds, full and reduced | 2 | 602 s |
+| Unit test builds | 43 | 1,335 s |
+| Top-level case runs | 54 | 1,410 s |
+| Unit test and model self-test runs | 46 | 168 s |
+| Proofs, lint, elaboration, scenes and model self-test builds | | 1,447 s |
+| Mutant rows (76 test rows, 8 proofs) | 84 | 1,982 s |
+
+The proofs ran one at a time beside the tests and had all passed by 2,345 s.
+Their run time depends strongly on the load. The aligner's deadline bound
+took 599 s in this run, and in a `make check` of the tree before these
+changes on all eight cores at a load average of about 45 it stopped at the
+1,200 s limit with no verdict, while the lane bound took 1,146 s. `make formal` therefore allows
+3,000 s per proof (`FORMAL_TIMEOUT`). Measured alone on the reduced build,
+the `hr_top` elaborations take about 69 s and 55 s of CPU time, with
+`read_slang` about a sixth of it, so they were left as they are. The 60-minute
+requirement on two cores is not shown to be met (see Known issues).
 
 Tests and mutant rows listed in `dv/known_issues.txt` run and report without
 failing `make test` or `make mutants`. Other targets:
@@ -169,7 +209,7 @@ also a line of the known issues.
 | Condition | State | Make target |
 | --- | --- | --- |
 | Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met, in 1,997 s on eight cores of a shared machine | `.ci/run` |
-| `.ci/run` within 60 minutes on two cores | Not met, 4,363 s on two cores with every other process held on the other six | `.ci/run` |
+| `.ci/run` within 60 minutes on two cores | Not shown. The last complete two-core run took 4,363 s. On this build, on two cores that the rest of a loaded machine also used, the run took 6,811 s and 6,955 s of CPU time and failed on two mutant rows that no longer apply (see Building and testing) | `.ci/run` |
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker and the frame sequencer are routed with no violation and meet setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. It failed on the profile, elevation and azimuth stages of the angle engine, whose framing flags now have a reset in the RTL (see Known issues for the run after the fix). It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
@@ -411,7 +451,7 @@ fast corner with the fast-corner delay of the arc.
 | Ingest share measured over windows | The write arbiter keeps a balance in weighted beats, so over every window in which ingest has a whole burst ready at each post grant it gets its weighted share less fewer than 64 beats. A post burst granted while the next ingest burst is still filling is not charged, as the specification says, so a share taken over a whole run can read below the weights (59.94 % at the lowest of 50 seeds of `share_full_long_ingest`, printed and not checked). Under contention ingest now runs up to about 96 beats at the default weights before post is granted, where the previous round robin alternated in steps of about one weight. A write to `MEM_WRITE_WEIGHTS` clears the balance, and the testbench judges windows only with `awready` held high |
 | Coverage points and bins not reached | The last complete `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins, before the last top-level changes of the previous build. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). Four new top-level cases (`response-errors`, `abort-phases`, `abort-after-header`, `mem-throttle`) reach 24 of the other 37, measured by running each case alone in the coverage build and reading its own counts: DECERR on raw, Doppler and report writes, SLVERR on report writes, late and length errors on ports 1 and 2, aborts while CFAR, the angle engine or the last responses hold post, the six allowed descriptor-size crosses and the Doppler window table request stall. The other 13 are stalls (angle to report, AXI R, read beats, the angle read command, four table requests, cube, raw and report write beats and the report write command) that `mem-throttle` tried for and did not reach, and it was not shown whether the block can produce them. `make coverage` was not run to the end on this build, and it is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
-| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. On cores 0 and 1 of this machine, with every other process held on the other six, it took 4,363 s (7,260 s of CPU time), where the previous run, on a loaded machine, took 6,411 s. The only cut made, splitting the `hr_top` harness functions, saves about 70 s of CPU time. The test runs take about 47 % of the CPU time and the mutant rows about 32 %, each row compiling its unit's model in full. No test, proof or mutant row was dropped to shorten it. The split may slow the top-level cases by up to about 5 %, which was within the noise of three runs |
+| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last complete two-core run, on cores 0 and 1 with every other process held on the other six, took 4,363 s (7,260 s of CPU time). Since then the aligner's fragment map checker no longer loops over every chirp in every cycle, which took the aligner test run from 220 s to 7 s and was about 40 % of a top-level case. The run on this build, on two cores that every other process of a machine at a load average of 16 to 45 could also use, took 6,811 s of wall time and 6,955 s of CPU time, so the requirement is not shown to be met. Its CPU time by step is under Building and testing. No test, proof or mutant row was dropped and no stimulus was changed to shorten it |
 | Angle checker could fail falsely after an abort | By reading the checker only: its count of owed table reads is cleared during an abort, but the tables stay open through an abort, so a table read taken during an abort and answered after it would trip `a_table_answer`. No run has shown it |
 | Mutant M75 proved for the harness's traffic only | M75 is proved equivalent with an invariant (no header wants to open a chirp while no frame is current) by k-induction under the aligner's formal harness. It holds because the ingress checker passes only headers whose chirp is below the frame's chirp count, and the harness ties `discard` low, so a discard is not covered by the proof |
 | Abort window checked with modelled neighbours | Every unit registers the abort at its input from the sequencer's `abort_next`, and the report writer decides a frame done in an abort from the memory port's `report_answered` mark, so the response delay does not matter and an abort no longer clears the record counts. The top-level case `abort-window` completes the abort write 0 to 3 cycles after the header response, with dropped records, and the `report`, `frame_seq` and `mem_port` unit tests run the window's edges at several response delays. `a_abort_frame_done` and `a_abort_frame_kept` restate the writer's RTL closely, and `a_header_counted_first` cannot see a header whose count and response both land before the writer first sees its tag not readable, which would hang the writer until a test's watchdog. The new `abort_next` net is a few gates of sequencer logic into 13 unit flops and is timed only by `make hier-timing`. A flat synthesis would merge those flops into one |
