@@ -130,7 +130,7 @@ shown. The CPU time (user and system) that the log gives for each step is:
 | Top-level case runs | 54 | 1,410 s |
 | Unit test and model self-test runs | 46 | 168 s |
 | Proofs, lint, elaboration, scenes and model self-test builds | | 1,447 s |
-| Mutant rows (76 test rows, 8 proofs) | 84 | 1,982 s |
+| Mutant rows, each a test or an equivalence proof | 84 | 1,982 s |
 
 The proofs ran one at a time beside the tests and had all passed by 2,345 s.
 Their run time depends strongly on the load. The aligner's deadline bound
