@@ -233,7 +233,8 @@ $(TEST_DIR)/$(1)/$(2)/obj/Vtb: $(RTL_SOURCES) $$($(1)_CPP) $$($(1)_SOURCES) dv/u
 		$(wildcard dv/unit/common/*)
 	@mkdir -p $(TEST_DIR)/$(1)/$(2)
 	@echo "build: $(1)/$(2)"
-	@MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TEST_DIR)/$(1)/$(2)/obj -o Vtb \
+	@TIMEFORMAT="build: $(1)/$(2) took %0R s, CPU %1U s user %1S s system"; \
+	time MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TEST_DIR)/$(1)/$(2)/obj -o Vtb \
 		--top-module $$($(1)_TOP) $$($(1)_FLAGS) $$($(1)_FLAGS_$(2)) $$(call EXTRA_VERILATOR_FLAGS,$$($(1)_TOP)) \
 		-f $(RTL_LIST) -f $(SVA_LIST) $$($(1)_SOURCES) $$(abspath $$($(1)_CPP)) \
 		> $(TEST_DIR)/$(1)/$(2)/build.log 2>&1 \
@@ -320,9 +321,10 @@ mutants:
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_FILES := $(wildcard dv/formal/*.sby)
-# Allow every proof more than twice the run time of the slowest, the aligner's lane induction,
-# on a loaded 8-core machine (see Formal proofs in the test plan).
-FORMAL_TIMEOUT ?= 1200
+# Allow every proof 3,000 s, because the run time of a proof grows steeply with the machine's load.
+# In a make check at a load average of about 45 on eight cores, the aligner's lane bound took
+# 1,146 s and its deadline bound passed 1,200 s without a verdict, where it took 599 s on two cores.
+FORMAL_TIMEOUT ?= 3000
 SBY ?= sby
 
 FORMAL_STATUS := $(FORMAL_DIR)/formal.status

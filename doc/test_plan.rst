@@ -1318,8 +1318,9 @@ the memory port's unit test holds read beats back on purpose.
 The run times above were measured with ``nice make formal`` on the 8-core
 build machine while it carried other jobs, at a load average of about 20 to
 25, and each proof runs on one core. The ``lane`` induction was timed on its
-own with ``sby`` at the same load. ``make formal`` gives every proof 1,200 s
-(``FORMAL_TIMEOUT``). The requirements ask for unbounded proofs of aligner no
+own with ``sby`` at the same load. ``make formal`` gives every proof 3,000 s
+(``FORMAL_TIMEOUT``), because a proof's run time grows steeply with the
+machine's load. The requirements ask for unbounded proofs of aligner no
 loss and no duplication. The record order, the received rule, the ring slot
 rule and the lane readout are unbounded, while the chirp deadline remains
 bounded:
