@@ -252,10 +252,60 @@ def random_frames(seed):
     return frames
 
 
+# Shapes of random-stress-<seed> beside the small ones: the largest N, T, D and K, and T D of 256
+STRESS_CORNERS = [(10, (0,), 4), (4, tuple(range(12)), 4), (4, (0,), 8), (9, (1,), 4), (4, (3, 1, 0, 2, 7, 5, 6, 4), 5)]
+
+
+def stress_shape(rng, corner):
+    # Draw log2 N, the TX slot sequence and log2 D, a corner of the limits when asked
+    if corner:
+        return STRESS_CORNERS[int(rng.integers(len(STRESS_CORNERS)))]
+    while True:
+        log2_samples = int(rng.integers(4, 8))
+        tx_count = int(rng.integers(1, 5))
+        log2_doppler = int(rng.integers(4, 6))
+        if (tx_count << log2_doppler) * (8 << log2_samples) <= 40000:
+            break
+    tx_sequence = tuple(int(t) for t in rng.permutation(12)[:tx_count])
+    return log2_samples, tx_sequence, log2_doppler
+
+
+def stress_frame(rng, shape, seed):
+    # Up to three targets anywhere in the first 16 range bins, and interference bursts in some frames
+    log2_samples, tx_sequence, log2_doppler = shape
+    doppler = 1 << log2_doppler
+    chirps = len(tx_sequence) * doppler
+    samples = 1 << log2_samples
+    targets = [Target(float(rng.uniform(1.0, 15.0)), float(rng.uniform(-doppler / 2 + 1, doppler / 2 - 1)),
+                      float(rng.uniform(-0.3, 0.3)), float(rng.uniform(-0.2, 0.2)),
+                      float(rng.uniform(1200.0, 2000.0))) for _ in range(int(rng.integers(0, 4)))]
+    bursts = []
+    if rng.random() < 0.4:
+        for _ in range(int(rng.integers(1, 6))):
+            length = int(rng.integers(1, min(samples, 12) + 1))
+            rx = tuple(int(r) for r in rng.permutation(16)[:int(rng.integers(1, 5))])
+            bursts.append(Burst(int(rng.integers(chirps)), rx, int(rng.integers(samples - length + 1)), length,
+                                float(rng.uniform(8000.0, 50000.0)), float(rng.uniform(0.05, 0.4))))
+    return Frame(log2_samples=log2_samples, tx_sequence=tx_sequence, log2_doppler=log2_doppler, targets=targets,
+                 seed=seed, bursts=tuple(bursts))
+
+
+def stress_frames(seed):
+    # Frames of random-stress-<seed>: two shapes, one of them a corner in half of the seeds, in a drawn order
+    rng = np.random.default_rng(500000 + seed)
+    shapes = [stress_shape(rng, False), stress_shape(rng, rng.random() < 0.5)]
+    order = [0] + [int(rng.integers(2)) for _ in range(4)]
+    return [stress_frame(rng, shapes[which], 200000 + 10 * seed + index) for index, which in enumerate(order)]
+
+
 def case_frames(name):
-    # Frames of a listed case or of random-<seed>, None for any other name
+    # Frames of a listed case, of random-<seed> or of random-stress-<seed>, None for any other name
     if name in CASES:
         return CASES[name]
+    stress = "random-stress-"
+    digits = name[len(stress):]
+    if name.startswith(stress) and digits.isdigit() and 0 < int(digits) < 1000000:
+        return stress_frames(int(digits))
     prefix = "random-"
     digits = name[len(prefix):]
     if name.startswith(prefix) and digits.isdigit() and 0 < int(digits) < 1000000:

@@ -188,6 +188,9 @@ std::vector<std::string> review_case_names();
 bool find_full_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> full_case_names();
 
+// Random stress case random-stress-<seed> of cases_stress.cpp
+bool find_stress_case(const std::string &name, CaseSpec *spec);
+
 // Load frame k of a case, give it its table bank, check the scene against the descriptor, and fill
 // the bank's tables when the bank is first used. Returns nothing after a failed check.
 std::unique_ptr<FramePlan> load_frame_plan(const CaseSpec &spec, size_t k, const std::string &scenes,

@@ -49,7 +49,7 @@ TOP_VERILATOR_FLAGS := --output-split-cfuncs 2000
 # The makefile that includes this one, for the parallel runs
 TOP_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 
-.PHONY: test-top test-top-runs latency random
+.PHONY: test-top test-top-runs latency random random-stress
 .PHONY: full sustained accuracy detection
 
 $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
@@ -112,7 +112,10 @@ FIRST_SEED ?= 1
 SEEDS ?= 10
 TOP_RANDOM_CASES := $(addprefix random-,$(shell seq $(FIRST_SEED) $(SEEDS)))
 
-$(foreach case,$(sort $(TOP_CASES) $(TOP_SLOW_CASES) $(TOP_RANDOM_CASES)),$(eval $(call top_case_rule,$(case))))
+# Seeds of `make random-stress`, run as the case random-stress-<seed>
+TOP_STRESS_CASES := $(addprefix random-stress-,$(shell seq $(FIRST_SEED) $(SEEDS)))
+
+$(foreach case,$(sort $(TOP_CASES) $(TOP_SLOW_CASES) $(TOP_RANDOM_CASES) $(TOP_STRESS_CASES)),$(eval $(call top_case_rule,$(case))))
 
 TOP_STATUS := $(foreach case,$(TOP_CASES),$(TOP_BUILD_DIR)/$(case)/status)
 
@@ -130,6 +133,14 @@ random:
 	@rm -f $(TOP_RANDOM_STATUS)
 	@$(MAKE) --no-print-directory -f $(TOP_MAKEFILE) -k -j$(JOBS) $(TOP_RANDOM_STATUS) || true
 	$(call count_status,random,$(TOP_RANDOM_STATUS),1)
+
+# Random stress case on seeds FIRST_SEED to SEEDS
+TOP_STRESS_STATUS := $(foreach case,$(TOP_STRESS_CASES),$(TOP_BUILD_DIR)/$(case)/status)
+
+random-stress:
+	@rm -f $(TOP_STRESS_STATUS)
+	@$(MAKE) --no-print-directory -f $(TOP_MAKEFILE) -k -j$(JOBS) $(TOP_STRESS_STATUS) || true
+	$(call count_status,random-stress,$(TOP_STRESS_STATUS),1)
 
 latency: $(TOP_BUILD_DIR)/latency/status $(TOP_BUILD_DIR)/latency-rows/status
 	@[ "$$(cat $(TOP_BUILD_DIR)/latency/status)" = pass ] && [ "$$(cat $(TOP_BUILD_DIR)/latency-rows/status)" = pass ]

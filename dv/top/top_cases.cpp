@@ -354,6 +354,7 @@ std::vector<std::string> case_names() {
                              "raw-back-to-back"});
   for (const std::string &name : review_case_names()) names.push_back(name);
   for (const std::string &name : full_case_names()) names.push_back(name);
+  names.push_back("random-stress-<seed>");
   return names;
 }
 
@@ -372,6 +373,7 @@ bool find_case(const std::string &name, CaseSpec *spec) {
   else if (find_ingest_case(name, spec)) return true;
   else if (find_review_case(name, spec)) return true;
   else if (find_full_case(name, spec)) return true;
+  else if (find_stress_case(name, spec)) return true;
   else return false;
   return true;
 }
