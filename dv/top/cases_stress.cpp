@@ -50,7 +50,9 @@ struct StressError {
 
 // Everything the flow draws besides the frames
 struct StressDraw {
+  uint32_t first_number = 0x0900;
   std::vector<bool> change_in_post;
+  std::vector<int> refused;
   std::vector<uint32_t> start_gap;
   std::vector<MemoryConfig> memory;
   std::vector<StressError> errors;
@@ -170,10 +172,52 @@ void draw_faults(hr_unit::Random &random, FrameSpec &frame) {
   }
 }
 
+// Descriptor of a frame with one field across its limit
+constexpr uint32_t kBrokenFields = 31;
+
+void broken_descriptor(const hr::Descriptor &base, uint32_t field, uint32_t words[16]) {
+  hr::Descriptor desc = base;
+  switch (field) {
+    case 0: desc.kept_bins += 8; break;
+    case 1: desc.kept_bins = std::min(desc.samples(), 512u) + 16; break;
+    case 2: desc = make_descriptor(kControlFamily, 10, 512, {0}, 8, 4, 0); break;
+    case 3: desc.tx_count = 0; break;
+    case 4: desc.tx_count = 13; break;
+    case 5: desc.log2_doppler = 3; break;
+    case 6: desc.log2_doppler = 9; break;
+    case 7: desc.log2_samples = 3; break;
+    case 8: desc.log2_samples = 11; break;
+    case 9: desc = make_descriptor(kControlFamily, 4, 16, tx_slots(12), 7, 4, 0); break;
+    case 10: desc.tx_sequence[desc.tx_count - 1] = 12; break;
+    case 11: desc.list_capacity = 0; break;
+    case 12: desc.list_capacity = 4097; break;
+    case 13: desc.raw_first = desc.chirps(); break;
+    case 14: desc.raw_count = 17; break;
+    case 15: desc.chirp_timeout = 0; break;
+    case 16: desc.frame_timeout = 0; break;
+    case 17: desc.adc_level = 0; break;
+    case 18: desc.adc_level = 32769; break;
+    case 19: desc.range_shift = 9; break;
+    case 20: desc.doppler_shift = 9; break;
+    case 21: desc.log2_azimuth = 3; break;
+    case 22: desc.log2_azimuth = 8; break;
+    case 23: desc.guard_range = 17; break;
+    case 24: desc.train_range = 0; break;
+    case 25: desc.rank = 0; break;
+    case 26: desc.rank = 2 * desc.train_range + 1; break;
+    case 27: desc.guard_doppler = desc.doppler() / 2 - 1; desc.train_doppler_log2 = 0; break;
+    case 28: desc.train_doppler_log2 = 5; break;
+    case 29: desc.az_shift = 9; break;
+    default: desc.el_shift = 9; break;
+  }
+  hr::encode_descriptor(desc, words);
+}
+
 StressDraw draw_flow(hr_unit::Random &random) {
   StressDraw draw;
   for (uint32_t k = 0; k < kFrames; ++k) {
     draw.change_in_post.push_back(k > 0 && random.chance(0.5));
+    draw.refused.push_back(random.chance(0.25) ? static_cast<int>(random.below(kBrokenFields)) : -1);
     draw.start_gap.push_back(30 + static_cast<uint32_t>(random.below(3000)));
     draw.memory.push_back(draw_memory(random));
   }
@@ -197,6 +241,9 @@ StressDraw draw_flow(hr_unit::Random &random) {
   draw.reset_cycles = between(random, 1, 8);
   draw.start_during_abort = random.chance(0.5);
 
+  // Frame numbers that wrap in a third of the seeds
+  draw.first_number = random.chance(0.3) ? 0xFFFD : 0x0900;
+
   // Arbiter weights and reserved write slots
   draw.write_weights = between(random, 0, 255) | between(random, 0, 255) << 8;
   draw.read_weights = between(random, 0, 255) | between(random, 0, 255) << 8;
@@ -219,6 +266,7 @@ class StressFlow {
   void arm_errors();
   void random_read();
   void push_and_send(uint32_t k);
+  void refuse(uint32_t k);
   void abort();
   void reset();
   void read_baseline();
@@ -236,8 +284,9 @@ class StressFlow {
   ReadState reads_;
   std::vector<uint32_t> baseline_;
   uint64_t baseline_errors_ = 0;
+  uint32_t refused_since_baseline_ = 0;
   std::vector<bool> before_baseline_;
-  uint32_t number_ = 0x0900;
+  uint32_t number_ = 0;
   uint64_t last_trigger_ = 0;
   std::vector<uint32_t> banks_;
 };
@@ -397,6 +446,34 @@ void StressFlow::random_read() {
   }
 }
 
+// A frame_start on a descriptor across a limit, once the frame before has taken its own descriptor. A buffer is
+// free and at most one context is open, so the descriptor is refused and leaves the ring.
+void StressFlow::refuse(uint32_t k) {
+  if (k > 0 && !dropped_[k - 1]) {
+    wait([this, k] { return tracker_.started(k - 1); }, kFrameLimit, "start of the frame before");
+  }
+  uint32_t words[16];
+  broken_descriptor(runner_.plan(k).desc, static_cast<uint32_t>(draw_.refused[k]), words);
+  checker_.check(!hr::descriptor_valid(hr::decode_descriptor(words), hr::Limits{}),
+                 "broken descriptor %d passes the model", draw_.refused[k]);
+  const uint32_t skipped = bench_.apb_read(kCountFramesSkipped);
+  runner_.push(words);
+  runner_.pulse_frame_start(runner_.cycle() + 2);
+  for (int i = 0; i < 40; ++i) step();
+  const uint32_t number = bench_.apb_read(kRegFrameNumber);
+  const uint32_t skipped_after = bench_.apb_read(kCountFramesSkipped);
+  const uint32_t consumer = bench_.apb_read(kRegRingConsumer);
+  const uint32_t producer = bench_.apb_read(kRegRingProducer);
+  checker_.progress("frame %u: descriptor with field %d across its limit refused at cycle %llu", k, draw_.refused[k],
+                    static_cast<ull>(runner_.cycle()));
+  checker_.check(number == (number_ & 0xFFFF) && skipped_after == skipped + 1 && consumer == producer,
+                 "refused descriptor: FRAME_NUMBER 0x%04x (expected 0x%04x), frames skipped %u (expected %u), ring "
+                 "consumer %u and producer %u",
+                 number, number_ & 0xFFFF, skipped_after, skipped + 1, consumer, producer);
+  ++number_;
+  ++refused_since_baseline_;
+}
+
 // Start frame k after the previous one, or during its post stage with its descriptor written then
 void StressFlow::push_and_send(uint32_t k) {
   if (k >= 2 && !dropped_[k - 2]) {
@@ -405,11 +482,13 @@ void StressFlow::push_and_send(uint32_t k) {
   uint64_t start = 0;
   if (draw_.change_in_post[k] && !dropped_[k - 1]) {
     wait([this, k] { return tracker_.in_post(k - 1) || tracker_.done(k - 1); }, kFrameLimit, "post of the frame before");
+    if (draw_.refused[k] >= 0) refuse(k);
     checker_.progress("frame %u: descriptor written at cycle %llu with frame %u %s", k,
                       static_cast<ull>(runner_.cycle()), k - 1, tracker_.in_post(k - 1) ? "in post" : "done");
     runner_.push(runner_.plan(k).desc);
     start = runner_.cycle() + 10 + random_.below(500);
   } else {
+    if (draw_.refused[k] >= 0) refuse(k);
     runner_.push(runner_.plan(k).desc);
     start = std::max(runner_.cycle() + 10, last_trigger_ + draw_.start_gap[k]);
   }
@@ -449,7 +528,7 @@ void StressFlow::abort() {
   checker_.progress("abort at cycle %llu", static_cast<ull>(runner_.cycle()));
   runner_.begin_abort();
   runner_.finish_abort(kAbortBound, false, draw_.start_during_abort);
-  number_ = (number_ & 0xF000) + 0x1000;
+  number_ = 0x5000;
   runner_.set_expected_frame(number_);
   reads_.fixed[kRegExpectedFrame] = number_;
   last_trigger_ = runner_.cycle();
@@ -467,6 +546,10 @@ void StressFlow::reset() {
                     static_cast<ull>(cycles));
   checker_.check(id == 0x48525350 && cycles >= 3, "ID read in the first cycle after reset gave 0x%08x after %llu "
                  "cycles", id, static_cast<ull>(cycles));
+  runner_.run_for(20);
+  checker_.check(bench_.ready_delay() >= 3 && bench_.ready_delay() <= 4,
+                 "tready of every port first high at sample %llu after reset, expected 3 or 4",
+                 static_cast<ull>(bench_.ready_delay()));
   const std::pair<uint16_t, uint32_t> values[] = {{kRegCtrl, 0},         {kRegStatus, kStatusAbortDone},
                                                   {kRegIrqStatus, 0},    {kRegFrameNumber, 0},
                                                   {kRegRingConsumer, 0}, {kCountFramesDone, 0},
@@ -475,7 +558,7 @@ void StressFlow::reset() {
     const uint32_t got = bench_.apb_read(address);
     checker_.check(got == value, "register 0x%04x is 0x%08x after reset, expected 0x%08x", address, got, value);
   }
-  number_ = (number_ & 0xF000) + 0x1000;
+  number_ = 0x5000;
   configure(number_, true);
   last_trigger_ = runner_.cycle();
 }
@@ -484,6 +567,7 @@ void StressFlow::read_baseline() {
   baseline_.clear();
   for (uint16_t address = kCountFirst; address <= kCountLast; address += 4) baseline_.push_back(bench_.apb_read(address));
   baseline_errors_ = bench_.memory().error_responses();
+  refused_since_baseline_ = 0;
   before_baseline_.assign(runner_.frames(), false);
   for (uint32_t k = 0; k < start_.size(); ++k) before_baseline_[k] = tracker_.done(k) || dropped_[k];
 }
@@ -510,7 +594,7 @@ void StressFlow::check_counter_deltas() {
       {kCountMissing, sums[0]},
       {kCountChirpsClosed, sums[1]},
       {kCountFramesDone, after_baseline.size()},
-      {kCountFramesSkipped, 0},
+      {kCountFramesSkipped, refused_since_baseline_},
       {kCountRangeSaturation, sums[2]},
       {kCountDopplerSaturation, sums[3]},
       {kCountListOverflow, sums[4]},
@@ -535,8 +619,9 @@ void StressFlow::run() {
       banks_.push_back(runner_.plan(k).bank);
     }
   }
-  runner_.allow_irq(kIrqAbortDone);
+  runner_.allow_irq(kIrqAbortDone | kIrqDescRefused);
   bench_.set_apb_timeout(20'000);
+  number_ = draw_.first_number;
   runner_.set_exact_memory_error(true);
   configure(number_, false);
   read_baseline();
