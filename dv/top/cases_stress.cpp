@@ -205,7 +205,7 @@ void broken_descriptor(const hr::Descriptor &base, uint32_t field, uint32_t word
     case 24: desc.train_range = 0; break;
     case 25: desc.rank = 0; break;
     case 26: desc.rank = 2 * desc.train_range + 1; break;
-    case 27: desc.guard_doppler = desc.doppler() / 2 - 1; desc.train_doppler_log2 = 0; break;
+    case 27: desc.log2_doppler = 4; desc.guard_doppler = 7; desc.train_doppler_log2 = 0; break;
     case 28: desc.train_doppler_log2 = 5; break;
     case 29: desc.az_shift = 9; break;
     default: desc.el_shift = 9; break;
