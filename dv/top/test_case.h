@@ -194,6 +194,8 @@ std::vector<std::string> full_case_names();
 // Cases of the header checks and descriptor limits
 bool find_audit_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> audit_case_names();
+// Random stress case random-stress-<seed> of cases_stress.cpp
+bool find_stress_case(const std::string &name, CaseSpec *spec);
 
 // Load frame k of a case, give it its table bank, check the scene against the descriptor, and fill
 // the bank's tables when the bank is first used. Returns nothing after a failed check.
