@@ -533,17 +533,35 @@ hier-models:
 
 PNR_DIR := $(abspath $(BUILD_DIR))/pnr
 PNR_JOBS ?= 3
+# SYN_PARAMS sets the top's parameters, and a run with parameters keeps its results under a flow
+# variant named after them (LOG2_MAX=4 gives LOG2_MAX4), so a module can be laid out at more than
+# one size
+PNR_VARIANT = $(if $(SYN_PARAMS),$(subst $(space),_,$(subst =,,$(strip $(SYN_PARAMS)))),base)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	HR_ROOT=$(CURDIR) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_JOBS) DESIGN_NAME=$(SYN_TOP) ABC_AREA=1
+	HR_ROOT=$(CURDIR) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_JOBS) DESIGN_NAME=$(SYN_TOP) ABC_AREA=1 \
+	FLOW_VARIANT=$(PNR_VARIANT) $(if $(SYN_PARAMS),VERILOG_TOP_PARAMS="$(subst =, ,$(SYN_PARAMS))")
+PNR_SUMMARY = $(PNR_DIR)/reports/asap7/$(SYN_TOP)/$(PNR_VARIANT)/hr_pnr_floorplan.txt
+empty :=
+space := $(empty) $(empty)
 
-.PHONY: pnr
-pnr:
+.PHONY: pnr pnr-floorplan pnr-check
+pnr: pnr-check
+	TMPDIR=/tmp $(PNR_FLOW) finish
+	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=hr_pnr_timing
+	python3 scripts/pnr_report.py $(PNR_DIR) $(SYN_TOP) $(PNR_VARIANT)
+
+# Stop after the floorplan and place the pins on it, to check a unit's size before a full run
+pnr-floorplan: pnr-check
+	TMPDIR=/tmp $(PNR_FLOW) floorplan
+	@rm -f $(PNR_SUMMARY)
+	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_pins.tcl RUN_LOG_NAME_STEM=hr_pnr_pins
+	@[ -f $(PNR_SUMMARY) ] || { echo "pnr-floorplan: $(SYN_TOP) $(PNR_VARIANT) has no floorplan summary"; exit 1; }
+	@sed 's/^/pnr-floorplan: $(SYN_TOP) $(PNR_VARIANT) /' $(PNR_SUMMARY)
+
+pnr-check:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
 	@if [ "$(SYN_TOP)" = hr_top ]; then echo "pnr: pick one unit with SYN_TOP=<unit>"; exit 1; fi
 	@mkdir -p $(PNR_DIR)
-	TMPDIR=/tmp $(PNR_FLOW) finish
-	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=hr_pnr_timing
-	python3 scripts/pnr_report.py $(PNR_DIR) $(SYN_TOP)
 
 # ---------------------------------------------------------------------------
 # Gate-level tests

@@ -103,10 +103,11 @@ def run_time(log_dir):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: pnr_report.py WORK_HOME TOP")
+    if len(sys.argv) not in (3, 4):
+        fail("usage: pnr_report.py WORK_HOME TOP [VARIANT]")
     work = pathlib.Path(sys.argv[1])
-    flow = pathlib.Path("asap7") / sys.argv[2] / "base"
+    variant = sys.argv[3] if len(sys.argv) == 4 else "base"
+    flow = pathlib.Path("asap7") / sys.argv[2] / variant
     print(f"pnr_report: reading the reports of {sys.argv[2]}")
 
     # Read the final reports
