@@ -46,6 +46,12 @@ ifeq ($(DESIGN_NAME),hr_frame_seq)
 export CORE_UTILIZATION = 15
 endif
 
+# Widen the CFAR map for its narrow fakeram_512x8 macros, whose halos fill 82 % of the core at 40 %
+# and leave the macro placer no tiling
+ifeq ($(DESIGN_NAME),hr_cfar_map)
+export CORE_UTILIZATION = 25
+endif
+
 # Fix hold at the ingress checker with margin, because the routed clock reaches its register-file
 # macros later than global routing estimates
 ifeq ($(DESIGN_NAME),hr_ingress)
