@@ -36,8 +36,9 @@ export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 2 2
 
 # Unit layouts
-# make pnr places and routes one unit at a time with the settings above. The lines below apply to
-# the layout steps only, or to one unit.
+# make pnr places and routes one unit or sub-unit at a time with the settings above, and with the
+# parameters of SYN_PARAMS. The lines below apply to the layout steps only, or to one module at
+# every parameter set.
 export PRE_CTS_TCL = $(HR_ROOT)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HR_ROOT)/syn/pnr_hold.tcl
 
