@@ -53,6 +53,12 @@ ifeq ($(DESIGN_NAME),hr_cfar_map)
 export CORE_UTILIZATION = 25
 endif
 
+# Widen the Doppler window table, whose register file is taller than the core of its few cells at
+# 40 %
+ifeq ($(DESIGN_NAME),hr_doppler_window)
+export CORE_UTILIZATION = 15
+endif
+
 # Fix hold at the ingress checker with margin, because the routed clock reaches its register-file
 # macros later than global routing estimates
 ifeq ($(DESIGN_NAME),hr_ingress)
