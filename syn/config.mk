@@ -36,13 +36,26 @@ export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 2 2
 
 # Unit layouts
-# make pnr places and routes one unit at a time with the settings above. The lines below apply to
-# the layout steps only, or to one unit.
+# make pnr places and routes one unit or sub-unit at a time with the settings above, and with the
+# parameters of SYN_PARAMS. The lines below apply to the layout steps only, or to one module at
+# every parameter set.
 export PRE_CTS_TCL = $(HR_ROOT)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HR_ROOT)/syn/pnr_hold.tcl
 
 # Widen the frame sequencer for its 3,757 pins, which do not fit the perimeter at 40 %
 ifeq ($(DESIGN_NAME),hr_frame_seq)
+export CORE_UTILIZATION = 15
+endif
+
+# Widen the CFAR map for its narrow fakeram_512x8 macros, whose halos fill 82 % of the core at 40 %
+# and leave the macro placer no tiling
+ifeq ($(DESIGN_NAME),hr_cfar_map)
+export CORE_UTILIZATION = 25
+endif
+
+# Widen the Doppler window table, whose register file is taller than the core of its few cells at
+# 40 %
+ifeq ($(DESIGN_NAME),hr_doppler_window)
 export CORE_UTILIZATION = 15
 endif
 
