@@ -117,8 +117,9 @@ cores, at a load average of 16 to 45. A top-level case there took 1.8 to 2.9 s
 of wall time for each second of CPU time. Lint (31), elaboration (31), the
 tests (100) and the proofs (19) passed and were counted at 5,689 s, and the
 mutant rows ended at 6,811 s with 82 of 84 rows passed. Two rows (M06, M15)
-did not apply, because their old text now appears more than once in
-`rtl/post/hr_doppler_reader.sv`, so the run failed. `make check` used 6,955 s
+did not apply, because a one-line change had moved their lines and their old
+text appears more than once in `rtl/post/hr_doppler_reader.sv`, so the run
+failed. Every row of the table now names the current line of its text. `make check` used 6,955 s
 of CPU time (6,588 s user, 368 s system). The wall time says little about a
 free two-core machine, and whether the 60-minute requirement is met is not
 shown. The CPU time (user and system) that the log gives for each step is:
@@ -154,7 +155,8 @@ failing `make test` or `make mutants`. Other targets:
 | `make accuracy` | The accuracy target at input noise of 4, 16 and 64 LSB: model against a float64 chain, one scene of each level through the design |
 | `make detection` | The detection target and false alarms on noise-only frames through the model, one scene through the design |
 | `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 17 minutes on 6 jobs |
-| `make pnr SYN_TOP=<unit>` | Synthesis, floorplan, macro placement, placement, clock tree, routing and final reports of one unit with the same flow, then timing at both corners (see Place and route) |
+| `make pnr SYN_TOP=<unit>` | Synthesis, floorplan, macro placement, placement, clock tree, routing and final reports of one unit or sub-unit with the same flow, at the parameters of `SYN_PARAMS` if given, then timing at both corners (see Place and route) |
+| `make pnr-floorplan SYN_TOP=<module>` | Synthesis and floorplan of one module with the layout settings (`SYN_PARAMS` as for `make pnr`), then the pins placed on the floorplan, and the cell, macro and pin counts and die size printed. Not run by CI |
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). `syn/timing.tcl` times the netlist as synthesized, buffers it and times it again, and writes for each stage the 50 worst endpoints with their start points (`hr_synth_paths_<stage>.json`), the 10 worst full paths and the 5 worst from a register with the fanout, load and slew of every net (`.txt`). `HR_BUFFERING` picks the buffering: `pre_placement` (default, `repair_design -pre_placement`), `design` (plain `repair_design`) or `none`, for example `SYN_SETTINGS="ABC_AREA=1 HR_BUFFERING=design"`. Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it. `SYN_TOP=hr_top SYN_BUILD=small` synthesizes `hr_top` at the sizes of the `smoke` case under `build/syn_small` |
 | `make hier-timing` | Hierarchical timing of `hr_top`: the glue is synthesized with every unit as a black box, each unit instance is synthesized alone with the parameters `hr_top` gives it, its ports buffered, `repair_design` run and a timing model written (`syn/timing.tcl`), and OpenSTA then times the glue at the slow corner with the models in place of the units (`syn/hier_timing.tcl`), so that every path between units is timed. A model is rebuilt only when its unit's sources change, and each model records the commit it was synthesized from. Every logic output that reaches a logic input of another unit with no register between is timed and listed (`hier_crossings.txt`). It fails when a unit has no model. `make hier-top` times the glue with the models as they stand. `HIER_KEEP_GLUE=1` reuses an earlier glue so that several runs can build models side by side. `HIER_TRACE` names glue pins whose paths to every endpoint are listed (`hier_trace.txt`), by default `u_frame_seq/abort_next`. About 2 hours with three units at a time on two cores each. Not run by CI |
 | `make gate SYN_TOP=<unit>` | The unit test of the range FFT, cube writer, angle engine or either twiddle ROM on that unit's netlist from `make synth`, flattened by Yosys onto the cell functions of the ASAP7 Liberty files, with the project's macro models (`GATE_FROM=hr_top` takes the unit from the full-build netlist). `SYN_TOP=hr_top SYN_BUILD=small` runs the top-level case `GATE_CASE` (`smoke`) on the small `hr_top` netlist, `GATE_TOP_UNITS` takes only the named kept units from the netlist with the rest of `hr_top` as RTL, and `GATE_FROM=rtl` builds the same harness from the RTL. The checkers of `rtl/sva` are not built. Not run by CI |
@@ -246,6 +248,7 @@ writer and angle engine that this build contains.
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
 | Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build, with the stamp close of the aligner and the exact prediction of the testbench, in about 34 minutes on four jobs of a shared machine | `make random SEEDS=100` |
+| Random stress case, seeds 1 to 49 (seed 41 not run), each with five frames of drawn shapes, port faults, chirp gaps, stalled MMICs, interference, descriptor changes during post, refused descriptors, error responses, throttling, APB reads and one abort or reset | every seed passes | 46 of 48 pass. Seeds 24 and 42 stop on the write beat checker of the memory port in an abort (Known issues). Over seeds 1 to 40, 42 and 43 the draws gave 17 aborts, 13 resets, 45 refused descriptors, 53 error responses and 34 frames at a corner of the limits. 35 s to 10 minutes per seed on two jobs of a shared machine | `make random-stress SEEDS=49` |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
 | Mutant table, 84 rows | every row killed or proved equivalent, at most two waived | 73 killed, 9 proved equivalent, 2 waived. M36 is proved equivalent by k-induction with three strengthening invariants (31 s, `python3 scripts/mutants.py run M36`). M42, M47 and M59 left the table with the rewritten round robin of the memory port, and the six rows drawn on it and on the sequencer (M83 to M88) are killed (`python3 scripts/mutants.py run M83 M84 M85 M86 M87 M88`) | `make mutants` |
 | Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | Not shown in full, because the angle engine's model was not finished. With the other 17 instances modelled from the RTL of this build before the angle area cuts (which touch only the angle engine) and the angle engine left as a black box, `hr_top` meets by +1,033.7 ps with no failing endpoint of 20,351. The worst endpoints are the inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input), and `u_frame_seq/ctx_info` into the range FFT (+1,141.2 ps). The 3,381 bits that cross from one unit's logic into another's with no register between all fit. The worst of them are `ctx_info` into the range FFT (+1,141.2 ps), the range FFT's `sat_event_count` into the events unit (+1,278.0 ps), `ctx_info` into the cube writer (+1,377.2 ps) and the range FFT's `lane_in_ready` into the conditioner (+1,380.3 ps). The `abort_next` net reaches each of the 12 modelled unit flops with +2,374.1 ps. Each unit alone after buffering: ingress +1,031.6 ps, aligner +686.7, CFAR +1,132.5 (-63.2 as synthesized), conditioner +1,061.5, cube writer +899.6, Doppler +802.1, events +472.2, fragment map +1,403.5, frame sequencer +858.4, memory port +700.8, range FFT +259.1, registers +856.8, report writer +776.8, reset synchronizer +1,735.6. The 16 finished units took 22,310 s of run time at a machine load of 20 to 49 on 8 cores. The previous run, with all 18 instances modelled from older RTL, met by +1,033.7 ps and gave the angle engine +756.6 ps alone | `make hier-timing` (`make hier-top HIER_ABSENT=u_angle`) |
@@ -365,7 +368,22 @@ when slack is negative at either corner, or when a DRC or antenna violation
 remains. The flow uses at most three threads (`PNR_JOBS`).
 
 The full build is not laid out in one run, because about 60,000 ASAP7 cells
-already need 18 GB. Units are laid out one at a time instead, smallest first.
+already need 18 GB. A unit of more than 40,000 cells after synthesis is laid
+out at reduced parameters where it shrinks with them, and otherwise as its
+sub-units one at a time. Each sub-unit is a module of `rtl/` with the
+parameters that its unit gives it, unless the plan below names others.
+`SYN_PARAMS` sets the parameters as for `make synth`, and a run with
+parameters keeps its results under a flow variant named after them
+(`SYN_PARAMS=LOG2_MAX=4` writes to
+`build/pnr/results/asap7/hr_range_fft_path/LOG2_MAX4`).
+
+`make pnr-floorplan SYN_TOP=<module> SYN_PARAMS=...` stops after the
+floorplan, macro placement, tap cells and power grid. It then places the pins
+on that floorplan as the placement step will, and prints the cell, macro and
+pin counts and the die size. It fails when a step fails or the pins do not
+fit. Use it to check a run before the full layout. The flow does not redo a
+floorplan when `syn/config.mk` changes, so delete the variant's `2_*` results
+before you run it again with new settings.
 
 Every input port has a minimum delay of 20 ps against the ideal clock edge,
 while the routed clock tree reaches the flops of the ingress checker about
@@ -407,24 +425,85 @@ of them end-of-line keep-out and recheck markers on M2, and then 391, 170, 5,
 no overflow, so these point to pin access next to the cells rather than to
 congestion, and no placement setting was changed for them.
 
-The other units have not been laid out. The cell counts are from
-`make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, which gives the same
-netlist as the synthesis step of `make pnr`. The reduced sizes were synthesized
-with the default settings and the parameters added to `SYN_SETTINGS` as
-`VERILOG_TOP_PARAMS="LOG2_MAX 6"`, to find a size below 50,000 cells.
+### Layout plan
 
-| Unit | Cells after synthesis | Macros | State |
-| --- | --- | --- | --- |
-| `hr_ingress` | 15,014 | 3 fakeregfile_64x64 | Routed, meets setup and hold at both corners |
-| `hr_frame_seq` | 12,266 | none | Routed, meets setup and hold at both corners |
-| `hr_report` | 15,728 | 4 fakeregfile_64x64 | Started after the sequencer and not finished in this build |
-| `hr_regs` | 23,463 | none | Not run |
-| `hr_conditioner` | 71,240 | 16 fakeram_512x8 | Not run, about 18 GB |
-| `hr_mem_port` | 64,784 | 16 fakeregfile_128x64 | Not run, about 18 GB |
-| `hr_aligner` | 105,471 (earlier RTL) | 24 fakeram7_256x256 | Not run, too large for one layout here |
-| `hr_range_fft` at 64 points (`LOG2_MAX 6`) | 118,224 | 6 fakeregfile_64x64 | Not run, above 50,000 cells |
-| `hr_range_fft` at 16 points (`LOG2_MAX 4`) | 69,516 | 2 fakeregfile_64x64 | Not run, above 50,000 cells, so one path (`hr_range_fft_path`) is the next candidate |
-| `hr_cfar` at `DOPPLER_LEN_MAX 16`, `MAP_CELLS_MAX 1024` | 264,966 | 4 fakeregfile_128x64 | Not run. The rank engine alone has 113,704 cells at any size, and the map falls into flops below the macro sizes, so CFAR needs its sub-units |
+No run of this plan beyond its floorplan has been made. Every sub-unit row
+was synthesized and floorplanned with `make pnr-floorplan` on this build, one
+run at a time, before the angle profile, search and elevation cuts. The cell
+counts are those of its synthesis step, which is the netlist that `make pnr`
+places. The counts of `hr_report`, `hr_regs`, `hr_cube_writer`, `hr_mem_port`
+and `hr_conditioner` come from `make synth SYN_TOP=<unit>
+SYN_SETTINGS=ABC_AREA=1`, which gives the same netlist, and these five were
+not floorplanned. The estimate assumes 30,000 cells routed an hour. The
+ingress checker and the frame sequencer took about 155 minutes each for
+15,014 and 12,266 cells, so the estimates are a lower bound. Rows are in the
+order of the runs.
+
+| Order | Unit | Laid out | `SYN_PARAMS` | Cells after synthesis | Macros | Estimate |
+| --- | --- | --- | --- | --- | --- | --- |
+| 1 | Doppler engine | `hr_doppler_window` | | 657 | 1 fakeregfile_128x64 | 1 min |
+| 2 | Aligner | `hr_aligner_readout` | | 1,230 | none | 2 min |
+| 3 | Angle engine | `hr_angle_tables` | | 1,301 | 3 fakeregfile_128x64 | 3 min |
+| 4 | CFAR | `hr_cfar_map` | `MAP_CELLS_MAX=8192` | 1,679 | 32 fakeram_512x8 | 3 min, floorplan fails (see Known issues) |
+| 5 | CFAR | `hr_cfar_reader` | | 1,871 | none | 4 min |
+| 6 | Doppler engine | `hr_doppler_reader` | | 3,126 | none | 6 min |
+| 7 | Aligner | `hr_aligner_bank` (one of four) | | 3,991 | 6 fakeram7_256x256 | 8 min |
+| 8 | Doppler engine | `hr_doppler_corner_out` | `CORNER_HALF_BYTES=131072` | 5,658 | 32 fakeram7_2048x39 | 11 min |
+| 9 | Angle engine | `hr_angle_grid` | | 7,257 | 32 fakeregfile_128x64 | 15 min |
+| 10 | CFAR | `hr_cfar_doppler_sum` | | 9,548 | none | 19 min |
+| 11 | Aligner | `hr_aligner_lane` (lane 0 of two) | | 9,665 | none | 19 min |
+| 12 | CFAR | `hr_cfar_emit` | | 12,258 | 48 fakeregfile_128x64 | 25 min |
+| 13 | Angle engine | `hr_angle_record` | | 13,229 | none | 26 min |
+| 14 | Doppler engine | `hr_doppler_writer` | | 13,259 | none | 27 min |
+| 15 | Angle engine | `hr_angle_gather` | | 14,727 | 4 fakeregfile_128x64 | 29 min |
+| 16 | Aligner | `hr_aligner_port` (one of four) | | 15,685 | none | 31 min |
+| 17 | Report writer | `hr_report` | | 15,728 | 4 fakeregfile_64x64 | started, see Unit results |
+| 18 | Doppler engine | `hr_doppler_feeder` | | 16,192 | none | 32 min |
+| 19 | Angle engine | `hr_angle_correct` | | 18,275 | none | 37 min |
+| 20 | Doppler engine | `hr_doppler_accumulate` | | 20,482 | 16 fakeregfile_128x64 | 41 min |
+| 21 | Registers | `hr_regs` | | 23,463 | none | 47 min |
+| 22 | Angle engine | `hr_fft_twiddle` (azimuth twiddle, two of its eight lanes) | `QUARTER_LOG2=5 LANES=2` | 25,444 | none | 51 min |
+| 23 | Angle engine | `hr_angle_search` | `AZIMUTH_LEN_MAX=32` | 25,514 | none | 51 min |
+| 24 | Aligner | `hr_aligner_builder` | | 25,529 | none | 51 min |
+| 25 | Angle engine | `hr_fft_stage` (first azimuth stage, eight lanes) | `DELAY=64 LANES=8 ROTATE=1` | 26,226 | 6 fakeregfile_64x64 | 52 min |
+| 26 | Range FFT | `hr_range_fft_path` (one of two) | `LOG2_MAX=4` | 28,152 | 1 fakeregfile_64x64 | 56 min |
+| 27 | Aligner | `hr_aligner_skew` | | 31,419 | none | 63 min |
+| 28 | Angle engine | `hr_angle_elevation` | | 42,204 | 1 fakeregfile_64x64 | 84 min |
+| 29 | Doppler engine | `hr_doppler_transform` (both lanes) | `LOG2_MAX=4` | 50,672 | 3 fakeregfile_32x46 | 101 min |
+| 30 | CFAR | `hr_cfar_rank` (`u_rank_first`, the wider tag) | `TAG_WIDTH=48` | 53,052 | none | 106 min |
+| 31 | Cube writer | `hr_cube_writer` | | 56,378 | 8 fakeregfile_128x64, 8 fakeregfile_64x64 | 113 min |
+| 32 | Angle engine | `hr_angle_profile` | | 56,900 | 1 fakeregfile_128x64 | 114 min |
+| 33 | Memory port | `hr_mem_port` | | 64,784 | 16 fakeregfile_128x64 | 130 min |
+| 34 | Conditioner | `hr_conditioner` | | 71,240 | 16 fakeram_512x8 | 142 min |
+
+The 29 sub-unit runs add up to 535,202 cells, about 18 hours at the assumed
+rate, and the four full-size units to 215,865 cells, about 7 hours. The
+profile (21,913 cells) and elevation stage (39,058) are smaller after the
+angle cuts of this build, and were not floorplanned again. Each cut leaves
+part of its unit out of any layout:
+
+- Range FFT. One of its two identical paths is laid out, at 16 points
+  against 1,024, so it has four stages and one twiddle stage where the full
+  path has ten and four. The `hr_range_fft` top is in no run.
+- Doppler engine. The transform is laid out at 16 points. The reader,
+  feeder, accumulator, writer and window are at full size. The output corner
+  turn is at half its depth, the smallest that `hr_doppler` accepts for 256
+  Doppler bins (32 fakeram7_2048x39 against 64). The input buffer and the
+  logic of `hr_doppler` itself are in no run.
+- CFAR. The rank select with the wider tag is laid out, with the map at
+  8,192 cells (32 fakeram_512x8 against 256) and the reader, Doppler sum and
+  emitter at full size. The engine outside its two rank selects, and the
+  FIFOs of `hr_cfar`, are in no run.
+- Aligner. One port and one bank of four, lane 0 of two, and the builder,
+  skew unit and readout are laid out, all at full size. The logic of
+  `hr_aligner` between them is in no run.
+- Angle engine. The gather, tables, correction, grid, record, profile and
+  elevation stages are at full size, and the search is at 32 azimuth bins
+  against 128. The azimuth stage runs an eight-lane 128-point FFT, which does
+  not fit a run at any size. Its first butterfly stage is laid out with all
+  eight lanes, and one twiddle stage with two of its eight lanes. Its other
+  stages, other twiddle lanes, control and rounding, and the spectrum RAM of
+  `hr_angle` are in no run.
 
 ### Synthesis cell counts
 
@@ -465,7 +544,8 @@ fast corner with the fast-corner delay of the arc.
 | Multipliers still a large share of the area | One `hr_cmul3` went from 22,861 to 13,691 cells with the default settings, and the FFT twiddle stages use three multipliers (see Datapath area). The area script of the default settings maps the same multiplier to about twice the cells of the flow's speed script, and the full build was not synthesized with the speed script in this build (a run was started and stopped for time). The angle engine's azimuth bank (525,379 cells, 231,864 of them in its 72 multipliers) was not cut (see Datapath area) |
 | On-chip RAM above the plan's budget | The full build holds 1,183.8 KB against the plan's budget of about 1,004 KB in the Memories table, which already adds the buffers the plan left out. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files, and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The FFT delay lines of 8 and 16 words moved from flops into register files in this build |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
-| Units not laid out | The ingress checker and the frame sequencer are laid out and meet. Each layout takes about 155 minutes here and one runs at a time, so `hr_report` was started after the sequencer and did not finish in this build, and `hr_regs`, the cube writer, `hr_conditioner` and `hr_mem_port` were not run. The range FFT at 16 points still has 69,516 cells and CFAR at its smallest maxima 264,966, so these and the Doppler engine, aligner and angle engine need their sub-units laid out one at a time, and none has been |
+| Units not laid out | The ingress checker and the frame sequencer are laid out and meet. `hr_report` was started and did not finish in this build, and no other unit or sub-unit has been laid out. The layout plan (Place and route) has 29 sub-unit runs for the range FFT, Doppler engine, CFAR, aligner and angle engine, and four full-size units, about 25 hours at 30,000 cells an hour, where the two layouts so far ran at about a fifth of that rate. The plan leaves the top-level logic of the Doppler engine, CFAR, aligner and angle engine, the CFAR engine outside its rank selects and most of the azimuth stage in no run. The cube writer (56,378 cells), memory port (64,784) and conditioner (71,240) are planned at full size, although they are past the 40,000 cells after which the requirements allow a reduced size or sub-units, and their parts were not measured (one conditioner lane has 28,223 cells, the cube writer's path 12,038). The CFAR rank select (53,052) and the Doppler transform at 16 points (50,672) are above 50,000 cells and cannot be cut further into modules or sizes of the RTL |
+| CFAR map floorplan fails in the power grid | fakeram_512x8 is 4.18 um wide, narrower than the 5.4 um pitch of the platform's M5 power stripes, so a macro placed between two stripes gets no power connection. `make pnr-floorplan SYN_TOP=hr_cfar_map SYN_PARAMS=MAP_CELLS_MAX=8192` stopped in the power grid (PDN-0233) with 10 of its 32 macros unconnected. At 40 % core utilization the macro placer had found no tiling (MPL-0003), so the unit block of `syn/config.mk` sets 25 % for this module. The conditioner has 16 of these macros and can fail the same way. No fix was tried |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
 | Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
 | Aligner deadline proof bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule, the ring slot rule and the lane readout by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The chirp deadline holds only to 18 cycles (`abc bmc3`), and its first chirp closed by the deadline with a fragment received comes at cycle 17, so the bound holds only the earliest such close. A bound of 19 cycles took 414 s of solver time at a load average of about 43, and IC3 gave no result in 4 minutes. No induction invariants were written for the builder's deadlines and trailer stamps, and the harness's 8-bit stamp compare is exact only while stamps differ by less than 128 cycles. The new readout and port checkers that mirror the lane invariants in simulation were only shown to pass, and no fault was planted to show that they catch one. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
