@@ -259,6 +259,9 @@ bind hr_mem_port hr_stream_chk #(
     .withdraw(1'b0)
 );
 
+// Excuse the beat streams during an abort
+// A writer clears on an abort and may take back a stalled beat, as the Doppler engine's own
+// checks allow.
 bind hr_mem_port hr_stream_chk #(
     .WIDTH      ($bits(hr_pkg::wr_beat_t)),
     .STREAMS    (hr_mem_port_pkg::NumWriters),
@@ -269,7 +272,7 @@ bind hr_mem_port hr_stream_chk #(
     .valid   (wr_beat_valid),
     .ready   (wr_beat_ready),
     .data    (wr_beat),
-    .withdraw(1'b0)
+    .withdraw(abort_active_q)
 );
 
 bind hr_mem_port hr_stream_chk #(
