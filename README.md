@@ -247,7 +247,7 @@ writer and angle engine that this build contains.
 | False alarms with the detection descriptor, 25 noise-only frames of 8,192 cells (model) | none | 0 per frame, 0 per cell (one-sided 95 % upper bound 1.5e-5 per cell) | `make detection` |
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
-| Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build, with the stamp close of the aligner and the exact prediction of the testbench, in about 34 minutes on four jobs of a shared machine | `make random SEEDS=100` |
+| Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build before its last checker change (the memory port's write beat streams excused during an abort), in 28.4 minutes on three jobs of a shared machine | `make random SEEDS=100` |
 | Random stress case, seeds 1 to 49 (seed 41 not run), each with five frames of drawn shapes, port faults, chirp gaps, stalled MMICs, interference, descriptor changes during post, refused descriptors, error responses, throttling, APB reads and one abort or reset | every seed passes | 48 of 48 pass. Seeds 24 and 42 first stopped on the write beat checker of the memory port in an abort, which now excuses the writers' beat streams during an abort as the Doppler engine's own checks do, and both then passed with every later frame bit-exact (Known issues). Over seeds 1 to 40, 42 and 43 the draws gave 17 aborts, 13 resets, 45 refused descriptors, 53 error responses and 34 frames at a corner of the limits. 35 s to 10 minutes per seed on two jobs of a shared machine | `make random-stress SEEDS=49` |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
 | Mutant table, 84 rows | every row killed or proved equivalent, at most two waived | 73 killed, 9 proved equivalent, 2 waived. M36 is proved equivalent by k-induction with three strengthening invariants (31 s, `python3 scripts/mutants.py run M36`). M42, M47 and M59 left the table with the rewritten round robin of the memory port, and the six rows drawn on it and on the sequencer (M83 to M88) are killed (`python3 scripts/mutants.py run M83 M84 M85 M86 M87 M88`) | `make mutants` |
