@@ -210,7 +210,7 @@ also a line of the known issues.
 
 | Condition | State | Make target |
 | --- | --- | --- |
-| Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met, in 1,997 s on eight cores of a shared machine | `.ci/run` |
+| Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met on this build, in 2,915 s (7,441 s of CPU time) on eight cores of a machine that also ran a coverage run, the random seeds and a layout (load average about 17 to 22) | `.ci/run` |
 | `.ci/run` within 60 minutes on two cores | Not shown. The last complete two-core run took 4,363 s. On this build, on two cores that the rest of a loaded machine also used, the run took 6,811 s and 6,955 s of CPU time and failed on two mutant rows whose lines had moved by one in an earlier change of this build, which now name their current lines (see Building and testing) | `.ci/run` |
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker and the frame sequencer are routed with no violation and meet setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
