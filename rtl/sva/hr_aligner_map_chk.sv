@@ -213,8 +213,7 @@ module hr_aligner_map_chk
             later = ctx == int'(frag_beat[mmic].ctx) ? chirp + 3 <= int'(frag_beat[mmic].chirp) :
                 frag_beat[mmic].ctx == newest_q && !ctx_open_pulse[ctx] && ctx_info[ctx].open &&
                 chirp + 3 <= int'(chirps_q[ctx]) + int'(frag_beat[mmic].chirp);
-            if (!discard && frag_valid[mmic] && frag_ready[mmic] &&
-                frag_beat[mmic].kind == BeatHeader && !ctx_open_pulse[frag_beat[mmic].ctx] && later &&
+            if (!discard && header_fire[mmic] && !ctx_open_pulse[frag_beat[mmic].ctx] && later &&
                 (!valid || stamp_before(
                     frag_beat[mmic].stamp, stamp
                 ))) begin
