@@ -386,6 +386,11 @@ def command_run(arguments):
                 known += 1
                 say(f"mutants: known issue survived: {name}")
     failed = len(results) - passed - known
+    counts = {}
+    for outcome in results.values():
+        counts[outcome] = counts.get(outcome, 0) + 1
+    say("mutants: " + ", ".join(f"{counts[outcome]} {outcome}" for outcome in sorted(counts)) +
+        f" of {len(results)} rows")
     say(f"{passed} passed, {failed} failed, {known} known issues")
     return 0 if failed == 0 else 1
 
