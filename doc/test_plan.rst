@@ -328,6 +328,20 @@ block of every frame and the counters:
        completing 0 to 3 cycles after the header's write response: each frame
        done with ``FRAME_DONE`` and ``LIST_OVERFLOW`` before ``ABORT_DONE``,
        counted by the frames-done counter, its header and list as the model
+   * - ``abort-memory-post``, ``abort-memory-ingest``
+     - Aborts swept over the Doppler output, the report writes, and the cube
+       and raw writes of ingest (some with the previous frame in post),
+       each under one memory setting: a W grant of 8 %, AW or AR ready at
+       2 %, responses 1,200 cycles late, interleaved R beats or AW and W
+       held across the abort. Each abort checked as ``abort-ingest``, with
+       every issued burst given all its W beats, no W beat without its AW
+       and nothing valid 3,000 cycles after ``ABORT_DONE``, then a clean
+       frame bit-exact with its statistics block
+   * - ``read-interleave-long``
+     - A frame of T = 4 with detections in all eight range groups under a
+       slow R channel, so that Doppler and angle reads wait together in the
+       memory. Bit-exact with its statistics block, and at least 200 read
+       beats interleaved into another ID's burst
    * - ``mem-throttle``
      - A frame bit-exact under a 20 % W grant with one post write slot and a
        25 % AR ready, every table entry read back while the units use it

@@ -242,6 +242,22 @@ CASES.update({
 })
 
 
+# Aborts against a throttled memory: N = 32, K = 32, T = 1, D = 16 in every frame
+def mid(seed, count):
+    rng = np.random.default_rng(seed)
+    targets = [Target(float(rng.uniform(2.0, 30.0)), float(rng.uniform(-7.0, 7.0)),
+                      float(rng.uniform(-0.3, 0.3)), 0.0, float(rng.uniform(1500.0, 2000.0))) for _ in range(count)]
+    return Frame(log2_samples=5, tx_sequence=(0,), log2_doppler=4, targets=targets, seed=seed)
+
+
+CASES.update({
+    "abort-memory-post": [mid(401 + k, 8 if k % 2 == 0 else 2) for k in range(30)],
+    "abort-memory-ingest": [mid(431 + k, 2) for k in range(39)],
+    "read-interleave-long": [Frame(log2_samples=7, tx_sequence=(0, 1, 2, 3), log2_doppler=4,
+                                   targets=lattice(16, 4, 3.3, 7.7, -6.2, 4.1, 1000.0, 481), seed=482)],
+})
+
+
 def wide(seed, count):
     # Point targets in the kept bins of N = 128, K = 48 with three TX slots
     rng = np.random.default_rng(seed)
