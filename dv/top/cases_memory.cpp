@@ -151,13 +151,37 @@ FrameSpec mid_frame(uint32_t index) {
 class AbortSweep {
  public:
   explicit AbortSweep(ControlRunner &runner) : runner_(runner) {
-    runner.bench().on_cycle([this](uint64_t cycle) {
-      if (release_at_ == 0 || cycle < release_at_) return;
-      runner_.bench().memory().hold_writes(false);
-      release_at_ = 0;
-    });
+    runner.bench().on_cycle([this](uint64_t cycle) { watch(cycle); });
   }
   ~AbortSweep() { runner_.bench().on_cycle({}); }
+
+  // Release a write hold, and name every AW that the memory takes during an abort with the cycle it was raised
+  void watch(uint64_t cycle) {
+    Bench &bench = runner_.bench();
+    const Vtb &top = bench.top();
+    if (release_at_ != 0 && cycle >= release_at_) {
+      bench.memory().hold_writes(false);
+      release_at_ = 0;
+    }
+    if (!top.m_axi_awvalid) {
+      aw_raised_ = 0;
+      return;
+    }
+    if (aw_raised_ == 0) aw_raised_ = cycle;
+    if (!top.m_axi_awready) return;
+    if (aborting_) {
+      runner_.checker().progress("abort %u: AW id %u at 0x%llx taken at cycle %llu, raised at cycle %llu, with %lld "
+                                 "W beats sent ahead of their AW",
+                                 aborts_, top.m_axi_awid, static_cast<ull>(top.m_axi_awaddr), static_cast<ull>(cycle),
+                                 static_cast<ull>(aw_raised_), static_cast<long long>(w_lead()));
+    }
+    aw_raised_ = 0;
+  }
+
+  // W beats sent beyond the beats of the AW bursts taken, negative when beats are owed
+  int64_t w_lead() const {
+    return static_cast<int64_t>(runner_.bench().memory().write_beats()) - static_cast<int64_t>(aw_beats());
+  }
 
   uint64_t aw_beats() const {
     uint64_t beats = 0;
@@ -174,6 +198,8 @@ class AbortSweep {
       while (!runner_.write_burst_partial() && runner_.cycle() < end) runner_.step();
     }
     if (stress == Stress::kWriteHold) bench.memory().hold_writes(true);
+    ++aborts_;
+    aborting_ = true;
     runner_.begin_abort();
     if (stress == Stress::kWriteHold) release_at_ = runner_.cycle() + kHoldCycles;
 
@@ -182,16 +208,18 @@ class AbortSweep {
     const uint64_t issued = aw_beats();
     const uint64_t sent = bench.memory().write_beats();
     const uint64_t owed = issued > sent ? issued - sent : 0;
-    ++aborts_;
     if (inside) ++inside_burst_;
     if (owed > 0) ++owing_;
     if (bench.memory().outstanding_reads() > 0) ++with_reads_;
-    checker.progress("abort %u %s under %s: W burst %s, %llu W beats owed, AW %s, AR %s", aborts_, where,
-                     stress_name(stress), inside ? "half sent" : "not half sent", static_cast<ull>(owed),
+    checker.progress("abort %u %s under %s: W burst %s, %llu W beats owed, %lld sent ahead of their AW, AW %s, "
+                     "AR %s",
+                     aborts_, where, stress_name(stress), inside ? "half sent" : "not half sent", static_cast<ull>(owed),
+                     static_cast<long long>(std::max<int64_t>(0, w_lead())),
                      bench.top().m_axi_awvalid ? "valid" : "idle", bench.top().m_axi_arvalid ? "valid" : "idle");
 
     const uint64_t start = runner_.cycle();
     const uint64_t done = runner_.finish_abort(kAbortBound, false, false);
+    aborting_ = false;
     if (done > start) longest_ = std::max(longest_, done - start);
 
     // No W beat is left over or sent for a burst that was never issued, and nothing was sent after the abort
@@ -217,6 +245,8 @@ class AbortSweep {
  private:
   ControlRunner &runner_;
   uint64_t release_at_ = 0;
+  uint64_t aw_raised_ = 0;
+  bool aborting_ = false;
   uint32_t aborts_ = 0;
   uint32_t inside_burst_ = 0;
   uint32_t owing_ = 0;
@@ -426,7 +456,7 @@ class InterleaveCount : public Probe {
   uint64_t longest_ = 0;
 };
 
-// T = 4 gives gathers of eight beats, and targets in all eight range groups keep the angle engine reading while the
+// T = 4 gives gathers of eight beats, and eight targets in each range group keep the angle engine reading while the
 // Doppler engine reads the next group. A slow R channel keeps bursts of both IDs ready in the memory together.
 CaseSpec read_interleave_long() {
   CaseSpec spec;
