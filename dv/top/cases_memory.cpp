@@ -37,13 +37,13 @@ const char *stress_name(Stress stress) {
     case Stress::kAwHeld:
       return "AW ready 2 %";
     case Stress::kArHeld:
-      return "AR ready 2 %";
+      return "AR ready 2 % and W grant 50 %";
     case Stress::kLateResponse:
       return "responses 1,200 cycles late, B offered at 25 %";
     case Stress::kReadInterleave:
-      return "R beats interleaved at a 30 % grant";
+      return "R beats interleaved at a 30 % grant and W grant 30 %";
     case Stress::kWriteHold:
-      return "AW and W held";
+      return "AW and W held across the abort write and W grant 30 %";
   }
   return "";
 }
