@@ -328,7 +328,8 @@ block of every frame and the counters:
        completing 0 to 3 cycles after the header's write response: each frame
        done with ``FRAME_DONE`` and ``LIST_OVERFLOW`` before ``ABORT_DONE``,
        counted by the frames-done counter, its header and list as the model
-   * - ``abort-memory-post``, ``abort-memory-ingest``
+   * - ``abort-memory-post``, ``abort-memory-output``,
+       ``abort-memory-ingest``
      - Aborts swept over the Doppler output, the report writes, and the cube
        and raw writes of ingest (some with the previous frame in post),
        each under one memory setting: a W grant of 8 %, AW or AR ready at

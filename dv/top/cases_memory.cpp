@@ -1,6 +1,7 @@
 // Aborts and reads against a busy memory
 #include <algorithm>
 #include <cstdio>
+#include <iterator>
 #include <memory>
 #include <string>
 #include <vector>
@@ -136,7 +137,21 @@ const IngestAbort kIngestAborts[] = {
     {10, 119, Stress::kLateResponse, true, false},
 };
 
+// Aborts of abort-memory-output, at 3 % to 94 % of the Doppler output in steps of 6.1 %, where the port's write buffer
+// stays full
+const PostAbort kOutputAborts[] = {
+    {PostPoint::kOutput, 0.03, Stress::kWriteGrant, true},  {PostPoint::kOutput, 0.091, Stress::kAwHeld, false},
+    {PostPoint::kOutput, 0.152, Stress::kWriteGrant, false}, {PostPoint::kOutput, 0.213, Stress::kWriteHold, true},
+    {PostPoint::kOutput, 0.274, Stress::kWriteGrant, true},  {PostPoint::kOutput, 0.335, Stress::kAwHeld, true},
+    {PostPoint::kOutput, 0.396, Stress::kWriteGrant, false}, {PostPoint::kOutput, 0.457, Stress::kWriteHold, false},
+    {PostPoint::kOutput, 0.518, Stress::kWriteGrant, true},  {PostPoint::kOutput, 0.579, Stress::kAwHeld, false},
+    {PostPoint::kOutput, 0.64, Stress::kWriteGrant, false},  {PostPoint::kOutput, 0.701, Stress::kWriteHold, true},
+    {PostPoint::kOutput, 0.762, Stress::kWriteGrant, true},  {PostPoint::kOutput, 0.823, Stress::kAwHeld, true},
+    {PostPoint::kOutput, 0.884, Stress::kWriteGrant, false}, {PostPoint::kOutput, 0.945, Stress::kWriteHold, false},
+};
+
 constexpr uint32_t kPostFrames = 2 * (sizeof kPostAborts / sizeof kPostAborts[0]);
+constexpr uint32_t kOutputFrames = 2 * (sizeof kOutputAborts / sizeof kOutputAborts[0]);
 constexpr uint32_t kIngestFrames = 3 * (sizeof kIngestAborts / sizeof kIngestAborts[0]);
 
 // N = 32, K = 32, T = 1, D = 16: two range groups and 16 chirps
@@ -263,7 +278,7 @@ void clean_frame(ControlRunner &runner, uint32_t index, uint32_t number) {
   runner.check_stats(index, {0, 0, 0, 0});
 }
 
-void abort_post_flow(ControlRunner &runner) {
+void abort_post_flow(ControlRunner &runner, const std::vector<PostAbort> &aborts) {
   Bench &bench = runner.bench();
   hr_unit::Checker &checker = runner.checker();
   FrameTracker &tracker = bench.tracker();
@@ -278,7 +293,7 @@ void abort_post_flow(ControlRunner &runner) {
   uint32_t number = 0x0D00;
   uint32_t index = 0;
   uint32_t done = 0;
-  for (const PostAbort &abort : kPostAborts) {
+  for (const PostAbort &abort : aborts) {
     const FramePlan &plan = runner.plan(index);
     const uint64_t output_beats = uint64_t{plan.desc.kept_bins} * plan.desc.channels() * plan.desc.doppler() / 8;
     const uint64_t output_target = std::max<uint64_t>(1, static_cast<uint64_t>(abort.fraction * output_beats));
@@ -480,12 +495,18 @@ CaseSpec read_interleave_long() {
 }  // namespace
 
 std::vector<std::string> memory_case_names() {
-  return {"abort-memory-post", "abort-memory-ingest", "read-interleave-long"};
+  return {"abort-memory-post", "abort-memory-output", "abort-memory-ingest", "read-interleave-long"};
 }
 
 bool find_memory_case(const std::string &name, CaseSpec *spec) {
   if (name == "abort-memory-post") {
-    *spec = sweep_case("abort-memory-post", 222, 1'500'000, kPostFrames, abort_post_flow);
+    *spec = sweep_case("abort-memory-post", 222, 1'500'000, kPostFrames, [](ControlRunner &runner) {
+      abort_post_flow(runner, std::vector<PostAbort>(std::begin(kPostAborts), std::end(kPostAborts)));
+    });
+  } else if (name == "abort-memory-output") {
+    *spec = sweep_case("abort-memory-output", 225, 1'500'000, kOutputFrames, [](ControlRunner &runner) {
+      abort_post_flow(runner, std::vector<PostAbort>(std::begin(kOutputAborts), std::end(kOutputAborts)));
+    });
   } else if (name == "abort-memory-ingest") {
     *spec = abort_memory_ingest();
   } else if (name == "read-interleave-long") {

@@ -252,6 +252,7 @@ def mid(seed, count):
 
 CASES.update({
     "abort-memory-post": [mid(401 + k, 8 if k % 2 == 0 else 2) for k in range(30)],
+    "abort-memory-output": [mid(501 + k, 8 if k % 2 == 0 else 2) for k in range(32)],
     "abort-memory-ingest": [mid(431 + k, 2) for k in range(39)],
     "read-interleave-long": [Frame(log2_samples=7, tx_sequence=(0, 1, 2, 3), log2_doppler=4,
                                    targets=lattice(16, 4, 3.3, 7.7, -6.2, 4.1, 1000.0, 481), seed=482)],
