@@ -203,6 +203,13 @@ While the abort runs:
 * ``frame_start`` and ``chirp_trigger`` are ignored.
 * CFAR forwards no detection and is idle at most 8 cycles after the abort starts.
 
+A write burst is issued once its AW or its first W beat has been sent. The
+port can send the W beats of a granted burst ahead of its AW (see
+Arbitration), so the AW of a burst whose W beats went out before the abort is
+still sent during the abort. The abort takes effect at the port two cycles
+after the ``CTRL.ABORT`` write completes, so an AW or AR can be raised up to
+then, and it stays valid until it is accepted, as AXI requires.
+
 When the last outstanding transaction has completed, both cube buffers and
 the spare region are free, both ingest contexts are closed, the descriptor
 ring is empty (the consumer index is set equal to the producer index), and
