@@ -50,13 +50,10 @@ INVARIANTS = {
     "M36": dict(top="hr_doppler_accumulate_cells",
                 files=COMMON + [DOPPLER[0], "rtl/post/hr_doppler_accumulate.sv"],
                 local=["cells.sv"], depth=2, defines="-G DOPPLER_LEN_MAX=2", cuts=[]),
-    "M75": dict(top="hr_aligner_formal", files=ALIGNER, harness="dv/formal/hr_aligner_formal.sv",
-                local=["open.sv"], depth=4,
-                defines="-D HR_FORMAL_SHORT -D HR_FORMAL_RECEIVED -D HR_FORMAL_FRAMES "
-                        "-D HR_FORMAL_SLOTS -D HR_FORMAL_FREE_READOUT",
-                cuts=[f"w:u_aligner.u_builder.{name}" for name in (
-                    "close_drained close_in_time close_settled close_header_in_time").split()] +
-                     ["w:u_aligner.lane_readout_ready", "w:u_aligner.bank_lane_data"]),
+    "M75": dict(top="hr_aligner_builder_frames", files=[ALIGNER[0], ALIGNER[3], ALIGNER[6]],
+                local=["frames.sv", "open.sv"], depth=2, defines="",
+                cuts=[f"w:u_builder.{name}" for name in (
+                    "close_drained close_in_time close_settled close_header_in_time").split()]),
 }
 
 
@@ -110,7 +107,7 @@ def invariant_sby(proof):
     sources = " ".join([f"gate/{path}" for path in proof["files"]] + harness + proof["local"])
     lines = ["[options]", "mode prove", f"depth {proof['depth']}", "", "[engines]",
              "smtbmc bitwuzla", "", "[script]",
-             f"read_slang {proof['defines']} {sources} --top {proof['top']}",
+             f"read_slang {proof['defines']} {sources} --top {proof['top']}".replace("  ", " "),
              f"prep -flatten -top {proof['top']}"] + [
                  "cutpoint " + " ".join(proof["cuts"])] * bool(proof["cuts"]) + [
              "opt_clean", "memory_map", "opt -full", "techmap", "opt -fast", "setundef -anyseq",
