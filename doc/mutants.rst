@@ -364,7 +364,11 @@ A large unit is cut to keep the proof small, and every cut is sound:
   receives every RX row whole, in sample order and at least two samples long,
   and that a row starts at sample 0 after a flush. The same proof without the
   assumptions fails within two cycles, which shows that the fault is visible
-  to the miter.
+  to the miter. The raw lane checker (``hr_cube_writer_raw_lane_chk``)
+  asserts the same rule on the lane's tap in every simulation that builds the
+  lane, which includes ``cube_writer/default``, ``ingest_chain/default`` and
+  every top-level case. A copy whose raw capture writer drops sample 1 of
+  every row before the lane fails the ``cube_writer`` test on that assertion.
 
 A fault that only the traffic of a whole unit keeps harmless can be proved
 with an invariant in place of a miter. Such a row is listed in
@@ -377,23 +381,52 @@ line gives its old value wherever its result is used. Both copies then make
 the same step from every reachable state, so they are equivalent from reset,
 for the traffic that the harness allows.
 
-M75 uses the aligner harness with the defines and cut points of its
-``received`` task (two MMICs, frames of two to six chirps, two-sample
-fragments). Its checker ``open.sv`` asserts that no pending header wants to
-open a chirp while the builder has no current frame
-(``cur_valid_q || wants_open == '0``). ``open_exists`` is read only by
-``open_fire``, which also needs ``wants_open``, so the fault cannot change
-an open. A cover run of the same harness reaches a state with
-``cur_valid_q`` low and the faulty expression high at step 7, so the fault
-does change ``open_exists`` itself. The proof relies on the harness rule
-that every header names a chirp below its context's trigger count, which the
-ingress checker enforces. A header for a chirp at or above the chirp count
-of the current frame would stay pending after that frame's last close, and
-the faulty copy can then open a slot with no current frame. The harness
-also ties ``discard`` low, so the proof does not cover a discard. In the RTL
-a discard clears ``pend_q`` and ``cur_valid_q`` together, and a header that
+M75 uses a harness of its own, ``frames.sv``, which drives the builder alone
+with two ports and an 8-bit deadline (``NUM_MMIC`` 2, ``DEADLINE_WIDTH`` 8).
+Reset and ``discard`` are free inputs, so an abort can start in any cycle and
+last any number of cycles. The harness models the frame sequencer's two
+contexts. A frame start opens a free context with 1 to ``ChirpsMax``
+chirps, triggers count up to the chirp count of the newest context, and
+a context closes once the builder has closed its last chirp, or in any cycle
+of a discard. A port takes a header in any cycle without a discard and
+requests a decision in the next cycle, as ``hr_aligner_port`` does. The
+header names an open context and a chirp below its trigger count, which is
+the ingress checker's rule, assumed where the header enters the port as in
+the aligner harness. Every other input of the builder is free, and the close
+terms that compare stamps are cut as in the aligner proof.
+
+Its checker ``open.sv`` asserts that no pending header wants to open a chirp
+while the builder has no current frame (``cur_valid_q || wants_open == '0``).
+``open_exists`` is read only by ``open_fire``, which also needs
+``wants_open``, so the fault cannot change an open. The harness adds the
+invariants that make the proof inductive:
+
+- A pending header with a distance of zero or more lies within the chirps
+  still to close in the current and next frames.
+- The builder's current and next frames are distinct contexts that the
+  sequencer model holds open and whose frames have not ended, their chirp
+  counts are the ones taken at frame start, and the close pointer lies below
+  the current frame's chirp count.
+- A request on its way from a port names a chirp below the chirp count of
+  its context, if the builder holds that context.
+- A frame start pulse names an open context whose frame has not ended.
+
+A discard clears ``pend_q`` and ``cur_valid_q`` together, and a header that
 arrives while no frame is current gets a negative distance and is answered
-late.
+late, so the invariant holds through a discard. ``smtbmc`` with Bitwuzla
+proves all of them at depth 2, in 44 seconds under ``python3
+scripts/mutants.py run M75``. A cover run of the same harness reaches a
+state with ``cur_valid_q`` low and the faulty expression high at step 4, so
+the fault does change ``open_exists`` itself. It also reaches a discard while
+a header wants to open at step 5, and after such a discard a new current
+frame with a header that wants to open at step 8. A bounded run whose faulty
+copy also keeps ``pend_q`` through a discard fails the open check at step 6,
+which shows that the proof sees the discard. The proof relies on the ingress
+rule. A header for a chirp at or above the chirp count of the current frame
+would stay pending after that frame's last close, and the faulty copy can
+then open a slot with no current frame. Without the trigger-count part of the
+rule, and with the harness invariants left out, a bounded run fails the open
+check at step 6.
 
 M36 uses a harness of its own, ``cells.sv``, which drives the accumulator at
 ``DOPPLER_LEN_MAX`` 2 with free samples, tags, configuration, stalls,
@@ -426,7 +459,11 @@ checks are not vacuous. It reaches a read of a drained cell that was written
 earlier at step 7, and a state where the two banks differ at a written cell
 in stage 4 at step 8, so the fault does change the bank. The
 proof reads the flop model of the RAM wrappers, not the ``HR_ASAP7_MACROS``
-part.
+part. The feeder assumption is not proved here. The accumulator checker
+(``hr_doppler_accumulate_chk``) asserts it in every simulation, at every read
+of the odd-bin bank, which includes ``doppler/reduced``, ``doppler/full``
+and every top-level case. A copy whose feeder marks channel 1 as the first
+channel fails the ``doppler`` test on that assertion.
 
 A cut can fail a true equivalence, when a cut input differs only in a cycle
 where the submodule or flop ignores it. Such a row needs a larger proof. The

@@ -19,11 +19,11 @@ module hr_aligner_builder_frames
     input logic                     trigger,
     input logic  [ NumContexts-1:0] eof_go,
 
-    // Header requests and the rest of the ports
-    input logic [NUM_MMIC-1:0]                   port_builder_request,
-    input logic [NUM_MMIC-1:0][ContextWidth-1:0] port_builder_ctx,
-    input logic [NUM_MMIC-1:0][  ChirpWidth-1:0] port_builder_chirp,
-    input logic [NUM_MMIC-1:0][  StampWidth-1:0] port_builder_stamp,
+    // Headers taken by the ports and the rest of the port outputs
+    input logic [NUM_MMIC-1:0]                   header_fire,
+    input logic [NUM_MMIC-1:0][ContextWidth-1:0] header_ctx,
+    input logic [NUM_MMIC-1:0][  ChirpWidth-1:0] header_chirp,
+    input logic [NUM_MMIC-1:0][  StampWidth-1:0] header_stamp,
     input logic [NUM_MMIC-1:0]                   port_builder_end,
     input logic [NUM_MMIC-1:0][   SlotWidth-1:0] port_builder_end_slot,
     input logic [NUM_MMIC-1:0]                   port_builder_end_good,
@@ -149,12 +149,37 @@ module hr_aligner_builder_frames
     end
   end
 
-  // Name only chirps below the trigger count of an open context, as the ingress checker does
+  // Take headers of chirps below the trigger count of an open context, as the ingress checker does
   always_comb begin
     for (int port = 0; port < NUM_MMIC; port++) begin
-      if (rst_n && port_builder_request[port]) begin
-        assume (ctx_open_q[port_builder_ctx[port]]);
-        assume (ChirpsWidth'(port_builder_chirp[port]) < ctx_trigger_q[port_builder_ctx[port]]);
+      if (rst_n && header_fire[port]) begin
+        assume (ctx_open_q[header_ctx[port]]);
+        assume (ChirpsWidth'(header_chirp[port]) < ctx_trigger_q[header_ctx[port]]);
+      end
+    end
+  end
+
+  // Request a decision a cycle after each header, as the port does
+  // A port takes no beat during a discard.
+  logic [NUM_MMIC-1:0]                   port_builder_request_q;
+  logic [NUM_MMIC-1:0][ContextWidth-1:0] port_builder_ctx_q;
+  logic [NUM_MMIC-1:0][  ChirpWidth-1:0] port_builder_chirp_q;
+  logic [NUM_MMIC-1:0][  StampWidth-1:0] port_builder_stamp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_builder_request_q <= '0;
+    end else begin
+      port_builder_request_q <= header_fire & {NUM_MMIC{!discard}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NUM_MMIC; port++) begin
+      if (header_fire[port]) begin
+        port_builder_ctx_q[port]   <= header_ctx[port];
+        port_builder_chirp_q[port] <= header_chirp[port];
+        port_builder_stamp_q[port] <= header_stamp[port];
       end
     end
   end
@@ -169,10 +194,10 @@ module hr_aligner_builder_frames
       .ctx_info                 (ctx_info),
       .ctx_open_pulse           (ctx_open_pulse_q),
       .chirp_trigger            (chirp_trigger_q),
-      .port_builder_request     (port_builder_request),
-      .port_builder_ctx         (port_builder_ctx),
-      .port_builder_chirp       (port_builder_chirp),
-      .port_builder_stamp       (port_builder_stamp),
+      .port_builder_request     (port_builder_request_q),
+      .port_builder_ctx         (port_builder_ctx_q),
+      .port_builder_chirp       (port_builder_chirp_q),
+      .port_builder_stamp       (port_builder_stamp_q),
       .builder_port_grant       (),
       .builder_port_accept      (),
       .builder_port_slot        (),
@@ -260,6 +285,11 @@ module hr_aligner_builder_frames
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int port = 0; port < NUM_MMIC; port++) begin
+        if (port_builder_request_q[port] && ((cur_valid && cur_ctx == port_builder_ctx_q[port]) ||
+                                             (next_valid && next_ctx == port_builder_ctx_q[port])))
+        begin
+          assert (ChirpsWidth'(port_builder_chirp_q[port]) < ctx_chirps[port_builder_ctx_q[port]]);
+        end
         if (u_builder.pend_q[port] && u_builder.dist_q[port] >= 0) begin
           assert (cur_valid && RemainWidth'(u_builder.dist_q[port]) < remaining);
         end
