@@ -365,10 +365,11 @@ A large unit is cut to keep the proof small, and every cut is sound:
   and that a row starts at sample 0 after a flush. The same proof without the
   assumptions fails within two cycles, which shows that the fault is visible
   to the miter. The raw lane checker (``hr_cube_writer_raw_lane_chk``)
-  asserts the same rule on the lane's tap in every simulation that builds the
-  lane, which includes ``cube_writer/default``, ``ingest_chain/default`` and
-  every top-level case. A copy whose raw capture writer drops sample 1 of
-  every row before the lane fails the ``cube_writer`` test on that assertion.
+  asserts the same rule on the lane's tap in every RTL simulation that
+  builds the lane, which includes ``cube_writer/default``,
+  ``ingest_chain/default`` and every top-level case. A copy whose raw capture
+  writer drops sample 1 of every row before the lane fails
+  ``cube_writer/default`` on that assertion.
 
 A fault that only the traffic of a whole unit keeps harmless can be proved
 with an invariant in place of a miter. Such a row is listed in
@@ -460,10 +461,10 @@ earlier at step 7, and a state where the two banks differ at a written cell
 in stage 4 at step 8, so the fault does change the bank. The
 proof reads the flop model of the RAM wrappers, not the ``HR_ASAP7_MACROS``
 part. The feeder assumption is not proved here. The accumulator checker
-(``hr_doppler_accumulate_chk``) asserts it in every simulation, at every read
+(``hr_doppler_accumulate_chk``) asserts it in every RTL simulation, at every read
 of the odd-bin bank, which includes ``doppler/reduced``, ``doppler/full``
 and every top-level case. A copy whose feeder marks channel 1 as the first
-channel fails the ``doppler`` test on that assertion.
+channel fails ``doppler/reduced`` on that assertion.
 
 A cut can fail a true equivalence, when a cut input differs only in a cycle
 where the submodule or flop ignores it. Such a row needs a larger proof. The
