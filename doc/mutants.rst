@@ -383,7 +383,7 @@ the same step from every reachable state, so they are equivalent from reset,
 for the traffic that the harness allows.
 
 M75 uses a harness of its own, ``frames.sv``, which drives the builder alone
-with two ports and an 8-bit deadline (``NUM_MMIC`` 2, ``DEADLINE_WIDTH`` 8).
+at the product's sizes, with four ports and a 32-bit deadline.
 Reset and ``discard`` are free inputs, so an abort can start in any cycle and
 last any number of cycles. The harness models the frame sequencer's two
 contexts. A frame start opens a free context with 1 to ``ChirpsMax``
@@ -415,7 +415,7 @@ invariants that make the proof inductive:
 A discard clears ``pend_q`` and ``cur_valid_q`` together, and a header that
 arrives while no frame is current gets a negative distance and is answered
 late, so the invariant holds through a discard. ``smtbmc`` with Bitwuzla
-proves all of them at depth 2, in 44 seconds under ``python3
+proves all of them at depth 2, in 55 seconds under ``python3
 scripts/mutants.py run M75``. A cover run of the same harness reaches a
 state with ``cur_valid_q`` low and the faulty expression high at step 4, so
 the fault does change ``open_exists`` itself. It also reaches a discard while

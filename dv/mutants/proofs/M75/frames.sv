@@ -4,8 +4,8 @@ module hr_aligner_builder_frames
   import hr_pkg::*;
   import hr_aligner_pkg::*;
 #(
-    parameter int unsigned NUM_MMIC       = 2,
-    parameter int unsigned DEADLINE_WIDTH = 8
+    parameter int unsigned NUM_MMIC       = hr_pkg::NumMmic,
+    parameter int unsigned DEADLINE_WIDTH = hr_pkg::StampWidth
 ) (
     input logic clk,
     input logic rst_n,
