@@ -83,7 +83,7 @@ module hr_aligner_builder_frames
   assign frame_end = builder_readout_valid && builder_readout_ready &&
       builder_readout_chirp.end_of_frame;
 
-  // Open frames of one chirp up to the chirp limit
+  // Open frames of 1 to ChirpsMax chirps
   always_comb begin
     if (frame_start) begin
       assume (open_chirps != '0 && open_chirps <= (ChirpsWidth + 1)'(ChirpsMax));
