@@ -383,18 +383,19 @@ the same step from every reachable state, so they are equivalent from reset,
 for the traffic that the harness allows.
 
 M75 uses a harness of its own, ``frames.sv``, which drives the builder alone
-at the product's sizes, with four ports and a 32-bit deadline.
-Reset and ``discard`` are free inputs, so an abort can start in any cycle and
-last any number of cycles. The harness models the frame sequencer's two
-contexts. A frame start opens a free context with 1 to ``ChirpsMax``
-chirps, triggers count up to the chirp count of the newest context, and
-a context closes once the builder has closed its last chirp, or in any cycle
-of a discard. A port takes a header in any cycle without a discard and
+at the product's sizes, with four ports and a 32-bit deadline. Reset and
+``discard`` are free inputs, so an abort can start in any cycle and last any
+number of cycles. The harness models the frame sequencer's two contexts. A
+frame start opens a free context with 1 to ``ChirpsMax`` chirps, triggers
+count up to the chirp count of the newest context, and a context closes once
+the builder has closed its last chirp, or in any cycle of a discard. A port takes a header in any cycle without a discard and
 requests a decision in the next cycle, as ``hr_aligner_port`` does. The
 header names an open context and a chirp below its trigger count, which is
 the ingress checker's rule, assumed where the header enters the port as in
-the aligner harness. Every other input of the builder is free, and the close
-terms that compare stamps are cut as in the aligner proof.
+the aligner harness. Every other input of the builder is free, and the four
+close terms that compare stamps (``close_drained``, ``close_in_time``,
+``close_settled`` and ``close_header_in_time``) are cut, so they can take any
+value in any cycle.
 
 Its checker ``open.sv`` asserts that no pending header wants to open a chirp
 while the builder has no current frame (``cur_valid_q || wants_open == '0``).
