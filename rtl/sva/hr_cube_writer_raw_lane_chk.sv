@@ -70,16 +70,3 @@ module hr_cube_writer_raw_lane_chk (
       accepted && current.kind == LaneSample && current.index != '0 |-> same_row);
 
 endmodule
-
-bind hr_cube_writer_raw_lane hr_cube_writer_raw_lane_chk u_raw_lane_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (flush),
-    .tap_valid  (tap_valid),
-    .tap_kind   (tap.kind),
-    .tap_ctx    (tap.ctx),
-    .tap_chirp  (tap.chirp),
-    .tap_rx     (tap.rx),
-    .tap_capture(tap.capture),
-    .tap_index  (tap.index)
-);

@@ -51,22 +51,3 @@ module hr_doppler_accumulate_chk #(
       read_s1 |-> written_q[address_s1] && !pending);
 
 endmodule
-
-bind hr_doppler_accumulate hr_doppler_accumulate_chk #(
-    .DOPPLER_LEN_MAX(DOPPLER_LEN_MAX)
-) u_accumulate_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .clear           (clear),
-    .enable          (enable),
-    .read_s1         (read_enable[1]),
-    .address_s1      (flags_s1.address),
-    .valid_s2        (valid_s2_q),
-    .address_s2      (flags_s2_q.address),
-    .valid_s3        (valid_s3_q),
-    .address_s3      (flags_s3_q.address),
-    .valid_s4        (valid_s4_q),
-    .address_s4      (flags_s4_q.address),
-    .first_channel_s4(flags_s4_q.first_channel),
-    .flush_s4        (flags_s4_q.flush)
-);

@@ -650,3 +650,35 @@ bind hr_top hr_top_abort_chk u_abort_chk (
       u_report.abort_active_q
     })
 );
+
+bind hr_cube_writer_raw_lane hr_cube_writer_raw_lane_chk u_raw_lane_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .tap_valid  (tap_valid),
+    .tap_kind   (tap.kind),
+    .tap_ctx    (tap.ctx),
+    .tap_chirp  (tap.chirp),
+    .tap_rx     (tap.rx),
+    .tap_capture(tap.capture),
+    .tap_index  (tap.index)
+);
+
+bind hr_doppler_accumulate hr_doppler_accumulate_chk #(
+    .DOPPLER_LEN_MAX(DOPPLER_LEN_MAX)
+) u_accumulate_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .clear           (clear),
+    .enable          (enable),
+    .read_s1         (read_enable[1]),
+    .address_s1      (flags_s1.address),
+    .valid_s2        (valid_s2_q),
+    .address_s2      (flags_s2_q.address),
+    .valid_s3        (valid_s3_q),
+    .address_s3      (flags_s3_q.address),
+    .valid_s4        (valid_s4_q),
+    .address_s4      (flags_s4_q.address),
+    .first_channel_s4(flags_s4_q.first_channel),
+    .flush_s4        (flags_s4_q.flush)
+);
