@@ -412,6 +412,13 @@ one row of its own (the constant row takes the last negation bit of the first
 product). The sums wrap at the output width, which is exact because the true
 result fits in it.
 
+The tree is a module of its own, ``hr_csa_tree``, which takes ``ROWS`` rows
+of ``WIDTH`` bits and gives the sum and carry rows. ``hr_square_csa`` uses
+the same module. It carries the attribute ``keep_hierarchy = 0``, so
+hierarchical synthesis merges it into its parent, where the constant bits of
+the rows are removed before mapping. A kept tree would map a full adder for
+every column of every group.
+
 ``hr_prefix_adder`` is a Brent-Kung adder, with about two prefix cells per
 bit. The flow maps the ``+`` operator to a Kogge-Stone adder, which is
 faster but larger. The third stage has ample slack, so the smaller adder is
@@ -428,9 +435,9 @@ its diagonal, each counted twice by a shift, so a W-bit value adds about half
 the bits of a W x W multiplier and needs no Booth recoding. The sign bit s of
 a value v = u - s 2^(W-1) enters as one row ``s * ~u`` and two single bits,
 and one constant row takes the offset of every term. The rows go through the
-same 3:2 tree as in ``hr_mul_csa``, with the rows of equal weight from every
-term side by side. The angle engine sums the 16 squares of a power profile
-pass in one instance and the two squares of an elevation row in another.
+same ``hr_csa_tree`` as in ``hr_mul_csa``, with the rows of equal weight
+from every term side by side. The angle engine sums the 16 squares of a power
+profile pass in one instance and the two squares of an elevation row in another.
 
 .. list-table:: Size and timing of ``hr_cmul3`` at 24 x 18 bits,
    ``make synth SYN_TOP=hr_cmul3`` (ASAP7, slow corner, 2,778 ps period)

@@ -13,6 +13,7 @@ rtl/common/hr_crc32_128.sv
 rtl/common/hr_log2.sv
 rtl/common/hr_div_pipe.sv
 rtl/common/hr_prefix_adder.sv
+rtl/common/hr_csa_tree.sv
 rtl/common/hr_mul_csa.sv
 rtl/common/hr_mul_tree.sv
 rtl/common/hr_cmul3.sv

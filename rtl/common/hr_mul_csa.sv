@@ -34,32 +34,7 @@ module hr_mul_csa #(
 
   localparam logic [WIDTH-1:0] SignConstant = sign_constant();
 
-  // Count the rows left after a number of 3:2 levels
-  function automatic int unsigned rows_after(input int unsigned levels);
-    int unsigned count;
-    count = Rows;
-    for (int unsigned level = 0; level < levels; level++) begin
-      count = 2 * (count / 3) + count % 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned level_count();
-    int unsigned levels;
-    levels = 0;
-    while (rows_after(
-        levels
-    ) > 2) begin
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned Levels = level_count();
-
-  for (genvar level = 0; level <= Levels; level++) begin : g_level
-    logic [WIDTH-1:0] row[rows_after(level)];
-  end
+  logic [WIDTH-1:0] rows[Rows];
 
   // Form the Booth rows of every product
   for (genvar product = 0; product < PRODUCTS; product++) begin : g_product
@@ -97,11 +72,9 @@ module hr_mul_csa #(
 
       // Place the row, with the negation bit of the row before in its free low bits
       if (digit == 0) begin : g_first
-        assign g_level[0].row[product*Digits] = WIDTH'({
-          ~partial[RowWidth-1], partial[RowWidth-2:0]
-        });
+        assign rows[product*Digits] = WIDTH'({~partial[RowWidth-1], partial[RowWidth-2:0]});
       end else begin : g_next
-        assign g_level[0].row[product*Digits+digit] = WIDTH'({
+        assign rows[product*Digits+digit] = WIDTH'({
           ~partial[RowWidth-1], partial[RowWidth-2:0], 1'b0, negative[digit-1]
         }) << (2 * digit - 2);
       end
@@ -109,38 +82,20 @@ module hr_mul_csa #(
 
     // Add the last negation bit to the constant row or to a row of its own
     if (product == 0) begin : g_constant
-      assign g_level[0].row[PRODUCTS*Digits] = SignConstant
-          | WIDTH'({negative[Digits-1]}) << (2 * Digits - 2);
+      assign rows[PRODUCTS*Digits] = SignConstant | WIDTH'({negative[Digits-1]}) << (2 * Digits - 2);
     end else begin : g_last
-      assign g_level[0].row[PRODUCTS*Digits+product] = WIDTH'({negative[Digits-1]}) << (2 * Digits - 2);
+      assign rows[PRODUCTS*Digits+product] = WIDTH'({negative[Digits-1]}) << (2 * Digits - 2);
     end
   end
 
-  // Compress each group of three rows into a sum and a carry row
-  for (genvar level = 1; level <= Levels; level++) begin : g_reduce
-    localparam int unsigned InRows = rows_after(level - 1);
-    localparam int unsigned Groups = InRows / 3;
-
-    for (genvar group = 0; group < Groups; group++) begin : g_group
-      logic [WIDTH-1:0] x;
-      logic [WIDTH-1:0] y;
-      logic [WIDTH-1:0] z;
-
-      assign x = g_level[level-1].row[3*group];
-      assign y = g_level[level-1].row[3*group+1];
-      assign z = g_level[level-1].row[3*group+2];
-      assign g_level[level].row[2*group] = x ^ y ^ z;
-      assign g_level[level].row[2*group+1] = (x & y | x & z | y & z) << 1;
-    end
-
-    // Pass the rows left over
-    for (genvar rest = 0; rest < InRows % 3; rest++) begin : g_rest
-      assign g_level[level].row[2*Groups+rest] = g_level[level-1].row[3*Groups+rest];
-    end
-  end
-
-  // Read out the last two rows
-  assign sum   = g_level[Levels].row[0];
-  assign carry = g_level[Levels].row[1];
+  // Reduce the rows to a sum and a carry row
+  hr_csa_tree #(
+      .WIDTH(WIDTH),
+      .ROWS (Rows)
+  ) u_tree (
+      .rows (rows),
+      .sum  (sum),
+      .carry(carry)
+  );
 
 endmodule

@@ -21,32 +21,7 @@ module hr_square_csa #(
   localparam logic [SUM_WIDTH-1:0] SignConstant = SUM_WIDTH'(0) -
       SUM_WIDTH'(TERMS) * (SUM_WIDTH'(1) << (2 * Low));
 
-  // Count the rows left after a number of 3:2 levels
-  function automatic int unsigned rows_after(input int unsigned levels);
-    int unsigned count;
-    count = Rows;
-    for (int unsigned level = 0; level < levels; level++) begin
-      count = 2 * (count / 3) + count % 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned level_count();
-    int unsigned levels;
-    levels = 0;
-    while (rows_after(
-        levels
-    ) > 2) begin
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned Levels = level_count();
-
-  for (genvar level = 0; level <= Levels; level++) begin : g_level
-    logic [SUM_WIDTH-1:0] row[rows_after(level)];
-  end
+  logic [SUM_WIDTH-1:0] rows[Rows];
 
   // Form the rows of every square
   // Row i holds u_i at bit 2 i and the products u_i u_j of every j above i at bit i + j + 1. Rows of
@@ -75,40 +50,23 @@ module hr_square_csa #(
         assign extra = '0;
       end
 
-      assign g_level[0].row[index*TERMS+term] = (products << (2 * index + 2)) |
+      assign rows[index*TERMS+term] = (products << (2 * index + 2)) |
           (SUM_WIDTH'(low[index]) << (2 * index)) | extra;
     end
 
-    assign g_level[0].row[Low*TERMS+term] = (SUM_WIDTH'(low_inverted) & {SUM_WIDTH{sign}}) << (Low + 1);
+    assign rows[Low*TERMS+term] = (SUM_WIDTH'(low_inverted) & {SUM_WIDTH{sign}}) << (Low + 1);
   end
 
-  assign g_level[0].row[Rows-1] = SignConstant;
+  assign rows[Rows-1] = SignConstant;
 
-  // Compress each group of three rows into a sum and a carry row
-  for (genvar level = 1; level <= Levels; level++) begin : g_reduce
-    localparam int unsigned InRows = rows_after(level - 1);
-    localparam int unsigned Groups = InRows / 3;
-
-    for (genvar group = 0; group < Groups; group++) begin : g_group
-      logic [SUM_WIDTH-1:0] x;
-      logic [SUM_WIDTH-1:0] y;
-      logic [SUM_WIDTH-1:0] z;
-
-      assign x = g_level[level-1].row[3*group];
-      assign y = g_level[level-1].row[3*group+1];
-      assign z = g_level[level-1].row[3*group+2];
-      assign g_level[level].row[2*group] = x ^ y ^ z;
-      assign g_level[level].row[2*group+1] = (x & y | x & z | y & z) << 1;
-    end
-
-    // Pass the rows left over
-    for (genvar rest = 0; rest < InRows % 3; rest++) begin : g_rest
-      assign g_level[level].row[2*Groups+rest] = g_level[level-1].row[3*Groups+rest];
-    end
-  end
-
-  // Read out the last two rows
-  assign sum   = g_level[Levels].row[0];
-  assign carry = g_level[Levels].row[1];
+  // Reduce the rows to a sum and a carry row
+  hr_csa_tree #(
+      .WIDTH(SUM_WIDTH),
+      .ROWS (Rows)
+  ) u_tree (
+      .rows (rows),
+      .sum  (sum),
+      .carry(carry)
+  );
 
 endmodule

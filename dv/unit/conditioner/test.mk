@@ -2,7 +2,7 @@
 # against the reference model
 # Design files join through the file lists once they are listed there, so each is added here only
 # while it is missing from them.
-CONDITIONER_RTL := rtl/common/hr_prefix_adder.sv rtl/common/hr_mul_csa.sv rtl/common/hr_cmul3.sv \
+CONDITIONER_RTL := rtl/common/hr_prefix_adder.sv rtl/common/hr_csa_tree.sv rtl/common/hr_mul_csa.sv rtl/common/hr_cmul3.sv \
 	rtl/ingest/hr_conditioner_lane.sv rtl/ingest/hr_conditioner.sv
 CONDITIONER_SVA := rtl/sva/hr_conditioner_chk.sv
 TEST_TOP := tb_conditioner

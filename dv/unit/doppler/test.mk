@@ -1,7 +1,7 @@
 # Doppler engine against the reference model, with a memory model and a fragment map
 # Design files not yet in the shared file lists are added here, so the test builds either way.
 DOPPLER_LISTED := $(shell cat rtl/hr.f rtl/sva/hr_sva.f 2>/dev/null)
-DOPPLER_DESIGN := rtl/common/hr_prefix_adder.sv rtl/common/hr_mul_csa.sv rtl/common/hr_cmul3.sv \
+DOPPLER_DESIGN := rtl/common/hr_prefix_adder.sv rtl/common/hr_csa_tree.sv rtl/common/hr_mul_csa.sv rtl/common/hr_cmul3.sv \
 	rtl/common/hr_twiddle_rom.sv rtl/common/hr_fft_delay.sv \
 	rtl/common/hr_fft_stage.sv rtl/common/hr_fft_twiddle.sv rtl/common/hr_fft_sdf.sv \
 	rtl/post/hr_doppler_pkg.sv rtl/post/hr_doppler_reader.sv rtl/post/hr_doppler_window.sv \

@@ -1,7 +1,7 @@
 # Range FFT, both paths at every length, bit-exact against the reference FFT
 # Design files join through the file lists once they are listed there, so each is added here only
 # while it is missing from them.
-RANGE_FFT_RTL := rtl/common/hr_prefix_adder.sv rtl/common/hr_mul_csa.sv rtl/common/hr_cmul3.sv \
+RANGE_FFT_RTL := rtl/common/hr_prefix_adder.sv rtl/common/hr_csa_tree.sv rtl/common/hr_mul_csa.sv rtl/common/hr_cmul3.sv \
 	rtl/common/hr_twiddle_rom.sv rtl/common/hr_fft_delay.sv \
 	rtl/common/hr_fft_twiddle.sv rtl/common/hr_fft_stage.sv rtl/common/hr_fft_sdf.sv \
 	rtl/ingest/hr_range_fft_path.sv rtl/ingest/hr_range_fft.sv
