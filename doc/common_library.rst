@@ -447,20 +447,20 @@ profile pass in one instance and the two squares of an elevation row in another.
    * - Figure
      - Value
    * - Cells
-     - 13,691
+     - 13,689
    * - Flops
      - 342
    * - Area
-     - 1,583 um^2
+     - 1,579 um^2
    * - Worst setup slack, as synthesized
      - 1,699 ps
 
-Most of the cells are in the two ``hr_mul_csa`` instances (5,614 and 6,027
-cells in that run). Each ``hr_prefix_adder`` has 303 cells, and the flops
-with their enable multiplexers take the remaining 1,444. The size depends
-mostly on the ABC script. With the speed script,
-``make synth SYN_TOP=hr_cmul3 SYN_SETTINGS=SYNTH_HIERARCHICAL=1`` gives 10,354
-cells, 1,281 um^2 and 1,694 ps of slack.
+Most of the cells are in the two ``hr_mul_csa`` instances, each with its
+tree merged in (5,719 and 5,920 cells in that run). Each ``hr_prefix_adder``
+has 303 cells, and the flops with their enable multiplexers take the
+remaining 1,444. The size depends mostly on the ABC script. With the speed script,
+``make synth SYN_TOP=hr_cmul3 SYN_SETTINGS=SYNTH_HIERARCHICAL=1`` gives 10,317
+cells, 1,282 um^2 and 1,694 ps of slack.
 
 Checkers
 --------
