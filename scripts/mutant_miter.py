@@ -7,7 +7,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 COMMON = [f"rtl/common/{name}.sv" for name in (
     "hr_pkg hr_ram_sp hr_ram_1r1w hr_ram_1r1w_mask hr_ram_1r1w_packed hr_fifo_flops hr_fifo_ram "
-    "hr_fifo hr_skid hr_round_sat hr_log2 hr_prefix_adder hr_mul_csa hr_mul_tree hr_cmul3 hr_twiddle_rom "
+    "hr_fifo hr_skid hr_round_sat hr_log2 hr_prefix_adder hr_csa_tree hr_mul_csa hr_mul_tree hr_cmul3 hr_twiddle_rom "
     "hr_twiddle_terms_rom hr_fft_twiddle hr_fft_delay hr_fft_transform_count "
     "hr_fft_stage hr_fft_sdf").split()]
 DOPPLER = [f"rtl/post/hr_doppler{name}.sv" for name in (
