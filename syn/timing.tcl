@@ -70,9 +70,18 @@ proc report_stage { stage } {
     > $::env(REPORTS_DIR)/hr_synth_paths_$stage.json
   report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
     -fields {fanout capacitance slew} -digits 1 > $::env(REPORTS_DIR)/hr_synth_paths_$stage.txt
-  report_checks -path_delay max -from [all_registers -clock_pins] -group_path_count 5 \
-    -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
-    > $::env(REPORTS_DIR)/hr_synth_paths_${stage}_registers.txt
+  # Write the register report of a top without registers as a plain statement, because STA
+  # refuses an empty -from list
+  set clock_pins [all_registers -clock_pins]
+  if { [llength $clock_pins] == 0 } {
+    set registers [open $::env(REPORTS_DIR)/hr_synth_paths_${stage}_registers.txt w]
+    puts $registers "No registers in this netlist, so no path starts at a register."
+    close $registers
+  } else {
+    report_checks -path_delay max -from $clock_pins -group_path_count 5 \
+      -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
+      > $::env(REPORTS_DIR)/hr_synth_paths_${stage}_registers.txt
+  }
   report_check_types -max_slew -max_capacitance -max_fanout \
     > $::env(REPORTS_DIR)/hr_synth_drv_$stage.txt
 }
