@@ -143,10 +143,31 @@ Draws
 The lines of ``hr_aligner_builder.sv``, ``hr_angle_elevation.sv`` and
 ``hr_angle_correct.sv`` were drawn from the versions of these files that were
 about to be merged at the time of the draw. Their rows apply by old text, so
-they hold as long as those lines are unchanged. M64 changed a width cast, its
-copy does not build, and it has left the table. M42, M47 and M59 left the table when
-``hr_mem_port_wrr.sv`` was rewritten as a balance counter, because their
-lines are gone.
+they hold as long as those lines are unchanged.
+
+Rows that left the table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+No row has been redrawn, and no row's fault (its old and new text) has been
+changed since its draw. Rows have only moved to the current line of their
+unchanged text, had their status set by a run or a proof, and had their test
+changed to a faster variant of the same unit test that also kills them. Three
+rows left the table:
+
+- M64 narrows a width cast. Its copy does not build, because Verilator stops on
+  the width warning at that line, and a build error is no kill. It was
+  replaced by M71 (seed 3). It was run again on this build with the same
+  result.
+- M42 and M47 changed the credit counters of the write and read round robin
+  (``hr_mem_port_wrr.sv``). The file was rewritten as a balance counter, and
+  the counters are gone. Both rows were killed when they left. The same
+  faults on the lines that now do their jobs are M85 (the comparison that
+  decides whose turn it is) and M83 (the charge of a class 0 burst), both
+  killed.
+
+M59 left with M42 and M47, but its line (the zero weight of class 1 counted
+as one) is still in the rewritten file, so the row is back unchanged and is
+killed by ``mem_port/default``.
 
 Current table
 ~~~~~~~~~~~~~
@@ -204,7 +225,7 @@ accumulator and the aligner's builder. M73 and M75 survived their tests and
 are proved equivalent (``dv/mutants/proofs``). The rows of seeds 2 and 3 that
 first survived got a test or a proof: M42
 (the memory-port arbiter alone against a round-robin reference in the
-``mem_port`` test), M56 (two frames of zero rows entering raw capture with
+``mem_port`` test, which now runs against the balance counter), M56 (two frames of zero rows entering raw capture with
 the memory held, in the ``cube_writer`` test), M40 and M65 (equivalence
 proofs) and M36 (an invariant proof). M36 adds writes to the odd-bin bank of
 the accumulator: a stage-4 item held by a stall writes its sum before the
