@@ -166,8 +166,8 @@ Current table
      - 30
      - 15
      - 24
-     - 4
-     - 2
+     - 5
+     - 1
      - 0
    * - Seeds 2 and 3
      - 37
@@ -194,8 +194,8 @@ Current table
      - 84
      - 52
      - 73
-     - 9
-     - 2
+     - 10
+     - 1
      - 0
 
 Seeds 4 and 5 drew rows on the files rewritten for area and for the stamp
@@ -365,6 +365,19 @@ A large unit is cut to keep the proof small, and every cut is sound:
   and that a row starts at sample 0 after a flush. The same proof without the
   assumptions fails within two cycles, which shows that the fault is visible
   to the miter.
+
+M20 changes the reset value of ``log_chirp`` in the ingress checker, and its
+miter compares ``hr_ingress`` at its own size, with the skid FIFO, the CRC,
+the header decoder and the output skid boxed. ``log_chirp`` is read only into
+the CRC-error log, in a cycle with ``crc_error_pulse`` high, and the event
+that raises the pulse loads ``log_chirp`` on the same edge. Every output of
+the checker is compared, so the log words that the register file reads
+through ``hr_top`` are covered. ``scorr`` alone settles the proof, in 19
+seconds under ``python3 scripts/mutants.py run M20``. Two trial runs show that
+the miter can fail. The killed row M03, in the same module, fails at step 4.
+With both copies changed to load ``log_chirp`` on every event except a CRC
+error, and the fault in the faulty copy only, the reset value reaches the
+log and the miter fails at step 9.
 
 A fault that only the traffic of a whole unit keeps harmless can be proved
 with an invariant in place of a miter. Such a row is listed in
