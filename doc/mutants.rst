@@ -166,8 +166,8 @@ Current table
      - 30
      - 15
      - 24
-     - 5
-     - 1
+     - 6
+     - 0
      - 0
    * - Seeds 2 and 3
      - 37
@@ -194,8 +194,8 @@ Current table
      - 84
      - 52
      - 73
-     - 10
-     - 1
+     - 11
+     - 0
      - 0
 
 Seeds 4 and 5 drew rows on the files rewritten for area and for the stamp
@@ -371,13 +371,33 @@ miter compares ``hr_ingress`` at its own size, with the skid FIFO, the CRC,
 the header decoder and the output skid boxed. ``log_chirp`` is read only into
 the CRC-error log, in a cycle with ``crc_error_pulse`` high, and the event
 that raises the pulse loads ``log_chirp`` on the same edge. Every output of
-the checker is compared, so the log words that the register file reads
-through ``hr_top`` are covered. ``scorr`` alone settles the proof, in 19
+``hr_ingress`` is compared, so the log words that the register file reads
+through ``hr_top`` are covered. ``scorr`` alone settles the proof, in 28
 seconds under ``python3 scripts/mutants.py run M20``. Two trial runs show that
 the miter can fail. The killed row M03, in the same module, fails at step 4.
 With both copies changed to load ``log_chirp`` on every event except a CRC
-error, and the fault in the faulty copy only, the reset value reaches the
-log and the miter fails at step 9.
+error, and the fault in the faulty copy only, the reset value reaches the log
+and the miter fails at step 9.
+
+M30 changes the reset value of ``cfg_spare_base_q`` in the Doppler engine. Its
+miter keeps ``hr_doppler`` at the full build sizes with its own frame control
+and the output writer, flattened, and boxes every other submodule. The writer
+reads the spare base only in its slot step, and it leaves its idle state only
+for a full half of the output corner turn. A boxed corner turn could report a
+full half at any time, so the local file ``quiet.sv`` binds an assumption into
+both copies that both halves stay empty from reset until the first
+``run_start``. The real corner turn behaves this way, because the reader
+issues no read before ``run_start`` and the memory port returns only beats
+that were asked for, so no item reaches the corner turn. A ``run_start`` comes
+only in ``FrameWait``, after the start that loads ``cfg_spare_base_q`` in both
+copies. The proof does not cover the assumption, and the checker
+``hr_doppler_quiet_chk`` asserts it in every simulation that contains the
+engine. On a copy whose corner turn resets its full flags to one, a deliberate
+test fault, the ``doppler/reduced`` test stops on that assertion. The proof
+passes in 41 seconds under ``python3 scripts/mutants.py run M30``. Without the
+assumption it fails at step 2. With the killed row M49, which swaps the
+writer's choice between the spare base and the next slot, in place of M30 it
+fails at step 4.
 
 A fault that only the traffic of a whole unit keeps harmless can be proved
 with an invariant in place of a miter. Such a row is listed in

@@ -39,6 +39,11 @@ PROOFS = {
                 boxes="hr_doppler_reader hr_doppler_window hr_doppler_feeder "
                       "hr_doppler_transform hr_doppler_accumulate hr_doppler_corner_out "
                       "hr_doppler_writer hr_write_fence hr_ram_1r1w".split()),
+    "M30": dict(top="hr_doppler", files=["rtl/post/hr_write_fence.sv"] + DOPPLER,
+                local=["quiet.sv"], params=DOPPLER_PARAMS,
+                boxes="hr_doppler_reader hr_doppler_window hr_doppler_feeder "
+                      "hr_doppler_transform hr_doppler_accumulate hr_doppler_corner_out "
+                      "hr_write_fence hr_ram_1r1w".split(), flat=True),
     "M40": dict(top="hr_raw_lane_rows", files=["rtl/ingest/hr_cube_writer_raw_pkg.sv",
                                                "rtl/ingest/hr_cube_writer_raw_lane.sv"],
                 local=["rows.sv"], params="", boxes=["hr_fifo"], flat=True, cut=False),

@@ -15,6 +15,7 @@ rtl/sva/hr_range_fft_chk.sv
 rtl/sva/hr_cube_writer_chk.sv
 rtl/sva/hr_cube_writer_raw_chk.sv
 rtl/sva/hr_doppler_chk.sv
+rtl/sva/hr_doppler_quiet_chk.sv
 rtl/sva/hr_cfar_chk.sv
 rtl/sva/hr_angle_chk.sv
 rtl/sva/hr_report_chk.sv
