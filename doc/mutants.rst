@@ -386,18 +386,35 @@ reads the spare base only in its slot step, and it leaves its idle state only
 for a full half of the output corner turn. A boxed corner turn could report a
 full half at any time, so the local file ``quiet.sv`` binds an assumption into
 both copies that both halves stay empty from reset until the first
-``run_start``. The real corner turn behaves this way, because the reader
-issues no read before ``run_start`` and the memory port returns only beats
-that were asked for, so no item reaches the corner turn. A ``run_start`` comes
-only in ``FrameWait``, after the start that loads ``cfg_spare_base_q`` in both
-copies. The proof does not cover the assumption, and the checker
-``hr_doppler_quiet_chk`` asserts it in every simulation that contains the
-engine. On a copy whose corner turn resets its full flags to one, a deliberate
-test fault, the ``doppler/reduced`` test stops on that assertion. The proof
-passes in 41 seconds under ``python3 scripts/mutants.py run M30``. Without the
-assumption it fails at step 2. With the killed row M49, which swaps the
+``run_start``. A ``run_start`` comes only in ``FrameWait``, after the start
+that loads ``cfg_spare_base_q`` in both copies. The proof passes in 49 seconds
+(27 seconds of CPU time) under ``python3 scripts/mutants.py run M30``. Without
+the assumption it fails at step 2. With the killed row M49, which swaps the
 writer's choice between the spare base and the next slot, in place of M30 it
 fails at step 4.
+
+The assumption holds because the reader issues no read before ``run_start``
+and the memory port returns only beats that were asked for, so no item reaches
+the corner turn. The checker ``hr_doppler_quiet_chk`` asserts it in every
+simulation that contains the engine. On a copy with the killed row M12, which
+resets the corner turn's full flags to one, the ``doppler/reduced`` test stops
+on that assertion. The same folder also holds ``engine.sby``, which proves the
+assumption for the whole engine and is not part of ``make mutants``. You run
+it by hand in ``build/mutants/M30`` after a run of the row. It binds
+``engine.sv`` into ``hr_doppler`` at ``DOPPLER_LEN_MAX`` 16, ``TX_MAX`` 2 and
+``CORNER_HALF_BYTES`` 8192, cuts the RAMs, the twiddle ROMs, the multipliers,
+the rounding and the log2 units, whose outputs become free, and proves with
+ABC's ``pdr`` that both halves stay empty until the first ``run_start``. It
+assumes that no read beat arrives outside an abort before the first read
+command since reset. ``a_beat_owed`` in ``hr_doppler_chk`` asserts in
+simulation that a beat comes only while beats are owed, which implies this.
+Three runs passed in 37 to 43 seconds of CPU time, and with the killed row M12
+it fails at step 2. It is not shown that the memory rule is needed, because a
+bounded run of a similar check without it found no counterexample in 181
+steps. ``make mutants`` runs only the miter, because ``pdr`` on the whole
+engine is not predictable. An invariant that the writer takes the spare base
+only after a load passed once in 49 seconds, and the same file ran for more
+than ten minutes without a verdict on a later run.
 
 A fault that only the traffic of a whole unit keeps harmless can be proved
 with an invariant in place of a miter. Such a row is listed in
