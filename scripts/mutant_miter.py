@@ -28,6 +28,10 @@ PROOFS = {
                 local=["pair.sv"], params="-G DOPPLER_LEN_MAX=64", boxes=[], flat=True),
     "M07": dict(top="hr_frame_seq", files=["rtl/top/hr_frame_seq_check.sv",
                                            "rtl/top/hr_frame_seq.sv"], params=REDUCED, boxes=[]),
+    "M20": dict(top="hr_ingress", files=["rtl/common/hr_crc32_128.sv",
+                                         "rtl/ingest/hr_ingress_header.sv",
+                                         "rtl/ingest/hr_ingress.sv"], params="",
+                boxes="hr_fifo hr_crc32_128 hr_ingress_header hr_skid".split()),
     "M25": dict(top="hr_doppler_writer", files=DOPPLER[:1] + ["rtl/post/hr_doppler_writer.sv"],
                 params="-G DOPPLER_LEN_MAX=64 -G CORNER_HALF_BYTES=32768", boxes=[], flat=True),
     "M28": dict(top="hr_doppler", files=["rtl/post/hr_write_fence.sv"] + DOPPLER,
@@ -35,6 +39,11 @@ PROOFS = {
                 boxes="hr_doppler_reader hr_doppler_window hr_doppler_feeder "
                       "hr_doppler_transform hr_doppler_accumulate hr_doppler_corner_out "
                       "hr_doppler_writer hr_write_fence hr_ram_1r1w".split()),
+    "M30": dict(top="hr_doppler", files=["rtl/post/hr_write_fence.sv"] + DOPPLER,
+                local=["quiet.sv"], params=DOPPLER_PARAMS,
+                boxes="hr_doppler_reader hr_doppler_window hr_doppler_feeder "
+                      "hr_doppler_transform hr_doppler_accumulate hr_doppler_corner_out "
+                      "hr_write_fence hr_ram_1r1w".split(), flat=True),
     "M40": dict(top="hr_raw_lane_rows", files=["rtl/ingest/hr_cube_writer_raw_pkg.sv",
                                                "rtl/ingest/hr_cube_writer_raw_lane.sv"],
                 local=["rows.sv"], params="", boxes=["hr_fifo"], flat=True, cut=False),

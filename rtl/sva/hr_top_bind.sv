@@ -682,3 +682,10 @@ bind hr_doppler_accumulate hr_doppler_accumulate_chk #(
     .first_channel_s4(flags_s4_q.first_channel),
     .flush_s4        (flags_s4_q.flush)
 );
+
+bind hr_doppler hr_doppler_quiet_chk u_quiet_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .run_start  (run_start),
+    .corner_full(corner_writer_full)
+);
