@@ -246,6 +246,66 @@ module hr_mem_port_chk
     endproperty
     a_whole_burst :
     assert property (p_whole_burst);
+
+    // Count the beats that taken commands still owe, negative while beats lead
+    logic signed [CountWidth-1:0] owed_q;
+    logic                         abort_q;
+    wr_cmd_t                      cmd_q;
+    wr_beat_t                     beat_q;
+    logic                         cmd_begun;
+    logic                         beat_begun;
+    logic                         cmd_same;
+    logic                         last_same;
+    logic                         data_same;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q  <= '0;
+        abort_q <= 1'b0;
+      end else begin
+        owed_q <= owed_q + (cmd_fire ? CountWidth'(wr_cmd[writer].beats_minus_one) + 1 : 0) -
+            CountWidth'(wr_beat_valid[writer] && wr_beat_ready[writer]);
+        abort_q <= abort_active;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      cmd_q  <= wr_cmd[writer];
+      beat_q <= wr_beat[writer];
+    end
+
+    // Mark the offered command or beat as part of a burst the port holds some of
+    assign cmd_begun  = owed_q < 0;
+    assign beat_begun = owed_q > 0 || beat_count_q != '0;
+    assign cmd_same   = wr_cmd[writer] == cmd_q;
+    assign last_same  = wr_beat[writer].last == beat_q.last;
+    assign data_same  = wr_beat[writer].data == beat_q.data;
+
+    // Finish every burst the port holds part of, during an abort too
+    // An abort may take back a stalled command or beat only when the port holds nothing of its
+    // burst, and may turn the data of a begun burst to zeros, but never its last flag.
+    property p_cmd_kept;
+      @(posedge clk) disable iff (!rst_n) wr_cmd_valid[writer] && !wr_cmd_ready[writer] |=>
+          (abort_active && !cmd_begun) || (wr_cmd_valid[writer] && cmd_same);
+    endproperty
+    a_cmd_kept :
+    assert property (p_cmd_kept);
+
+    property p_beat_kept;
+      @(posedge clk) disable iff (!rst_n) wr_beat_valid[writer] && !wr_beat_ready[writer] |=>
+          (abort_active && !beat_begun) ||
+          (wr_beat_valid[writer] && last_same && (abort_active || data_same));
+    endproperty
+    a_beat_kept :
+    assert property (p_beat_kept);
+
+    // End an abort with no part of a burst left in the port
+    property p_abort_ends_whole;
+      @(posedge clk) disable iff (!rst_n) abort_q && !abort_active |-> owed_q == '0 &&
+          beat_count_q == '0;
+    endproperty
+    a_abort_ends_whole :
+    assert property (p_abort_ends_whole);
   end
 
   // Write ordering

@@ -246,6 +246,9 @@ bind hr_report hr_stream_chk #(
 );
 
 // Memory port requesters
+// Excuse the write streams during an abort
+// A writer's fence drops a burst the port holds nothing of and fills a begun one with zero beats.
+// The port checker allows exactly that and no other change.
 bind hr_mem_port hr_stream_chk #(
     .WIDTH      ($bits(hr_pkg::wr_cmd_t)),
     .STREAMS    (hr_mem_port_pkg::NumWriters),
@@ -256,12 +259,9 @@ bind hr_mem_port hr_stream_chk #(
     .valid   (wr_cmd_valid),
     .ready   (wr_cmd_ready),
     .data    (wr_cmd),
-    .withdraw(1'b0)
+    .withdraw(abort_active_q)
 );
 
-// Excuse the beat streams during an abort
-// A writer clears on an abort and may take back a stalled beat, as the Doppler engine's own
-// checks allow.
 bind hr_mem_port hr_stream_chk #(
     .WIDTH      ($bits(hr_pkg::wr_beat_t)),
     .STREAMS    (hr_mem_port_pkg::NumWriters),

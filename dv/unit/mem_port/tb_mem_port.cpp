@@ -32,6 +32,10 @@ constexpr uint32_t kTagReport = 4;
 constexpr uint32_t kIdReport = 4;
 constexpr uint64_t kReadyMargin = 4;
 
+// Cycles for which the writers and the memory are held before a cut, and after it until the memory goes on
+constexpr uint64_t kCutHold = 1200;
+constexpr uint64_t kCutRelease = 300;
+
 constexpr std::array<uint32_t, kWriters> kWriterIds = {0, 1, 2, 4};
 constexpr std::array<uint32_t, kReaders> kReaderIds = {2, 3};
 constexpr std::array<const char *, kWriters> kWriterNames = {"cube", "raw", "doppler", "report"};
@@ -214,6 +218,8 @@ struct Phase {
   bool expect_limits;     // both outstanding limits must be reached
   uint32_t resets;        // resets in mid-traffic
   bool abort;             // abort in mid-traffic
+  bool cut;               // hold the writers mid-burst and the memory before the abort, then cut as a fence does
+  uint32_t cut_rotation;  // shifts the hold of each writer
 };
 
 struct WriteBurst {
@@ -224,7 +230,12 @@ struct WriteBurst {
   bool cmd_sent = false;
   uint32_t beats_sent = 0;
   uint64_t cmd_cycle = 0;
+  bool zero = false;
 };
+
+// What a writer holds back before a cut: nothing, its beats, its commands, or the second half of each burst
+enum class Hold { kNone, kBeats, kCommands, kHalf };
+constexpr std::array<const char *, 4> kHoldNames = {"nothing", "beats", "commands", "second halves"};
 
 enum class Segment { kOpening, kSending, kClosing, kDone };
 
@@ -248,6 +259,8 @@ struct Writer {
   bool draining = false;
   uint64_t segments = 0;
   std::map<uint64_t, uint64_t> data_cycle;  // cycle of the last beat, by sequence number
+  Hold hold = Hold::kNone;
+  bool fence = false;  // finishing begun bursts with zero beats, offered in every cycle
 };
 
 struct ReadBurst {
@@ -294,6 +307,7 @@ class Bench {
     reset(6);
     check_arbiter(30000);
     for (const Phase &phase : phases) run_phase(phase);
+    report_cuts();
     top_->final();
     return checker_.finish();
   }
@@ -430,6 +444,7 @@ class Bench {
       reset_cycles.push_back((i + 1) * phase.cycles / (phase.resets + 1) + random_.below(500));
     }
     uint64_t abort_cycle = phase.abort ? phase.cycles / 2 + random_.below(1000) : ~0ull;
+    uint64_t cut_start = phase.cut ? abort_cycle - kCutHold : ~0ull;
 
     uint64_t start = cycle_;
     for (uint64_t n = 0; n < phase.cycles; n++) {
@@ -443,6 +458,7 @@ class Bench {
       stall_readers_ = abort_cycle != ~0ull && n + 40 >= abort_cycle && n < abort_cycle;
       // Hold the report writer's responses before the abort, so that they return on its edge
       hold_report_b_ = abort_cycle != ~0ull && n + 1500 >= abort_cycle && n < abort_cycle;
+      if (n == cut_start) start_cut();
       if (n == abort_cycle) run_abort();
       step();
       if ((cycle_ - start) % 20000 == 0) {
@@ -575,6 +591,66 @@ class Bench {
     }
   }
 
+  // Every writer must have been cut mid-burst, and every shape of cut must have occurred
+  void report_cuts() {
+    checker_.progress("cuts: %llu, %llu, %llu and %llu bursts of the cube, raw, Doppler and report writers, %llu "
+                      "with only the command, %llu with beats ahead of it, %llu with both, %llu offers taken back",
+                      (unsigned long long)cuts_[0], (unsigned long long)cuts_[1], (unsigned long long)cuts_[2],
+                      (unsigned long long)cuts_[3], (unsigned long long)cut_kinds_[0],
+                      (unsigned long long)cut_kinds_[1], (unsigned long long)cut_kinds_[2],
+                      (unsigned long long)cut_kinds_[3]);
+    for (int w = 0; w < kWriters; w++) {
+      checker_.check(cuts_[w] > 0, "cuts: the %s writer was never cut mid-burst", kWriterNames[w]);
+    }
+    for (int kind = 0; kind < 4; kind++) {
+      checker_.check(cut_kinds_[kind] > 0, "cuts: no cut of shape %d", kind);
+    }
+  }
+
+  // Hold each writer and the memory so that the abort finds bursts cut at different points
+  void start_cut() {
+    for (int w = 0; w < kWriters; w++) writers_[w].hold = Hold((w + phase_.cut_rotation) % 4);
+    memory_held_ = true;
+    checker_.progress("phase %s: memory held, writers hold back %s, %s, %s and %s", phase_.name,
+                      kHoldNames[int(writers_[0].hold)], kHoldNames[int(writers_[1].hold)],
+                      kHoldNames[int(writers_[2].hold)], kHoldNames[int(writers_[3].hold)]);
+  }
+
+  // Cut each writer's streams at the port's abort as a write fence does
+  // A burst of which the port holds nothing is dropped, with any command or beat of it still
+  // offered taken back. Every other burst is finished at once, its command first if the port lacks
+  // it and zero beats for the rest.
+  void cut_writers() {
+    std::array<uint32_t, 4> kinds{};
+    for (int w = 0; w < kWriters; w++) {
+      Writer &writer = writers_[w];
+      std::deque<WriteBurst> begun;
+      for (WriteBurst burst : writer.gen) {
+        if (!burst.cmd_sent && burst.beats_sent == 0) {
+          bool offered =
+              (writer.cmd_on && writer.cmd_seq == burst.seq) || (writer.beat_on && writer.beat_seq == burst.seq);
+          kinds[3] += offered;
+          continue;
+        }
+        if (burst.cmd_sent && burst.beats_sent == 0) kinds[0]++;
+        if (!burst.cmd_sent) kinds[1]++;
+        if (burst.cmd_sent && burst.beats_sent > 0) kinds[2]++;
+        cuts_[w]++;
+        burst.zero = true;
+        begun.push_back(burst);
+      }
+      writer.gen = begun;
+      if (writer.cmd_on && find_gen(writer, writer.cmd_seq) == nullptr) writer.cmd_on = false;
+      if (writer.beat_on && find_gen(writer, writer.beat_seq) == nullptr) writer.beat_on = false;
+      writer.hold = Hold::kNone;
+      writer.fence = true;
+    }
+    for (int kind = 0; kind < 4; kind++) cut_kinds_[kind] += kinds[kind];
+    checker_.progress("phase %s: cut %u bursts with only the command taken, %u with beats ahead of the command and "
+                      "%u with the command and some beats, and took back %u offers of bursts not begun",
+                      phase_.name, kinds[0], kinds[1], kinds[2], kinds[3]);
+  }
+
   // Abort in mid-traffic and wait for the port to empty
   void run_abort() {
     checker_.progress("phase %s: abort with %u writes and %u reads outstanding", phase_.name, axi_writes_,
@@ -582,17 +658,19 @@ class Bench {
     top_->abort_active = 1;
     abort_raised_ = cycle_;
     release_report_b_ = true;
-    for (Writer &writer : writers_) {
-      // Drop bursts not yet started and finish the others, including any offered this cycle
-      std::deque<WriteBurst> started;
-      for (const WriteBurst &burst : writer.gen) {
-        bool offered =
-            (writer.cmd_on && writer.cmd_seq == burst.seq) || (writer.beat_on && writer.beat_seq == burst.seq);
-        if (burst.cmd_sent || burst.beats_sent > 0 || offered) started.push_back(burst);
+    if (!phase_.cut) {
+      for (Writer &writer : writers_) {
+        // Drop bursts not yet started and finish the others, including any offered this cycle
+        std::deque<WriteBurst> started;
+        for (const WriteBurst &burst : writer.gen) {
+          bool offered =
+              (writer.cmd_on && writer.cmd_seq == burst.seq) || (writer.beat_on && writer.beat_seq == burst.seq);
+          if (burst.cmd_sent || burst.beats_sent > 0 || offered) started.push_back(burst);
+        }
+        writer.gen = started;
       }
-      writer.gen = started;
-      writer.draining = true;
     }
+    for (Writer &writer : writers_) writer.draining = true;
     for (Reader &reader : readers_) reader.draining = true;
     bool aw_before = top_->m_axi_awvalid;
     bool ar_before = top_->m_axi_arvalid;
@@ -601,6 +679,9 @@ class Bench {
     uint64_t start = cycle_;
     int steps = 0;
     for (;;) {
+      // Cut the writers in the first cycle of the port's abort, and release the memory later
+      if (phase_.cut && steps == 1) cut_writers();
+      if (phase_.cut && cycle_ - start == kCutRelease) memory_held_ = false;
       step();
       // No new address may be presented after the first cycle of the port's abort, which comes
       // one cycle after its input rose
@@ -648,9 +729,15 @@ class Bench {
     memory_.clear();
     image_.clear();
     top_->abort_active = 0;
+    memory_held_ = false;
+
+    // Restart the requesters with the port's abort flop, as every unit's copy falls in the same cycle
+    step();
     for (int w = 0; w < kWriters; w++) {
       writers_[w].draining = !phase_.writer_on[w];
       writers_[w].segment = Segment::kOpening;
+      writers_[w].hold = Hold::kNone;
+      writers_[w].fence = false;
     }
     for (int r = 0; r < kReaders; r++) readers_[r].draining = !phase_.reader_on[r];
   }
@@ -890,7 +977,7 @@ class Bench {
 
     // Offer the next command
     if (!writer.cmd_on && writer.segment == Segment::kSending && writer.segment_left > 0 &&
-        (offer_now_ || !random_.chance(phase_.gap))) {
+        writer.hold != Hold::kCommands && (offer_now_ || writer.fence || !random_.chance(phase_.gap))) {
       for (WriteBurst &burst : writer.gen) {
         if (!burst.cmd_sent) {
           burst.tag = writer.segment_tag;
@@ -911,10 +998,10 @@ class Bench {
     }
 
     // Offer the next data beat, which may run ahead of its command
-    if (!writer.beat_on && (offer_now_ || !random_.chance(phase_.gap))) {
+    if (!writer.beat_on && writer.hold != Hold::kBeats && (offer_now_ || writer.fence || !random_.chance(phase_.gap))) {
       for (WriteBurst &burst : writer.gen) {
         if (burst.beats_sent < burst.beats) {
-          writer.beat_on = true;
+          writer.beat_on = writer.hold != Hold::kHalf || 2 * burst.beats_sent < burst.beats;
           writer.beat_seq = burst.seq;
           break;
         }
@@ -922,7 +1009,7 @@ class Bench {
     }
     if (writer.beat_on) {
       const WriteBurst *burst = find_gen(writer, writer.beat_seq);
-      Beat data = write_pattern(w, burst->seq, burst->beats_sent);
+      Beat data = burst->zero ? Beat{} : write_pattern(w, burst->seq, burst->beats_sent);
       for (int word = 0; word < kWords; word++) top_->wr_beat_data[w * kWords + word] = data[word];
       top_->wr_beat_valid |= 1u << w;
       put_scalar(top_->wr_beat_last, w, 1, burst->beats_sent + 1 == burst->beats);
@@ -1028,8 +1115,8 @@ class Bench {
   uint64_t due_time() { return cycle_ + phase_.latency + (phase_.jitter ? random_.below(phase_.jitter + 1) : 0); }
 
   void drive_memory() {
-    top_->m_axi_awready = random_.chance(phase_.aw_ready);
-    top_->m_axi_wready = random_.chance(phase_.w_grant);
+    top_->m_axi_awready = !memory_held_ && random_.chance(phase_.aw_ready);
+    top_->m_axi_wready = !memory_held_ && random_.chance(phase_.w_grant);
     top_->m_axi_arready = random_.chance(phase_.ar_ready);
 
     // Offer a write response, possibly out of order across IDs
@@ -1399,6 +1486,9 @@ class Bench {
   bool report_early_ = false;
   bool report_known_ = false;
   uint64_t abort_raised_ = ~0ull;
+  bool memory_held_ = false;
+  std::array<uint64_t, kWriters> cuts_{};
+  std::array<uint64_t, 4> cut_kinds_{};
   std::array<uint32_t, 2> report_edge_{};
   std::array<uint32_t, kTags> readable_since_{};
   std::array<uint32_t, kTags> zero_since_{};
@@ -1445,6 +1535,8 @@ Phase base_phase(const char *name) {
   phase.expect_limits = false;
   phase.resets = 0;
   phase.abort = false;
+  phase.cut = false;
+  phase.cut_rotation = 0;
   return phase;
 }
 
@@ -1547,6 +1639,16 @@ std::vector<Phase> phases() {
   abort.cycles = 40000;
   abort.abort = true;
   list.push_back(abort);
+
+  // Aborts that cut every writer mid-burst, each writer holding back something else in turn
+  for (uint32_t rotation = 0; rotation < 4; rotation++) {
+    Phase cut = base_phase("abort_cut");
+    cut.cycles = 16000;
+    cut.abort = true;
+    cut.cut = true;
+    cut.cut_rotation = rotation;
+    list.push_back(cut);
+  }
 
   // Heavy backpressure everywhere, in-order responses
   Phase slow = base_phase("backpressure");
