@@ -609,7 +609,9 @@ class Bench {
 
   // Hold each writer and the memory so that the abort finds bursts cut at different points
   void start_cut() {
-    for (int w = 0; w < kWriters; w++) writers_[w].hold = Hold((w + phase_.cut_rotation) % 4);
+    for (int w = 0; w < kWriters; w++) {
+      writers_[w].hold = phase_.cut_rotation < 4 ? Hold((w + phase_.cut_rotation) % 4) : Hold::kNone;
+    }
     memory_held_ = true;
     checker_.progress("phase %s: memory held, writers hold back %s, %s, %s and %s", phase_.name,
                       kHoldNames[int(writers_[0].hold)], kHoldNames[int(writers_[1].hold)],
@@ -904,7 +906,8 @@ class Bench {
   }
 
   void generate(Writer &writer, int w) {
-    size_t lookahead = phase_.gap == 0 ? 6 : 3;
+    // A cut phase looks far ahead, so that a writer can fill the port's buffer while the memory is held
+    size_t lookahead = phase_.cut ? 24 : phase_.gap == 0 ? 6 : 3;
     while (!writer.draining && writer.gen.size() < lookahead) {
       WriteBurst burst;
       uint64_t beat_index = random_.below(8192);
@@ -1641,12 +1644,18 @@ std::vector<Phase> phases() {
   list.push_back(abort);
 
   // Aborts that cut every writer mid-burst, each writer holding back something else in turn
-  for (uint32_t rotation = 0; rotation < 4; rotation++) {
+  // In the last two every writer runs on with bursts of eight beats until the port's buffer is full, which then
+  // ends on a burst boundary, so that the offer of the next burst is taken back by the abort.
+  for (uint32_t rotation = 0; rotation < 6; rotation++) {
     Phase cut = base_phase("abort_cut");
     cut.cycles = 16000;
     cut.abort = true;
     cut.cut = true;
     cut.cut_rotation = rotation;
+    if (rotation >= 4) {
+      cut.min_beats = {8, 8, 8, 8};
+      cut.max_beats = {8, 8, 8, 8};
+    }
     list.push_back(cut);
   }
 
