@@ -203,6 +203,10 @@ While the abort runs:
 * ``frame_start`` and ``chirp_trigger`` are ignored.
 * CFAR forwards no detection and is idle at most 8 cycles after the abort starts.
 
+A write address that waits for ``awready`` when the abort starts stays valid
+until it is accepted, and its burst completes. It is the only one, because
+the block issues no AW while another waits.
+
 When the last outstanding transaction has completed, both cube buffers and
 the spare region are free, both ingest contexts are closed, the descriptor
 ring is empty (the consumer index is set equal to the producer index), and
@@ -1293,8 +1297,9 @@ Arbitration
 
 Reads are arbitrated by weighted round robin on AR between the Doppler engine
 and the angle engine, with the weights of ``MEM_READ_WEIGHTS``. Writes are
-arbitrated by W beats. An AW is issued only when its whole burst is buffered
-and at most one burst of W beats is queued ahead of it. The round-robin
+arbitrated by W beats. An AW is issued only when its whole burst is buffered,
+no earlier AW waits for ``awready`` and at most one burst of W beats is
+queued ahead of it. The round-robin
 weights count beats: the ingest class (cube writer, then raw capture) and the
 post class (Doppler engine and report writer, in turn) share W beats by
 ``MEM_WRITE_WEIGHTS``. The defaults give ingest 60 % of the W beats while

@@ -88,6 +88,17 @@ module hr_mem_port_chk
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign r_fire  = m_axi_rvalid && m_axi_rready;
 
+  // Note the abort flag of the previous cycle
+  logic abort_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_seen_q <= 1'b0;
+    end else begin
+      abort_seen_q <= abort_active;
+    end
+  end
+
   // Say whether a burst stays inside one 4 KB page
   function automatic logic in_page(input logic [11:5] page_beat,
                                    input logic [AxiLenWidth-1:0] beats_minus_one);
@@ -249,7 +260,6 @@ module hr_mem_port_chk
 
     // Count the beats that taken commands still owe, negative while beats lead
     logic signed [CountWidth-1:0] owed_q;
-    logic                         abort_q;
     wr_cmd_t                      cmd_q;
     wr_beat_t                     beat_q;
     logic                         cmd_begun;
@@ -260,12 +270,10 @@ module hr_mem_port_chk
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        owed_q  <= '0;
-        abort_q <= 1'b0;
+        owed_q <= '0;
       end else begin
         owed_q <= owed_q + (cmd_fire ? CountWidth'(wr_cmd[writer].beats_minus_one) + 1 : 0) -
             CountWidth'(wr_beat_valid[writer] && wr_beat_ready[writer]);
-        abort_q <= abort_active;
       end
     end
 
@@ -301,7 +309,7 @@ module hr_mem_port_chk
 
     // End an abort with no part of a burst left in the port
     property p_abort_ends_whole;
-      @(posedge clk) disable iff (!rst_n) abort_q && !abort_active |-> owed_q == '0 &&
+      @(posedge clk) disable iff (!rst_n) abort_seen_q && !abort_active |-> owed_q == '0 &&
           beat_count_q == '0;
     endproperty
     a_abort_ends_whole :
@@ -419,6 +427,32 @@ module hr_mem_port_chk
   endproperty
   a_order_depth :
   assert property (p_order_depth);
+
+  // Grant an address only with the address channel empty
+  // Then the address a stalled AWREADY holds at an abort is the last one, and none reaches the bus
+  // after the abort's first cycle.
+  logic aw_stalled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_stalled_q <= 1'b0;
+    end else begin
+      aw_stalled_q <= m_axi_awvalid && !m_axi_awready;
+    end
+  end
+
+  property p_aw_alone;
+    @(posedge clk) disable iff (!rst_n) write_issue |-> !m_axi_awvalid;
+  endproperty
+  a_aw_alone :
+  assert property (p_aw_alone);
+
+  property p_no_aw_in_abort;
+    @(posedge clk) disable iff (!rst_n) abort_active && abort_seen_q && m_axi_awvalid |->
+        aw_stalled_q;
+  endproperty
+  a_no_aw_in_abort :
+  assert property (p_no_aw_in_abort);
 
   // Issue an address with at most one burst of data beats queued ahead of it
   property p_one_burst_ahead;

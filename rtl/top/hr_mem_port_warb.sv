@@ -120,9 +120,11 @@ module hr_mem_port_warb
   assign class_beats[1] = burst_cmd[post_writer].beats_minus_one[BeatIndexWidth-1:0];
 
   // Arbitrate between classes
-  // An address is granted only with room for it and at most one burst still owing data beats.
-  assign arbiter_enable = order_ready &&
-      (abort_active || (aw_in_ready && pending_q <= PendingWidth'(1)));
+  // An address is granted only with the address channel empty and at most one burst still owing
+  // data beats. A second address queued behind one that AWREADY holds would reach the bus after an
+  // abort began, so the grant waits until the channel is free.
+  assign arbiter_enable = order_ready && (abort_active ||
+      (aw_in_ready && !m_axi_awvalid && pending_q <= PendingWidth'(1)));
 
   hr_mem_port_wrr u_wrr (
       .clk            (clk),
