@@ -21,6 +21,7 @@ TOP_CASES += response-errors abort-phases abort-after-header mem-throttle post-s
 TOP_CASES += late-faults cutoff-example raw-frame-order raw-frame-order-full
 TOP_CASES += abort-window
 TOP_CASES += header-checks desc-limits stray-responses read-interleave
+TOP_CASES += abort-burst
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
@@ -37,8 +38,9 @@ TOP_CPP += dv/model/hr_model_observe.cpp
 TOP_HEADERS += dv/model/hr_model_observe.h
 
 # The design comes from the file lists; TOP_DESIGN and TOP_DESIGN_DEPS can name other sources
-TOP_DESIGN ?= -f $(RTL_LIST) -f $(SVA_LIST)
-TOP_DESIGN_DEPS ?= $(RTL_SOURCES)
+# The port probe hands the memory port's requester handshakes to the testbench through DPI.
+TOP_DESIGN ?= -f $(RTL_LIST) -f $(SVA_LIST) $(TOP_TB_DIR)/tb_port_probe.sv
+TOP_DESIGN_DEPS ?= $(RTL_SOURCES) $(TOP_TB_DIR)/tb_port_probe.sv
 
 PYTHON ?= python3
 
