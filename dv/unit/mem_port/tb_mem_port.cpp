@@ -686,10 +686,13 @@ class Bench {
       if (phase_.cut && cycle_ - start == kCutRelease) memory_held_ = false;
       step();
       // No new address may be presented after the first cycle of the port's abort, which comes
-      // one cycle after its input rose
+      // one cycle after its input rose. An address that follows a taken one in the next cycle is
+      // new too.
+      bool aw_taken = aw_before && top_->m_axi_awready;
+      bool ar_taken = ar_before && top_->m_axi_arready;
       if (steps >= 2) {
-        if (top_->m_axi_awvalid && !aw_before) new_aw++;
-        if (top_->m_axi_arvalid && !ar_before) new_ar++;
+        if (top_->m_axi_awvalid && (!aw_before || aw_taken)) new_aw++;
+        if (top_->m_axi_arvalid && (!ar_before || ar_taken)) new_ar++;
       }
       steps++;
       aw_before = top_->m_axi_awvalid;
@@ -1120,7 +1123,7 @@ class Bench {
   void drive_memory() {
     top_->m_axi_awready = !memory_held_ && random_.chance(phase_.aw_ready);
     top_->m_axi_wready = !memory_held_ && random_.chance(phase_.w_grant);
-    top_->m_axi_arready = random_.chance(phase_.ar_ready);
+    top_->m_axi_arready = !memory_held_ && random_.chance(phase_.ar_ready);
 
     // Offer a write response, possibly out of order across IDs
     // Report responses held before an abort go first once it is raised, one per cycle.
