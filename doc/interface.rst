@@ -203,9 +203,10 @@ While the abort runs:
 * ``frame_start`` and ``chirp_trigger`` are ignored.
 * CFAR forwards no detection and is idle at most 8 cycles after the abort starts.
 
-A write address that waits for ``awready`` when the abort starts stays valid
-until it is accepted, and its burst completes. It is the only one, because
-the block issues no AW while another waits.
+An address that waits for ``awready`` or ``arready`` when the abort starts
+stays valid until it is accepted, and its transaction completes. It is the
+only one on its channel, because the block issues no address while another
+waits on the same channel.
 
 When the last outstanding transaction has completed, both cube buffers and
 the spare region are free, both ingest contexts are closed, the descriptor
@@ -1296,7 +1297,8 @@ Arbitration
 -----------
 
 Reads are arbitrated by weighted round robin on AR between the Doppler engine
-and the angle engine, with the weights of ``MEM_READ_WEIGHTS``. Writes are
+and the angle engine, with the weights of ``MEM_READ_WEIGHTS``, and an AR is
+issued only when no earlier AR waits for ``arready``. Writes are
 arbitrated by W beats. An AW is issued only when its whole burst is buffered,
 no earlier AW waits for ``awready`` and at most one burst of W beats is
 queued ahead of it. The round-robin

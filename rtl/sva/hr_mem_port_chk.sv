@@ -454,6 +454,30 @@ module hr_mem_port_chk
   a_no_aw_in_abort :
   assert property (p_no_aw_in_abort);
 
+  // Present read addresses one at a time in the same way
+  logic ar_stalled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_stalled_q <= 1'b0;
+    end else begin
+      ar_stalled_q <= m_axi_arvalid && !m_axi_arready;
+    end
+  end
+
+  property p_ar_alone;
+    @(posedge clk) disable iff (!rst_n) ar_fire |=> !m_axi_arvalid;
+  endproperty
+  a_ar_alone :
+  assert property (p_ar_alone);
+
+  property p_no_ar_in_abort;
+    @(posedge clk) disable iff (!rst_n) abort_active && abort_seen_q && m_axi_arvalid |->
+        ar_stalled_q;
+  endproperty
+  a_no_ar_in_abort :
+  assert property (p_no_ar_in_abort);
+
   // Issue an address with at most one burst of data beats queued ahead of it
   property p_one_burst_ahead;
     @(posedge clk) disable iff (!rst_n) aw_fire |-> w_owed_q <= $signed(

@@ -70,8 +70,10 @@ module hr_mem_port_rarb
   end
 
   // Arbitrate between the Doppler engine and the angle engine
-  // While an abort runs, commands are dropped rather than issued.
-  assign arbiter_enable = abort_active || (ar_in_ready && reads_q < ReadSlots);
+  // While an abort runs, commands are dropped rather than issued. Otherwise a command is granted
+  // only with the address channel empty, because a second address queued behind one that ARREADY
+  // holds would reach the bus after an abort began.
+  assign arbiter_enable = abort_active || (ar_in_ready && !m_axi_arvalid && reads_q < ReadSlots);
 
   hr_mem_port_wrr u_wrr (
       .clk            (clk),
