@@ -1,5 +1,4 @@
 // Aborts that cut a writer's burst at the memory port
-#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <string>
@@ -81,15 +80,15 @@ namespace top_tb {
 
 namespace {
 
-// How the memory holds the Doppler output before the abort: not at all, AW and W refused from the first output
-// write or from the start of post, or W at a 5 % grant
-enum class Stall { kNone, kHold, kHoldEarly, kThrottle };
-constexpr std::array<const char *, 4> kStallNames = {"running freely", "with AW and W held",
+// How the memory holds the Doppler engine before the abort: not at all, AW and W refused from the first output
+// write or from the start of post, W at a 5 % grant, or AR refused from the start of post
+enum class Stall { kNone, kHold, kHoldEarly, kThrottle, kReadHold };
+constexpr std::array<const char *, 5> kStallNames = {"running freely", "with AW and W held",
                                                      "with AW and W held from the start of post",
-                                                     "with W at a 5 % grant"};
+                                                     "with W at a 5 % grant", "with AR held from the start of post"};
 
-// Cycles to the CTRL.ABORT write from the frame's first output write, or from the port's first output command when
-// the memory is held from the start of post
+// Cycles to the CTRL.ABORT write from the frame's first output write, from the port's first output command when
+// AW and W are held from the start of post, or from the start of post when AR is held
 struct AbortPoint {
   Stall stall;
   uint64_t offset;
@@ -113,7 +112,11 @@ void cut_and_recover(ControlRunner &runner, const AbortPoint &point, uint32_t ab
     return;
   }
   runner.snapshot();
-  if (point.stall == Stall::kHoldEarly) {
+  MemoryConfig reads_held = runner.spec().memory;
+  reads_held.ar_ready = 0.0;
+  if (point.stall == Stall::kReadHold) {
+    bench.memory().configure(reads_held);
+  } else if (point.stall == Stall::kHoldEarly) {
     bench.memory().hold_writes(true);
     if (!runner.run_until([] { return probe.shape(kDopplerWriter) != kBoundary; }, kFrameLimit,
                           "the first output command at the port")) {
@@ -133,9 +136,11 @@ void cut_and_recover(ControlRunner &runner, const AbortPoint &point, uint32_t ab
   if (point.stall == Stall::kHold) bench.memory().hold_writes(true);
   if (point.stall == Stall::kThrottle) bench.memory().configure(throttled);
   runner.run_for(point.offset);
-  checker.progress("abort of frame %u %s, %llu cycles after its first output %s", aborted,
-                   kStallNames[static_cast<int>(point.stall)], static_cast<ull>(point.offset),
-                   point.stall == Stall::kHoldEarly ? "command at the port" : "write");
+  const char *start = point.stall == Stall::kReadHold  ? "the start of post"
+                      : point.stall == Stall::kHoldEarly ? "its first output command at the port"
+                                                         : "its first output write";
+  checker.progress("abort of frame %u %s, %llu cycles after %s", aborted, kStallNames[static_cast<int>(point.stall)],
+                   static_cast<ull>(point.offset), start);
   const uint64_t aborts_before = probe.aborts;
   runner.begin_abort();
   runner.run_for(kRelease);
@@ -202,7 +207,7 @@ void abort_burst_flow(ControlRunner &runner, const std::vector<AbortPoint> &poin
 std::vector<AbortPoint> abort_points() {
   return {{Stall::kHold, 0},         {Stall::kHold, 30},        {Stall::kHold, 90},     {Stall::kHold, 250},
           {Stall::kHoldEarly, 0},    {Stall::kHoldEarly, 300},  {Stall::kThrottle, 100}, {Stall::kThrottle, 400},
-          {Stall::kThrottle, 1200},  {Stall::kNone, 20},        {Stall::kNone, 300}};
+          {Stall::kThrottle, 1200},  {Stall::kNone, 20},        {Stall::kNone, 300},    {Stall::kReadHold, 100}};
 }
 
 CaseSpec abort_burst() {

@@ -237,7 +237,7 @@ CASES.update({
     "header-checks": [small(371, 2), small(374)],
     "desc-limits": [small(372)],
     "stray-responses": [small(373, 2)],
-    "abort-burst": [small(381 + k) for k in range(22)],
+    "abort-burst": [small(381 + k) for k in range(24)],
     "read-interleave": [Frame(log2_samples=7, tx_sequence=(0,), log2_doppler=4,
                               targets=lattice(8, 2, 5.3, 7.0, -4.2, 7.0, 1800.0, 375), seed=376)],
 })
