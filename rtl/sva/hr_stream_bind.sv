@@ -247,7 +247,7 @@ bind hr_report hr_stream_chk #(
 
 // Memory port requesters
 // Excuse the write streams during an abort
-// A writer's fence drops a burst the port holds nothing of and fills a begun one with zero beats.
+// A writer drops a burst the port holds nothing of and fills a begun one with zero beats.
 // The port checker allows exactly that and no other change.
 bind hr_mem_port hr_stream_chk #(
     .WIDTH      ($bits(hr_pkg::wr_cmd_t)),
