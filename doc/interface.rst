@@ -208,7 +208,10 @@ port can send the W beats of a granted burst ahead of its AW (see
 Arbitration), so the AW of a burst whose W beats went out before the abort is
 still sent during the abort. The abort takes effect at the port two cycles
 after the ``CTRL.ABORT`` write completes, so an AW or AR can be raised up to
-then, and it stays valid until it is accepted, as AXI requires.
+then. An address that waits for ``awready`` or ``arready`` when the abort
+starts stays valid until it is accepted, and its transaction completes. It
+is the only one on its channel, because the block issues no address while
+another waits on the same channel.
 
 When the last outstanding transaction has completed, both cube buffers and
 the spare region are free, both ingest contexts are closed, the descriptor
@@ -1299,9 +1302,11 @@ Arbitration
 -----------
 
 Reads are arbitrated by weighted round robin on AR between the Doppler engine
-and the angle engine, with the weights of ``MEM_READ_WEIGHTS``. Writes are
-arbitrated by W beats. An AW is issued only when its whole burst is buffered
-and at most one burst of W beats is queued ahead of it. The round-robin
+and the angle engine, with the weights of ``MEM_READ_WEIGHTS``, and an AR is
+issued only when no earlier AR waits for ``arready``. Writes are
+arbitrated by W beats. An AW is issued only when its whole burst is buffered,
+no earlier AW waits for ``awready`` and at most one burst of W beats is
+queued ahead of it. The round-robin
 weights count beats: the ingest class (cube writer, then raw capture) and the
 post class (Doppler engine and report writer, in turn) share W beats by
 ``MEM_WRITE_WEIGHTS``. The defaults give ingest 60 % of the W beats while
