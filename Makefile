@@ -197,6 +197,12 @@ VERILATOR_TEST_FLAGS := --cc --exe --build --assert --x-assign unique --x-initia
 	-CFLAGS -I$(CURDIR)/dv/unit/common
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
+# Compile each generated file of a unit test on its own instead of in two groups
+# A mutant row then compiles only the file that holds the changed code and takes the others from
+# the cache. The fft_core row M72 took 27 s of CPU time instead of 58 s, and the angle and fft_core
+# builds took no more.
+UNIT_VERILATOR_FLAGS := --output-groups 0
+
 # Options added to every test build, called with the build's top module as the argument
 EXTRA_VERILATOR_FLAGS ?=
 
@@ -235,7 +241,8 @@ $(TEST_DIR)/$(1)/$(2)/obj/Vtb: $(RTL_SOURCES) $$($(1)_CPP) $$($(1)_SOURCES) dv/u
 	@echo "build: $(1)/$(2)"
 	@TIMEFORMAT="build: $(1)/$(2) took %0R s, CPU %1U s user %1S s system"; \
 	time MAKEFLAGS= $(TEST_ENV) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TEST_DIR)/$(1)/$(2)/obj -o Vtb \
-		--top-module $$($(1)_TOP) $$($(1)_FLAGS) $$($(1)_FLAGS_$(2)) $$(call EXTRA_VERILATOR_FLAGS,$$($(1)_TOP)) \
+		--top-module $$($(1)_TOP) $(UNIT_VERILATOR_FLAGS) $$($(1)_FLAGS) $$($(1)_FLAGS_$(2)) \
+		$$(call EXTRA_VERILATOR_FLAGS,$$($(1)_TOP)) \
 		-f $(RTL_LIST) -f $(SVA_LIST) $$($(1)_SOURCES) $$(abspath $$($(1)_CPP)) \
 		> $(TEST_DIR)/$(1)/$(2)/build.log 2>&1 \
 		|| { echo "build: $(1)/$(2) FAILED, see $(TEST_DIR)/$(1)/$(2)/build.log"; \
