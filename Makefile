@@ -199,8 +199,8 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 # Compile each generated file of a unit test on its own instead of in two groups
 # A mutant row then compiles only the file that holds the changed code and takes the others from
-# the cache. The fft_core row M72 took 27 s of CPU time instead of 58 s, and the angle and fft_core
-# builds took no more.
+# the cache. The angle, fft_core and cfar rows took 10 to 50 s less CPU time each, and the larger
+# unit builds took up to 15 s more.
 UNIT_VERILATOR_FLAGS := --output-groups 0
 
 # Options added to every test build, called with the build's top module as the argument
