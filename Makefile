@@ -199,7 +199,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 # Compile each generated file of a unit test on its own instead of in two groups
 # A mutant row then compiles only the file that holds the changed code and takes the others from
-# the cache. The angle, fft_core and cfar rows took 10 to 50 s less CPU time each, and the larger
+# the cache. The angle and fft_core rows took 17 to 49 s less CPU time each, and the larger
 # unit builds took up to 15 s more.
 UNIT_VERILATOR_FLAGS := --output-groups 0
 
