@@ -3,6 +3,7 @@
 module hr_cube_writer_chk (
     input logic                                                clk,
     input logic                                                rst_n,
+    input logic                                                flush,
     input hr_pkg::ingest_ctx_t [ hr_pkg::NumContexts-1:0]      ctx_info,
     input logic                [    hr_pkg::NumLanes-1:0]      range_in_valid,
     input logic                [    hr_pkg::NumLanes-1:0]      range_in_ready,
@@ -47,8 +48,9 @@ module hr_cube_writer_chk (
       owed_q      <= '0;
     end else begin
       // Owe the next grant to a lane that was passed over
+      // A flush drops the rows it grants, so it cancels every debt and the arbiter may start afresh.
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (grant[lane]) begin
+        if (flush || grant[lane]) begin
           owed_q[lane] <= 1'b0;
         end else if ((grant != '0) && row_request[lane]) begin
           owed_q[lane] <= 1'b1;
@@ -88,10 +90,10 @@ module hr_cube_writer_chk (
           !(half_free[lane][half] && half_full[lane][half]));
     end
 
-    // Give a passed-over lane the next grant while it still asks
+    // Give a passed-over lane the next grant while it still asks, outside a flush
     a_fair_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
-        owed_q[lane] && row_request[lane] && (grant != '0) |-> grant[lane]);
+        !flush && owed_q[lane] && row_request[lane] && (grant != '0) |-> grant[lane]);
   end
 
   // Write aligned two-beat rows inside the context's buffer with its tag

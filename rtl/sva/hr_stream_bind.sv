@@ -91,7 +91,9 @@ bind hr_conditioner hr_stream_chk #(
     .withdraw(1'b0)
 );
 
-// Cube writer
+// Cube writer, whose range input an abort withdraws
+// The range FFT clears its output skid on the flush and hides its valid meanwhile, and the
+// writer drops whatever a flush offers, so a stalled item may vanish in the flush's first cycle.
 bind hr_cube_writer hr_stream_chk #(
     .WIDTH      ($bits(hr_pkg::range_out_t)),
     .STREAMS    (hr_pkg::NumLanes),
@@ -102,7 +104,7 @@ bind hr_cube_writer hr_stream_chk #(
     .valid   (range_in_valid),
     .ready   (range_in_ready),
     .data    (range_in),
-    .withdraw(1'b0)
+    .withdraw(flush_q)
 );
 
 bind hr_cube_writer hr_stream_chk #(

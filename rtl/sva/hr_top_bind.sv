@@ -134,6 +134,7 @@ bind hr_range_fft_path hr_range_fft_chk #(
 bind hr_cube_writer hr_cube_writer_chk u_cube_writer_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .flush          (flush_q),
     .ctx_info       (ctx_info),
     .range_in_valid (range_in_valid),
     .range_in_ready (range_in_ready),
