@@ -295,7 +295,9 @@ block of every frame and the counters:
      - What must hold
    * - ``abort-ingest``, ``abort-post``, ``abort-overlap``
      - ``ABORT_DONE`` within the specified bound after the last response, no
-       request issued after the abort begins, both buffers free, ring empty,
+       AW or AR taken during the abort unless it was raised by two cycles
+       after the ``CTRL`` write, or (for an AW) its burst's first W beat was
+       sent by then, both buffers free, ring empty,
        no frame-done interrupt, a second abort write and a ``frame_start``
        without effect, an error response during the abort counted but
        raising no status bit, then a clean frame bit-exact

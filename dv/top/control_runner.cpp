@@ -19,6 +19,8 @@ constexpr uint32_t kVersionValue = 0x00010000;
 constexpr uint64_t kTriggerLead = 4;
 
 // Cycles after the CTRL write in which the abort may still be on its way to the ports and the memory port
+// An AW or AR raised by the last of them may be taken later, and so may the AW of a burst whose first W
+// beat went out by then.
 constexpr uint64_t kAbortGrace = 2;
 
 uint32_t saturate32(uint64_t value) { return value > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(value); }
@@ -31,13 +33,22 @@ bool bad_header(Fault fault) { return header_fault(fault); }
 
 }  // namespace
 
+ControlBench::ControlBench(hr_unit::Checker &checker, hr_unit::Random &random, VerilatedContext *context,
+                           std::function<void(uint64_t)> watch)
+    : Bench(checker, random, context), watch_(std::move(watch)) {
+  Bench::on_cycle([this](uint64_t cycle) {
+    watch_(cycle);
+    if (handler_) handler_(cycle);
+  });
+}
+
 ControlRunner::ControlRunner(const CaseSpec &spec, std::string scenes, hr_unit::Checker &checker,
                              VerilatedContext *context)
     : spec_(spec),
       scenes_(std::move(scenes)),
       checker_(checker),
       random_(spec.seed),
-      bench_(checker, random_, context) {
+      bench_(checker, random_, context, [this](uint64_t cycle) { watch_requests(cycle); }) {
   bench_.memory().set_observer(this);
   bench_.on_pulse([this](const PulseEvent &event, uint64_t cycle) {
     if (event.kind == Pulse::kFrameStart && event.frame != kNoFrame) bench_.tracker().frame_started(event.frame, cycle);
@@ -344,8 +355,7 @@ void ControlRunner::begin_abort() {
   aborting_ = true;
   abort_cycle_ = cycle();
   last_response_ = cycle();
-  aw_held_ = bench_.top().m_axi_awvalid;
-  ar_held_ = bench_.top().m_axi_arvalid;
+  w_beats_by_grace_ = bench_.memory().write_beats();
   tready_reported_ = false;
   frame_done_reported_ = false;
   checker_.progress("abort written at cycle %llu with %u reads and %u writes outstanding", static_cast<ull>(cycle()),
@@ -466,18 +476,33 @@ bool ControlRunner::write_burst_partial() {
   return sent > previous;
 }
 
+// Note when the pending AW and AR were raised, and count the W beats sent by the end of the abort's grace
+// The memory reports a request in the cycle it is taken, before this watch runs.
+void ControlRunner::watch_requests(uint64_t cycle_now) {
+  const Vtb &top = bench_.top();
+  if (!aw_waiting_) aw_raised_ = cycle_now;
+  aw_waiting_ = top.m_axi_awvalid && !top.m_axi_awready;
+  if (!ar_waiting_) ar_raised_ = cycle_now;
+  ar_waiting_ = top.m_axi_arvalid && !top.m_axi_arready;
+  if (aborting_ && cycle_now <= abort_cycle_ + kAbortGrace) w_beats_by_grace_ = bench_.memory().write_beats();
+}
+
 void ControlRunner::write_issued(const Burst &burst, uint64_t cycle_now) {
+  const uint64_t beats_before = aw_beats_;
   beats_issued_[burst.id % 16] += burst.beats;
   aw_beats_ += burst.beats;
   burst_ends_.push_back(aw_beats_);
   ++writes_at_[burst.address];
   if (aborting_) {
-    const bool held = aw_held_;
-    aw_held_ = false;
-    checker_.check(held || cycle_now <= abort_cycle_ + kAbortGrace,
-                   "cycle %llu: AW id %u at 0x%llx issued after the abort began at cycle %llu",
-                   static_cast<ull>(cycle_now), burst.id, static_cast<ull>(burst.address),
-                   static_cast<ull>(abort_cycle_));
+    // Take the AW if it was raised by the end of the grace, or if its first W beat went out by then
+    const uint64_t grace_end = abort_cycle_ + kAbortGrace;
+    const uint64_t raised = aw_waiting_ ? aw_raised_ : cycle_now;
+    const bool data_ahead = w_beats_by_grace_ > beats_before;
+    checker_.check(raised <= grace_end || data_ahead,
+                   "cycle %llu: AW id %u at 0x%llx raised at cycle %llu with no W beat sent by cycle %llu, "
+                   "after the abort began at cycle %llu",
+                   static_cast<ull>(cycle_now), burst.id, static_cast<ull>(burst.address), static_cast<ull>(raised),
+                   static_cast<ull>(grace_end), static_cast<ull>(abort_cycle_));
     return;
   }
   bench_.tracker().write_issued(burst, cycle_now);
@@ -502,11 +527,11 @@ void ControlRunner::write_completed(const Burst &burst, uint64_t cycle_now) {
 void ControlRunner::read_issued(const Burst &burst, uint64_t cycle_now) {
   ++reads_issued_[burst.id % 16];
   if (aborting_) {
-    const bool held = ar_held_;
-    ar_held_ = false;
-    checker_.check(held || cycle_now <= abort_cycle_ + kAbortGrace,
-                   "cycle %llu: AR id %u at 0x%llx issued after the abort began at cycle %llu",
-                   static_cast<ull>(cycle_now), burst.id, static_cast<ull>(burst.address),
+    const uint64_t grace_end = abort_cycle_ + kAbortGrace;
+    const uint64_t raised = ar_waiting_ ? ar_raised_ : cycle_now;
+    checker_.check(raised <= grace_end, "cycle %llu: AR id %u at 0x%llx raised at cycle %llu, after the abort began "
+                   "at cycle %llu",
+                   static_cast<ull>(cycle_now), burst.id, static_cast<ull>(burst.address), static_cast<ull>(raised),
                    static_cast<ull>(abort_cycle_));
     return;
   }

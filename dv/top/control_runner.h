@@ -65,13 +65,28 @@ constexpr uint32_t kIrqAbortDone = 1u << 8;
 // Frame index of a frame_start that must not start a frame
 constexpr uint32_t kNoFrame = 0xFFFFFFFF;
 
+// Bench of the control cases, which watches every cycle for the runner before a case's own handler
+// The bench holds one cycle handler, and the abort sweeps install theirs through bench(), so this
+// class takes their handler and runs it after the runner's watch.
+class ControlBench : public Bench {
+ public:
+  ControlBench(hr_unit::Checker &checker, hr_unit::Random &random, VerilatedContext *context,
+               std::function<void(uint64_t)> watch);
+
+  void on_cycle(std::function<void(uint64_t)> handler) { handler_ = std::move(handler); }
+
+ private:
+  std::function<void(uint64_t)> watch_;
+  std::function<void(uint64_t)> handler_;
+};
+
 class ControlRunner : public MemoryObserver {
  public:
   ControlRunner(const CaseSpec &spec, std::string scenes, hr_unit::Checker &checker, VerilatedContext *context);
 
   const CaseSpec &spec() const { return spec_; }
   hr_unit::Checker &checker() { return checker_; }
-  Bench &bench() { return bench_; }
+  ControlBench &bench() { return bench_; }
   FramePlan &plan(uint32_t index) { return *plans_[index]; }
   const hr::Tables &tables() const { return tables_; }
   uint32_t frames() const { return static_cast<uint32_t>(plans_.size()); }
@@ -157,13 +172,14 @@ class ControlRunner : public MemoryObserver {
   void handle_frame_done();
   void note_irq(uint32_t status);
   void abort_cycle_checks();
+  void watch_requests(uint64_t cycle);
   void charge_error(const Burst &burst);
 
   const CaseSpec &spec_;
   std::string scenes_;
   hr_unit::Checker &checker_;
   hr_unit::Random random_;
-  Bench bench_;
+  ControlBench bench_;
   hr::Tables tables_;
   std::vector<std::unique_ptr<FramePlan>> plans_;
   std::vector<Flight> flights_;
@@ -179,8 +195,11 @@ class ControlRunner : public MemoryObserver {
   // Abort window
   bool aborting_ = false;
   uint64_t abort_cycle_ = 0;
-  bool aw_held_ = false;
-  bool ar_held_ = false;
+  bool aw_waiting_ = false;
+  bool ar_waiting_ = false;
+  uint64_t aw_raised_ = 0;
+  uint64_t ar_raised_ = 0;
+  uint64_t w_beats_by_grace_ = 0;
   uint64_t last_response_ = 0;
   bool tready_reported_ = false;
   bool frame_done_reported_ = false;
