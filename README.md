@@ -228,8 +228,8 @@ writer and angle engine that this build contains.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
-| Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,718 cycles | `make latency` |
-| Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 568,004 cycles | `make latency` (`latency-rows`) |
+| Frame latency (4 TX x 64 chirps, 512 samples, 256 kept bins, 512 detections, 50 % grant, 144-cycle latency) | 750,000 cycles or fewer | 546,685 cycles | `make latency` |
+| Frame latency as above with a 16-row antenna table and the 512 detections in range groups 13 to 15 | 750,000 cycles or fewer | 568,007 cycles | `make latency` (`latency-rows`) |
 | Angle engine with a 16-row antenna table | 256 cycles per detection | 256.0 (255.985 in steady state) | `make test` (`angle` unit test) |
 | Angle engine with a 4-row antenna table, empty grid halves skipped | no requirement (the unit test bounds it at 160) | 154.6 (155.0 in steady state) | `make test` (`angle` unit test) |
 | Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.03 % with two-beat rows (60.02 % to 60.14 % over stimulus seeds 1 to 50). With 1 to 64-beat ingest bursts every window in which ingest has a burst ready at each post grant falls short of the weights by fewer than 64 beats, as the specification states (worst 63.80 beats over seeds 1 to 50) | `make test` (`mem_port` unit test) |
@@ -248,9 +248,13 @@ writer and angle engine that this build contains.
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
 | Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build before its last checker change (the memory port's write beat streams excused during an abort), in 28.4 minutes on three jobs of a shared machine | `make random SEEDS=100` |
-| Random stress case, seeds 1 to 49 (seed 41 not run), each with five frames of drawn shapes, port faults, chirp gaps, stalled MMICs, interference, descriptor changes during post, refused descriptors, error responses, throttling, APB reads and one abort or reset | every seed passes | 48 of 48 pass. Seeds 24 and 42 first stopped on the write beat checker of the memory port in an abort, which now excuses the writers' beat streams during an abort as the Doppler engine's own checks do, and both then passed with every later frame bit-exact (Known issues). Over seeds 1 to 40, 42 and 43 the draws gave 17 aborts, 13 resets, 45 refused descriptors, 53 error responses and 34 frames at a corner of the limits. 35 s to 10 minutes per seed on two jobs of a shared machine | `make random-stress SEEDS=49` |
+| Random stress case, seeds 1 to 49 (seed 41 not run), each with five frames of drawn shapes, port faults, chirp gaps, stalled MMICs, interference, descriptor changes during post, refused descriptors, error responses, throttling, APB reads and one abort or reset | every seed passes | 48 of 48 pass. Seeds 24 and 42 first stopped on the write beat checker of the memory port in an abort, which now excuses the writers' beat streams during an abort as the Doppler engine's own checks do, and both then passed with every later frame bit-exact (Known issues). Over seeds 1 to 40, 42 and 43 the draws gave 17 aborts, 13 resets, 45 refused descriptors, 53 error responses and 34 frames at a corner of the limits. 35 s to 10 minutes per seed on two jobs of a shared machine Seeds 50 to 60 pass too (11 of 11, with 5 aborts and 3 resets drawn, 17 to 251 s per seed on one job of a loaded machine, `make random-stress FIRST_SEED=50 SEEDS=60`), and seeds 24 and 42 pass again after the memory port's one-address change | `make random-stress SEEDS=49` |
+| Aborts against a throttled memory (`abort-memory-post`, `abort-memory-output`, `abort-memory-ingest`) | `ABORT_DONE` at most 2,048 cycles after the later of the abort write and the last response, no new transaction during the abort, every AW given AWLEN + 1 W beats, the next frame bit-exact | 15, 16 and 13 aborts over the Doppler output, the report writes and ingest, under a W grant of 8 %, AW or AR ready at 2 %, responses 1,200 cycles late, interleaved R beats or AW and W held. Each was done at most 53, 53 and 47 cycles after the later event (at most 1,723, 1,735 and 2,693 cycles after the abort write) and followed by a bit-exact frame. 27 aborts fell inside a W burst | `make test` (top-level cases) |
+| Abort inside a write burst at the memory port (`abort-burst`: AW and W held, W at a 5 % grant, memory running freely, AR held) | as above | 12 aborts, each followed by a bit-exact clean frame. 11 fell inside a Doppler output burst with the command and some of its beats in the port. `ABORT_DONE` came 7 to 202 cycles after the later event | `make test` (top-level cases) |
+| Writers cut mid-burst at the memory port (`mem_port` unit test) | every burst the port holds part of finished, none left when the abort ends | 6 aborts cut 129 bursts (27 cube, 29 raw, 28 Doppler, 45 report): 24 with only the command taken, 94 with beats ahead of the command and 11 with both, and took back 11 offers of bursts not begun | `make test` |
+| Read interleaving (`read-interleave-long`) | none | 290 of 16,952 read beats interleaved into another ID's burst, with Doppler and angle reads outstanding together for 6,777 cycles (longest stretch 1,607), frame bit-exact. Its 71 detections give 568 gather beats, which bound the beats that can interleave | `make test` (top-level cases) |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
-| Mutant table, 84 rows | every row killed or proved equivalent, at most two waived | 73 killed, 9 proved equivalent, 2 waived. M36 is proved equivalent by k-induction with three strengthening invariants (31 s, `python3 scripts/mutants.py run M36`). M42, M47 and M59 left the table with the rewritten round robin of the memory port, and the six rows drawn on it and on the sequencer (M83 to M88) are killed (`python3 scripts/mutants.py run M83 M84 M85 M86 M87 M88`) | `make mutants` |
+| Mutant table, 85 rows | every row killed or proved equivalent, at most two waived | 74 killed, 11 proved equivalent by SymbiYosys miters or k-induction, none waived. M20 is proved by a miter of the ingress checker and M30 by a miter of the Doppler engine that keeps its output writer (21 s and 35 s, `python3 scripts/mutants.py run M20 M30`). M75 is now proved on the aligner's event builder with `discard` and reset free in every cycle (75 s). All 11 proofs passed again on this build (`python3 scripts/mutants.py run` of the 11 rows). M59, which had left the table with M42 and M47 although its line is still in the rewritten round robin, is back unchanged and killed. No row was redrawn and no fault was rewritten (`doc/mutants.rst`, Rows that left the table) | `make mutants` |
 | Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | Not shown in full, because the angle engine's model was not finished. With the other 17 instances modelled from the RTL of this build before the angle area cuts (which touch only the angle engine) and the angle engine left as a black box, `hr_top` meets by +1,033.7 ps with no failing endpoint of 20,351. The worst endpoints are the inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input), and `u_frame_seq/ctx_info` into the range FFT (+1,141.2 ps). The 3,381 bits that cross from one unit's logic into another's with no register between all fit. The worst of them are `ctx_info` into the range FFT (+1,141.2 ps), the range FFT's `sat_event_count` into the events unit (+1,278.0 ps), `ctx_info` into the cube writer (+1,377.2 ps) and the range FFT's `lane_in_ready` into the conditioner (+1,380.3 ps). The `abort_next` net reaches each of the 12 modelled unit flops with +2,374.1 ps. Each unit alone after buffering: ingress +1,031.6 ps, aligner +686.7, CFAR +1,132.5 (-63.2 as synthesized), conditioner +1,061.5, cube writer +899.6, Doppler +802.1, events +472.2, fragment map +1,403.5, frame sequencer +858.4, memory port +700.8, range FFT +259.1, registers +856.8, report writer +776.8, reset synchronizer +1,735.6. The 16 finished units took 22,310 s of run time at a machine load of 20 to 49 on 8 cores. The previous run, with all 18 instances modelled from older RTL, met by +1,033.7 ps and gave the angle engine +756.6 ps alone | `make hier-timing` (`make hier-top HIER_ABSENT=u_angle`) |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -531.9 ps as synthesized, before buffering (total -2,178,367 ps), against -2,452 ps in the previous build. The worst endpoints are the abort broadcast `u_frame_seq/abort_active` into the flop FIFOs of the CFAR verdict lanes (`u_cfar/u_emit`), a net of many loads that only buffering can judge. The buffering step was stopped unfinished for time, so the buffered figure is not known | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
@@ -557,9 +561,12 @@ fast corner with the fast-corner delay of the arc.
 | Coverage points and bins not reached | The last complete `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins, before the last top-level changes of the previous build. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). Four new top-level cases (`response-errors`, `abort-phases`, `abort-after-header`, `mem-throttle`) reach 24 of the other 37, measured by running each case alone in the coverage build and reading its own counts: DECERR on raw, Doppler and report writes, SLVERR on report writes, late and length errors on ports 1 and 2, aborts while CFAR, the angle engine or the last responses hold post, the six allowed descriptor-size crosses and the Doppler window table request stall. The other 13 are stalls (angle to report, AXI R, read beats, the angle read command, four table requests, cube, raw and report write beats and the report write command) that `mem-throttle` tried for and did not reach, and it was not shown whether the block can produce them. `make coverage` was not run to the end on this build, and it is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last complete two-core run, on cores 0 and 1 with every other process held on the other six, took 4,363 s (7,260 s of CPU time). Since then the aligner's fragment map checker no longer loops over every chirp in every cycle, which took the aligner test run from 220 s to 7 s and was about 40 % of a top-level case. The run on this build, on two cores that every other process of a machine at a load average of 16 to 45 could also use, took 6,811 s of wall time and 6,955 s of CPU time, so the requirement is not shown to be met. Its CPU time by step is under Building and testing. No test, proof or mutant row was dropped and no stimulus was changed to shorten it |
-| Mutant M75 proved for the harness's traffic only | M75 is proved equivalent with an invariant (no header wants to open a chirp while no frame is current) by k-induction under the aligner's formal harness. It holds because the ingress checker passes only headers whose chirp is below the frame's chirp count, and the harness ties `discard` low, so a discard is not covered by the proof |
+| Mutant M75 proved on the event builder alone | M75 is proved equivalent by k-induction on the aligner's event builder at four ports, with reset and `discard` free in every cycle (`python3 scripts/mutants.py run M75`). The ports are modelled by their one-cycle request, and the ingress rule (a header names an open context and a chirp below its trigger count) is assumed where a header enters its port, not proved |
+| Mutants M36 and M40 rest on traffic rules checked in simulation only | The proofs of M36 and M40 assume the Doppler feeder's read order and the raw capture lane's row order. `hr_doppler_accumulate_chk` and `hr_cube_writer_raw_lane_chk` assert these rules in every RTL simulation, so they hold for the traffic of the unit tests and top-level cases, but no proof covers them |
+| Mutant M30 proved under a corner-turn assumption | The M30 miter assumes that the output corner turn holds both halves empty from reset until the first `run_start`. `hr_doppler_quiet_chk` asserts this in simulation, and `dv/mutants/proofs/M30/engine.sby`, run by hand and not in CI, proves it for the whole engine at `DOPPLER_LEN_MAX` 16 for read beats that come only after a read command. `pdr` on the whole engine took from seconds to more than ten minutes from run to run, so it is not part of `make mutants` |
 | Abort window checked with modelled neighbours | Every unit registers the abort at its input from the sequencer's `abort_next`, and the report writer decides a frame done in an abort from the memory port's `report_answered` mark, so the response delay does not matter and an abort no longer clears the record counts. The top-level case `abort-window` completes the abort write 0 to 3 cycles after the header response, with dropped records, and the `report`, `frame_seq` and `mem_port` unit tests run the window's edges at several response delays. `a_abort_frame_done` and `a_abort_frame_kept` restate the writer's RTL closely. `a_header_counted_first` and `a_header_count_shown` report a header counted and answered before the writer looks, and the `report` cases `header-unseen-gap0` and `header-unseen-gap1` pass only when they do (each run's log therefore shows the checker's two expected failure lines). `a_header_count_shown` relies on the port's count reaching the readable bit two cycles after the command, which the microarchitecture states and the interface specification does not, and it is not checked within three cycles of an abort. The new `abort_next` net is a few gates of sequencer logic into 13 unit flops and is timed only by `make hier-timing`. A flat synthesis would merge those flops into one |
 | Angle engine missing from the hierarchical timing | Every model except the angle engine's was built again from the RTL of this build. The angle engine's synthesis took 7,814 s at a machine load of about 30, and its model was not finished in time, so its paths are not timed on this RTL, including `abort_next` into its flop and its crossings into the report writer. That synthesis also predates the angle profile, search and elevation cuts. `make hier-timing` fails until the model exists |
-| Read interleaving shown by few beats | `read-interleave` passes bit-exact with R beats of different IDs interleaved, but the block's schedule rarely leaves Doppler and angle reads outstanding together, so only 3 beats were interleaved in the 995 cycles in which both read IDs were outstanding (`make test`) |
 | Top-level rules not checked at the ports | Read from the specification against the testbench: pulses before the synchronized reset is released, CFAR idle within 8 cycles of an abort, the arbitration share bound (checked in the `mem_port` unit test), counter saturation at 2^32 - 1, the arrival-offset clamp at 65,535 and the time at which `INGRESS_ERROR` is set have no top-level check, because they are internal, out of reach in simulation time or not bounded by the specification |
-| Write buffers of the memory port not cleared by an abort | By reading the RTL after seeds 24 and 42 of `make random-stress`: the post writers clear their command and beat queues on an abort, and the memory port's write buffers (`hr_mem_port_wbuf`) have no abort clear and count a burst whole only at its last beat. A burst whose command and first beats the port had taken when its writer cleared would stay in the buffer, keep the port from going idle and so stall the abort, or join the next frame's beats. In seeds 24 and 42 the writer dropped a stalled beat and the abort still finished with every later frame bit-exact, so the drop fell on a burst boundary there. No case was written that clears a writer in the middle of a burst, so whether the block can reach it is not shown |
+| Abort cuts shown at the top level for the Doppler output only | The memory port's write buffers have no abort clear, and they need none: the Doppler engine and the report writer reach the port through a write fence that drops a burst in an abort only when the port holds nothing of it and finishes every other burst with zero beats, the raw writer finishes every started burst with zero beats, and the cube writer drops a row's command and beats together. `a_abort_ends_whole` and the new withdraw rules of `hr_mem_port_chk` check this in every simulation. `abort-burst` caught only the Doppler writer inside a burst, always with its command and some beats in the port. The report, cube and raw writers were between bursts at every abort, and a command alone or beats ahead of their command were never seen at the top level. Those cuts are shown only by the `mem_port` unit test's modelled writers. The case's abort with `arready` held did not queue a second read address, so the read side of the one-address rule is shown only in the `mem_port` unit test |
+| One address at a time on AW and AR | The memory port grants an address only while none waits on its channel, so that no address granted behind a stalled one reaches the bus after an abort began. Consecutive addresses are therefore at least two cycles apart, and a run of one-beat bursts can use at most half of a data channel. Which requesters issue such runs was not measured. `latency`, `latency-rows`, `mem-throttle`, `sustained-short`, `review-8` and the share phases of the `mem_port` unit test pass with the change. `make sustained`, `make full` and `make random` were not run on it |
+| Abort sweeps weak against a port that takes the abort late | A deliberate test bug on a copy of `hr_mem_port_warb` that took the abort four cycles late passed `abort-memory-output`, because no burst was granted in those cycles. A copy that issued every buffered burst during the abort failed `abort-memory-output` on 15 checks and `abort-memory-ingest` on 198, all from the abort check of AWs. Neither test bug is in the mutant table |
