@@ -25,7 +25,15 @@ module hr_aligner_port_chk
     input logic                      mean_last,
     input logic                      end_report,
     input rx_index_t                 mean_rx,
-    input logic      [SlotWidth-1:0] mean_slot
+    input logic      [SlotWidth-1:0] mean_slot,
+
+    // Stamps of the header in decision, the trailer in the mean pipeline and the oldest one
+    input logic                  deciding,
+    input logic                  mean_idle,
+    input logic [StampWidth-1:0] header_stamp,
+    input logic [StampWidth-1:0] mean_stamp,
+    input logic [StampWidth-1:0] end_stamp,
+    input logic [StampWidth-1:0] oldest_stamp
 );
 
   logic                pipe_live;
@@ -54,5 +62,37 @@ module hr_aligner_port_chk
   endproperty
   a_next_lag :
   assert property (p_next_lag);
+
+  function automatic logic stamp_before(input logic [StampWidth-1:0] stamp,
+                                        input logic [StampWidth-1:0] reference);
+    logic [StampWidth-1:0] difference;
+    difference = stamp - reference;
+    return difference[StampWidth-1];
+  endfunction
+
+  // Keep the oldest stamp at or before the header awaiting its decision
+  property p_oldest_header;
+    @(posedge clk) disable iff (!rst_n || discard) deciding |-> !stamp_before(
+        header_stamp, oldest_stamp
+    );
+  endproperty
+  a_oldest_header :
+  assert property (p_oldest_header);
+
+  // Keep the oldest stamp at or before the trailer whose end report is on its way
+  property p_oldest_trailer;
+    @(posedge clk) disable iff (!rst_n || discard) !mean_idle || end_report |-> !stamp_before(
+        mean_stamp, oldest_stamp
+    );
+  endproperty
+  a_oldest_trailer :
+  assert property (p_oldest_trailer);
+
+  // Report the end with the stamp of its own trailer
+  property p_end_stamp;
+    @(posedge clk) disable iff (!rst_n || discard) end_report |-> end_stamp == mean_stamp;
+  endproperty
+  a_end_stamp :
+  assert property (p_end_stamp);
 
 endmodule

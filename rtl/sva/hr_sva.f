@@ -26,6 +26,7 @@ rtl/sva/hr_aligner_map_chk.sv
 rtl/sva/hr_aligner_lane_chk.sv
 rtl/sva/hr_aligner_readout_chk.sv
 rtl/sva/hr_aligner_port_chk.sv
+rtl/sva/hr_aligner_deadline_chk.sv
 rtl/sva/hr_frame_seq_owner_chk.sv
 rtl/sva/hr_top_abort_chk.sv
 rtl/sva/hr_top_bind.sv

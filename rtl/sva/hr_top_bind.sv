@@ -600,7 +600,34 @@ bind hr_aligner_port hr_aligner_port_chk #(
     .mean_last      (mean_last_q),
     .end_report     (port_builder_end_q),
     .mean_rx        (mean_rx_q),
-    .mean_slot      (mean_slot_q)
+    .mean_slot      (mean_slot_q),
+    .deciding       (mode_q == ModeDeciding),
+    .mean_idle      (mean_idle),
+    .header_stamp   (port_builder_stamp_q),
+    .mean_stamp     (mean_stamp_q),
+    .end_stamp      (port_builder_end_stamp_q),
+    .oldest_stamp   (port_builder_oldest_q)
+);
+
+// Aligner pending headers and slot deadlines
+bind hr_aligner_builder hr_aligner_deadline_chk #(
+    .NUM_MMIC      (NUM_MMIC),
+    .DEADLINE_WIDTH(DEADLINE_WIDTH),
+    .TIMER_WIDTH   (ChirpTimerWidth)
+) u_deadline_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .discard      (discard),
+    .port_stamp   (port_builder_stamp),
+    .pend         (pend_q),
+    .pend_ctx     (pend_ctx_q),
+    .pend_stamp   (pend_stamp_q),
+    .pend_deadline(pend_deadline_q),
+    .chirp_timeout(ctx_chirp_timeout_q),
+    .close_slot   (close_slot_q),
+    .slot_open    (slot_open_q),
+    .slot_ctx     (slot_ctx_q),
+    .deadline     (deadline_q)
 );
 
 // Cube buffer ownership
