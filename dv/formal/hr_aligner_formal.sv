@@ -229,7 +229,8 @@ module hr_aligner_formal
   end
 
   // Line cycle counter for the stamps
-  // It counts in the deadline width only, which no bound below comes near wrapping.
+  // It counts in the deadline width only and wraps as the full counter does. The deadline task's
+  // invariants keep every live stamp within 128 cycles of it, where the compares are exact.
   logic [DeadlineWidth-1:0] time_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1574,13 +1575,11 @@ module hr_aligner_formal
 
   // Run one frame of two chirps with the longest frame-end timeout
   // A frame-end close is outside the rule, and a frame of two chirps has no chirp three places
-  // later, so the bound is spent on the fragments of the two chirps instead. Chirp timeouts above
-  // 15 end past the bound whatever their value, so 15 stands for all of them.
+  // later, so no close by a later chirp can occur.
   always_comb begin
     assume (!frame_start || !newest_valid_q);
     assume (open_tx_count == 2'd1);
     assume (open_frame_timeout == '1);
-    assume (open_chirp_timeout <= 5'd15);
     assume (deadline_mmic < MmicWidth'(NUM_MMIC));
     if (!init_q) begin
       assume (deadline_chirp == deadline_chirp_q && deadline_ctx == deadline_ctx_q &&
@@ -1681,6 +1680,267 @@ module hr_aligner_formal
                stamp_before(checked_trailer_q, checked_deadline)));
     end
   end
+
+`ifdef HR_FORMAL_SLOTS
+  // Induction invariants of the stamps
+  // Every live stamp lies in a window of about 50 cycles behind the line counter, and every slot
+  // deadline at most one chirp timeout ahead of it, so the 8-bit compares are exact. The bounds
+  // below are the longest waits of one frame of two chirps.
+  localparam int unsigned HoldMax = 8;
+  localparam int unsigned HoldBehindEndMax = 6;
+  localparam int unsigned DecideMax = 8;
+  localparam int unsigned PipeMax = 16;
+  localparam int unsigned OldestMax = 18;
+  localparam int unsigned CloseMax = 20;
+
+  function automatic logic [DeadlineWidth-1:0] stamp_age(input logic [DeadlineWidth-1:0] stamp);
+    return time_q - stamp;
+  endfunction
+
+  // Keep the header stamp of every port and the trailer stamp of its end report
+  logic [NUM_MMIC-1:0][DeadlineWidth-1:0] header_stamp_q;
+  logic [NUM_MMIC-1:0][DeadlineWidth-1:0] trailer_stamp_q;
+
+  always_ff @(posedge clk) begin
+    for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+      if (beat_fire[mmic] && frag_beat[mmic].kind == BeatHeader) begin
+        header_stamp_q[mmic] <= DeadlineWidth'(frag_beat[mmic].stamp);
+      end
+      if (trailer_end[mmic]) begin
+        trailer_stamp_q[mmic] <= DeadlineWidth'(frag_beat[mmic].stamp);
+      end
+    end
+  end
+
+  // Classify the checked chirp against the builder's window
+  logic [DeadlineWidth-1:0] timeout;
+  distance_t                checked_distance;
+  logic                     checked_live;
+  logic                     checked_open;
+  logic [    SlotWidth-1:0] checked_slot;
+  logic [     NUM_MMIC-1:0] header_later;
+  logic [     NUM_MMIC-1:0] header_first;
+  logic [     NUM_MMIC-1:0] port_live;
+
+  assign timeout = DeadlineWidth'(ctx_chirp_timeout_q[0]);
+  assign checked_distance = chirp_distance(deadline_ctx_q, deadline_chirp_q);
+  assign checked_live = is_current[deadline_ctx_q] && checked_distance >= 0;
+  assign checked_open = checked_live && checked_distance < distance_t'(open_count);
+  assign checked_slot = slot_ahead(close_slot, SlotWidth'(checked_distance));
+
+  for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_header_later
+    assign header_later[mmic] = (u_aligner.g_mmic[mmic].u_port.port_builder_request_q ||
+                                 u_aligner.u_builder.pend_q[mmic]) &&
+        frag_ctx_q[mmic] == deadline_ctx_q && frag_chirp_q[mmic] >= deadline_chirp_q;
+    assign header_first[mmic] = header_later[mmic] && header_stamp_q[mmic] == first_stamp_q;
+    assign port_live[mmic] = !u_aligner.g_mmic[mmic].u_port.mean_idle ||
+        u_aligner.g_mmic[mmic].u_port.port_builder_end_q;
+  end
+
+  // Hold one frame in context 0 and keep the readout queue short
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (!ctx_open_q[1] && !u_aligner.u_builder.next_valid_q);
+      if (!newest_valid_q) begin
+        assert (ctx_open_q == '0);
+      end
+      if (!newest_valid_q || ctx_open_pulse_q != '0) begin
+        assert (next_write_q == '0 && queue_fill == '0 && in_frag_q == '0);
+        assert (!first_valid_q && !checked_in_frag_q && !checked_delivered_q && port_live == '0);
+        assert (u_aligner.u_builder.slot_busy_q == '0 && !u_aligner.u_readout.walk_valid_q);
+        assert (close_slot == '0 && open_count == '0 && !u_aligner.u_builder.cur_valid_q);
+      end
+      assert (queue_fill <= 3'(recorded[0]));
+      if (ctx_open_q[0] && !ctx_open_pulse_q[0]) begin
+        assert (u_aligner.u_builder.ctx_chirp_timeout_q[0] == 20'(ctx_chirp_timeout_q[0]));
+        assert (ctx_chirp_timeout_q[0] != '0);
+        assert (ctx_tx_count_q[0] == 2'd1 && ctx_frame_timeout_q[0] == '1);
+      end
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        assert (!u_aligner.u_builder.cut_valid_q[slot]);
+        if (u_aligner.u_builder.slot_busy_q[slot]) begin
+          assert (3'(slot) < 3'(close_slot) + open_count || !u_aligner.u_builder.cur_valid_q);
+        end
+      end
+      if (u_aligner.u_builder.cur_valid_q) begin
+        assert (close_slot == SlotWidth'(u_aligner.u_builder.close_chirp_q));
+      end
+    end
+  end
+
+  // Bound the age of every stamp a port holds
+  for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_stamp_check
+    distance_t header_distance;
+    logic      header_waits;
+
+    assign header_distance = chirp_distance(frag_ctx_q[mmic], frag_chirp_q[mmic]);
+    assign header_waits = u_aligner.g_mmic[mmic].u_port.port_builder_request_q ||
+        u_aligner.u_builder.pend_q[mmic];
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        assert (stamp_age(DeadlineWidth'(u_aligner.g_mmic[mmic].u_port.port_builder_oldest_q)) <=
+                8'(OldestMax));
+        if (held_q[mmic]) begin
+          assert (stamp_age(DeadlineWidth'(held_beat_q[mmic].stamp)) <= 8'(HoldMax));
+          if (port_live[mmic]) begin
+            assert (stamp_age(DeadlineWidth'(held_beat_q[mmic].stamp)) <= 8'(HoldBehindEndMax));
+          end
+          if (header_waits) begin
+            assert (stamp_age(DeadlineWidth'(held_beat_q[mmic].stamp)) <
+                    stamp_age(header_stamp_q[mmic]));
+          end
+          assert (stamp_age(DeadlineWidth'(held_beat_q[mmic].stamp)) <=
+                  stamp_age(DeadlineWidth'(u_aligner.g_mmic[mmic].u_port.port_builder_oldest_q)));
+        end
+        if (u_aligner.g_mmic[mmic].u_port.port_builder_request_q) begin
+          assert (DeadlineWidth'(u_aligner.g_mmic[mmic].u_port.port_builder_stamp_q) ==
+                  header_stamp_q[mmic]);
+          assert (stamp_age(header_stamp_q[mmic]) == 8'd1);
+          assert (stamp_age(header_stamp_q[mmic]) <=
+                  stamp_age(DeadlineWidth'(u_aligner.g_mmic[mmic].u_port.port_builder_oldest_q)));
+        end
+        if (in_frag_q[mmic]) begin
+          assert (frag_ctx_q[mmic] == '0 && (ChirpWidth + 1)'(frag_chirp_q[mmic]) < ctx_chirps[0]);
+        end
+        if (in_frag_q[mmic] && header_distance >= 0) begin
+          assert (u_aligner.g_mmic[mmic].u_port.mode_q == 2'd1 ||
+                  u_aligner.g_mmic[mmic].u_port.mode_q == 2'd2);
+        end
+        if (in_frag_q[mmic] && header_distance >= distance_t'(open_count)) begin
+          assert (u_aligner.g_mmic[mmic].u_port.mode_q == 2'd1);
+        end
+        if (header_waits && header_distance >= 0 && header_distance < distance_t'(open_count)) begin
+          assert (!u_aligner.u_builder.seen_q[slot_ahead(
+              close_slot, SlotWidth'(header_distance)
+          )][mmic]);
+        end
+        if (u_aligner.u_builder.pend_q[mmic]) begin
+          assert (DeadlineWidth'(u_aligner.g_mmic[mmic].u_port.port_builder_stamp_q) ==
+                  header_stamp_q[mmic]);
+          assert (DeadlineWidth'(u_aligner.u_builder.pend_stamp_q[mmic]) == header_stamp_q[mmic]);
+          assert (u_aligner.u_builder.pend_deadline_q[mmic][u_aligner.u_builder.pend_ctx_q[mmic]] ==
+                  header_stamp_q[mmic] + timeout);
+          assert (stamp_age(header_stamp_q[mmic]) >= 8'd2);
+          assert (stamp_age(header_stamp_q[mmic]) <= 8'(DecideMax));
+          assert (stamp_age(header_stamp_q[mmic]) <=
+                  stamp_age(DeadlineWidth'(u_aligner.g_mmic[mmic].u_port.port_builder_oldest_q)));
+        end
+        if (port_live[mmic]) begin
+          assert (DeadlineWidth'(u_aligner.g_mmic[mmic].u_port.mean_stamp_q) ==
+                  trailer_stamp_q[mmic]);
+          assert (stamp_age(trailer_stamp_q[mmic]) <= 8'(PipeMax));
+          assert (stamp_age(trailer_stamp_q[mmic]) <=
+                  stamp_age(DeadlineWidth'(u_aligner.g_mmic[mmic].u_port.port_builder_oldest_q)));
+        end
+        if (u_aligner.g_mmic[mmic].u_port.port_builder_end_q) begin
+          assert (u_aligner.g_mmic[mmic].u_port.port_builder_end_stamp_q ==
+                  u_aligner.g_mmic[mmic].u_port.mean_stamp_q);
+        end
+      end
+    end
+  end
+
+  // Keep every open deadline in its window and the older chirp's deadline first
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        if (u_aligner.u_builder.slot_open_q[slot]) begin
+          assert (DeadlineWidth'(u_aligner.u_builder.deadline_q[slot] - time_q + 8'(CloseMax)) <=
+                  8'(CloseMax) + timeout);
+          if (slot != close_slot) begin
+            assert (!stamp_before(u_aligner.u_builder.deadline_q[slot],
+                                  u_aligner.u_builder.deadline_q[close_slot]));
+          end
+        end
+      end
+    end
+  end
+
+  // Tie the checked chirp's deadline to the earliest header stamp
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+        if (header_later[mmic]) begin
+          assert (first_valid_q);
+        end
+        if (checked_live && header_later[mmic]) begin
+          assert (stamp_age(header_stamp_q[mmic]) <= stamp_age(first_stamp_q));
+        end
+      end
+      if (checked_open) begin
+        assert (first_valid_q);
+        assert (!stamp_before(u_aligner.u_builder.deadline_q[checked_slot], checked_deadline));
+        assert (u_aligner.u_builder.deadline_q[checked_slot] == checked_deadline ||
+                header_first != '0);
+      end else if (checked_live) begin
+        assert (!checked_delivered_q);
+        if (first_valid_q) begin
+          assert (header_first != '0);
+        end
+      end
+      if (checked_live && first_valid_q) begin
+        assert (stamp_age(first_stamp_q) <= 8'(CloseMax) + timeout);
+      end
+    end
+  end
+
+  // Tie the checked fragment's trailer to the slot bits and the end report
+  logic checked_pipe;
+
+  assign checked_pipe = port_live[deadline_mmic_q] &&
+      pipe_ctx_q[deadline_mmic_q] == deadline_ctx_q && pipe_chirp_q[deadline_mmic_q] == deadline_chirp_q;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && checked_in_frag_q) begin
+      assert (in_frag_q[deadline_mmic_q]);
+      assert (frag_ctx_q[deadline_mmic_q] == deadline_ctx_q);
+      assert (frag_chirp_q[deadline_mmic_q] == deadline_chirp_q);
+      assert (!checked_delivered_q);
+      assert (first_valid_q);
+      assert (has_last_q[deadline_mmic_q][deadline_ctx_q] &&
+              last_chirp_q[deadline_mmic_q][deadline_ctx_q] == deadline_chirp_q);
+    end
+    if (rst_n && in_frag_q[deadline_mmic_q] && frag_ctx_q[deadline_mmic_q] == deadline_ctx_q &&
+        frag_chirp_q[deadline_mmic_q] == deadline_chirp_q) begin
+      assert (checked_in_frag_q);
+    end
+    if (rst_n && checked_delivered_q) begin
+      assert (has_last_q[deadline_mmic_q][deadline_ctx_q] &&
+              last_chirp_q[deadline_mmic_q][deadline_ctx_q] >= deadline_chirp_q);
+    end
+    if (rst_n && checked_live && checked_in_frag_q) begin
+      assert (stamp_age(header_stamp_q[deadline_mmic_q]) >= 8'd1);
+      assert (stamp_age(header_stamp_q[deadline_mmic_q]) <= stamp_age(first_stamp_q));
+      if (held_q[deadline_mmic_q]) begin
+        assert (stamp_age(DeadlineWidth'(held_beat_q[deadline_mmic_q].stamp)) <
+                stamp_age(header_stamp_q[deadline_mmic_q]));
+      end
+    end
+    if (rst_n && checked_live && checked_delivered_q) begin
+      assert (stamp_age(checked_trailer_q) >= 8'd1);
+      assert (stamp_age(checked_trailer_q) <= stamp_age(first_stamp_q));
+    end
+    if (rst_n && checked_open) begin
+      if (u_aligner.u_builder.ended_q[checked_slot][deadline_mmic_q]) begin
+        assert (!checked_in_frag_q && !checked_pipe);
+        assert (u_aligner.u_builder.good_q[checked_slot][deadline_mmic_q] == checked_delivered_q);
+        if (checked_delivered_q) begin
+          assert (u_aligner.u_builder.end_stamp_q[checked_slot][deadline_mmic_q] ==
+                  checked_trailer_q);
+        end
+      end else if (checked_pipe) begin
+        assert (pipe_good_q[deadline_mmic_q] == checked_delivered_q);
+        if (checked_delivered_q) begin
+          assert (trailer_stamp_q[deadline_mmic_q] == checked_trailer_q);
+        end
+      end else begin
+        assert (!checked_delivered_q);
+      end
+    end
+  end
+
+`endif
 
   // Reach both outcomes of a chirp closed by its deadline with the checked fragment delivered
   always_ff @(posedge clk) begin
