@@ -971,8 +971,19 @@ that a ring write goes to an open slot. The ``lane`` invariants that read
 only the block's own state also run in Verilator:
 ``rtl/sva/hr_aligner_readout_chk.sv`` keeps the readout queue in order and
 each lane on the readout's current job, and ``rtl/sva/hr_aligner_port_chk.sv``
-finishes a fragment's ring writes before its end report. The invariants that
-read the harness's watched fragment or its context model have no twin.
+finishes a fragment's ring writes before its end report. The ``deadline``
+invariants that read only the block's own state run in Verilator as well.
+``a_oldest_header``, ``a_oldest_trailer`` and ``a_end_stamp`` of
+``rtl/sva/hr_aligner_port_chk.sv`` keep a port's oldest stamp at or before its
+header awaiting a decision and its trailer in the mean pipeline, and its end
+report on that trailer's stamp. ``rtl/sva/hr_aligner_deadline_chk.sv`` keeps
+each pending header's stamp equal to its port's and its deadline equal to
+that stamp plus its context's chirp timeout, and an older open chirp's
+deadline no later than a younger one's of the same frame. With the header
+branch of the port's oldest-stamp update removed on a copy of the tree, the
+aligner unit test stops at ``a_oldest_header`` in its first frame. The
+invariants that read the harness's watched fragment, checked fragment, cycle
+counter or context model have no twin.
 
 The aligner harness (``dv/formal/hr_aligner_formal.sv``) builds ``hr_aligner``
 with ``NUM_MMIC`` = 2 and ``RANGE_LEN_MAX`` = 16. The ``ring`` and ``lane``
@@ -995,8 +1006,8 @@ will, and its payload carries 1 in bit 0 of every sample while every other
 payload carries 0, so the origin of any sample in the ring or on a lane is
 known from one bit. No abort is applied. The deadline compare is narrowed to
 8 bits (``DEADLINE_WIDTH``), which is exact while stamps differ by less than
-128 cycles, as they do within the ``deadline`` bound. The other tasks cut the
-compare.
+128 cycles. The ``deadline`` task's invariants show that they do, while the
+harness's cycle counter wraps. The other tasks cut the compare.
 
 The tasks cut what their properties do not depend on, each cut being a free
 value and therefore covering more behaviour than the block has:
@@ -1013,18 +1024,19 @@ value and therefore covering more behaviour than the block has:
 * ``deadline`` stamps each beat with the harness cycle count at its first
   offer, as the ingress does, and passes the oldest stamp held (the beat on
   offer, or the current cycle). It cuts the lanes' side of the readout. One
-  (chirp, MMIC) held over the run is checked. To reach the close of a good
-  fragment within the bound, this task runs one frame of two chirps with the
-  longest frame-end timeout, so neither a frame-end close nor a close forced
-  by a chirp three places later (both outside the rule) can occur. The chirp
-  timeout is free from 1 to 15 cycles. Every longer timeout puts the
-  deadline past the bound, as 15 does, so 15 stands for them.
+  (chirp, MMIC) held over the run is checked. The task runs one frame of two
+  chirps with the longest frame-end timeout, so neither a frame-end close
+  nor a close forced by a chirp three places later (both outside the rule)
+  can occur. The chirp timeout is free from 1 to 31 cycles.
+  ``deadline_cover`` runs the same stimulus without the induction
+  invariants.
 
 The ``order``, ``received``, ``ring`` and ``lane`` tasks are proved by
-k-induction (``mode prove``, ``smtbmc bitwuzla``, depth 4). A property of
+k-induction (``mode prove``, ``smtbmc bitwuzla``, depth 4), and the
+``deadline`` task at depth 10. A property of
 this block holds for many cycles in states that can never be reached, so the
 harness also asserts invariants that tie the block's state to its own shadow
-state and make the four properties 4-inductive. They are checked like every other
+state and make the properties inductive. They are checked like every other
 assertion, in the base case and the induction step. ``HR_FORMAL_FRAMES``
 keeps every open context in exactly one phase (the builder's current frame,
 its next frame, recorded whole with its end-of-frame marker still in the
@@ -1062,6 +1074,29 @@ register:
   lane plus those still in it number 32 if the chirp was recorded received
   and 0 otherwise, and no watched sample follows a later item of its frame.
 
+The ``deadline`` task runs the frame and slot invariants with the stamps in
+place and adds invariants that keep every live stamp close to the harness's
+cycle counter, so that the 8-bit compares are exact although the counter
+wraps:
+
+* Only context 0 ever opens, no slot has a cut, and a busy slot never lies
+  ahead of the open window. A port that holds a beat, awaits a decision or
+  has an end report on its way keeps its stamps at most 8, 8 and 16 cycles
+  behind the counter, and its oldest stamp at most 18 cycles behind and at
+  or before each of them. A pending header's deadline is its stamp plus the
+  chirp timeout. A fragment of a chirp not yet closed is still awaiting its
+  decision or being written, and one of a chirp not yet open is awaiting
+  its decision.
+* The deadline of every open slot lies from 20 cycles behind the counter to
+  one chirp timeout ahead of it, and no open chirp's deadline is earlier
+  than that of the chirp at the close pointer.
+* The checked chirp's deadline is never earlier than ``F(c) + TIMEOUT`` of
+  the harness's first stamp, and equals it unless a header with that stamp
+  is still on its way to the builder. While the chirp is open, the checked
+  fragment's header and trailer stamps lie between the first stamp and the
+  counter, and its good flag and trailer stamp match either the slot's
+  ended, good and end-stamp bits or its port's end report on its way.
+
 The invariants read these internal signals, which must be checked again
 after a change to the aligner:
 
@@ -1076,8 +1111,10 @@ after a change to the aligner:
        ``ctx_chirps_q``, ``ctx_last_q``, ``ctx_buffer_q``,
        ``builder_readout_params_q``, ``slot_open_q``, ``slot_busy_q``,
        ``slot_ctx_q``, ``seen_q``, ``ended_q``, ``good_q``, ``pend_q``,
-       ``pend_ctx_q``, ``dist_q``, and for the cuts ``close_drained`` and
-       ``close_in_time``
+       ``pend_ctx_q``, ``dist_q``, for the cuts ``close_drained`` and
+       ``close_in_time``, and in the ``deadline`` task ``deadline_q``,
+       ``cut_valid_q``, ``pend_stamp_q``, ``pend_deadline_q`` and
+       ``ctx_chirp_timeout_q``
    * - ``hr_aligner_readout``
      - ``queue_q``, ``read_pointer_q``, ``write_pointer_q``, ``fill_q``,
        ``walk_valid_q``, ``walk_ctx_q``, ``walk_chirp_q``, ``frame_end_q``,
@@ -1092,7 +1129,9 @@ after a change to the aligner:
        ``port_builder_end_good_q``, ``collect_full_q``, and in the ``ring``
        and ``lane`` tasks ``move_now``, ``collect_q``, ``hold_q``,
        ``hold_count_q``, ``hold_rx_q``, ``hold_slot_q``, and in the ``lane``
-       task ``mean_rx_q``, ``hold_word_q`` and ``collect_word_q``
+       task ``mean_rx_q``, ``hold_word_q`` and ``collect_word_q``, and in the
+       ``deadline`` task ``port_builder_stamp_q``, ``port_builder_oldest_q``,
+       ``mean_stamp_q``, ``port_builder_end_stamp_q`` and ``mean_idle``
    * - ``hr_aligner_lane`` (``lane`` task)
      - ``state_q``, ``job_q``, ``select_q``, ``rx_q``, ``word_q``,
        ``pending_valid_q``, ``pending_q``, ``pending_select_q``, ``fifo_q``,
@@ -1194,11 +1233,11 @@ the memory port's unit test holds read beats back on purpose.
        ``F(c) + TIMEOUT`` (see Chirp deadline in the interface
        specification)
      - ``hr_aligner`` (task ``deadline``)
-     - 2 MMICs, N = 2, one frame of 2 chirps, chirp timeout 1 to 15,
+     - 2 MMICs, N = 2, one frame of 2 chirps, chirp timeout 1 to 31,
        stamps from the cycle count
-     - BMC, ``abc bmc3``
-     - 18 cycles
-     - Pass (177 s)
+     - k-induction, ``smtbmc bitwuzla``
+     - Unbounded (induction depth 10)
+     - Proved by induction (348 s)
    * - Reachability of the record of a second chirp (cycle 7), a frame end
        (cycle 10) and a watched fragment recorded received (cycle 8), with
        the ports' requests and end reports free
@@ -1229,14 +1268,14 @@ the memory port's unit test holds read beats back on purpose.
      - up to 28 cycles
      - All reached (132 s)
    * - Reachability of a frame end (cycle 13), a delivered checked fragment
-       recorded missing (cycle 10), a received watched fragment (cycle 16),
+       recorded missing (cycle 10), a received watched fragment (cycle 17),
        and a chirp closed by its deadline with the checked fragment
        received (cycle 17)
      - ``hr_aligner`` (task ``deadline_cover``)
-     - as ``deadline``
+     - as ``deadline``, without the induction invariants
      - Cover, ``smtbmc yices``
      - up to 18 cycles
-     - All reached (56 s)
+     - All reached (71 s)
    * - Each cube buffer has exactly one owner, the one its events name;
        ingest and post never hold the same buffer; a buffer is taken only at
        an accepted ``frame_start``, passes to post only with its tag closed
@@ -1320,10 +1359,11 @@ build machine while it carried other jobs, at a load average of about 20 to
 25, and each proof runs on one core. The ``lane`` induction was timed on its
 own with ``sby`` at the same load. ``make formal`` gives every proof 3,000 s
 (``FORMAL_TIMEOUT``), because a proof's run time grows steeply with the
-machine's load. The requirements ask for unbounded proofs of aligner no
-loss and no duplication. The record order, the received rule, the ring slot
-rule and the lane readout are unbounded, while the chirp deadline remains
-bounded:
+machine's load. The aligner rows were measured again with ``sby``, one task
+at a time, at a load average of about 10 to 23. The requirements ask for
+unbounded proofs of aligner no loss and no duplication. The record order,
+the received rule, the ring slot rule, the lane readout and the chirp
+deadline are proved unbounded, each at the sizes of its task:
 
 * The ``lane`` induction was first closed with one frame of two chirps and
   fragments on MMIC 0 only (314 s), the stimulus of the earlier bounded
@@ -1332,24 +1372,18 @@ bounded:
   had spent 228 s of solver time by cycle 30, 90 s of it on the last cycle,
   so a bound that lets a whole chirp of 32 samples pass a lane (about 60
   cycles) was out of reach.
-* The ``deadline`` property holds to 18 cycles. The first chirp closed by
-  its deadline with the checked fragment received is reached at cycle 17,
-  so the bound holds only the earliest such close. At a load average of
-  about 43, ``abc bmc3`` reached 18 cycles after 172 s and 19 cycles after
-  414 s of solver time, and ``smtbmc yices`` took 980 s for 18 cycles, so
-  the bound was not deepened. IC3 ran 4 minutes without a result. Its
-  induction would also need invariants for the builder's deadlines and
-  trailer stamps against the harness's first stamps, which were not
-  written, and stamps of the full 32 bits, because the 8-bit compare is
-  exact only while stamps differ by less than 128 cycles, which an unbounded
-  run with stalled lanes does not keep.
+* The ``deadline`` induction needs depth 10, because a header waits up to a
+  few cycles for its decision and a trailer up to seven for its end report.
+  It covers one frame of two chirps in context 0, so a close by a later
+  chirp and frames in both contexts are outside it. The harness's 8-bit
+  cycle counter wraps freely, and the invariants keep every live stamp
+  within 51 cycles of it. IC3 was not tried again.
 
-The table below gives the run time of every proof before and after the
-``lane`` task moved to k-induction and the ``deadline`` bound to
-``abc bmc3``. The earlier times were measured at a load average of about 43,
-the later ones at about 20 to 25, so only the two changed tasks compare
-engine against engine. The whole ``make formal`` took 2,614 s before and
-1,698 s after.
+The table below gives the run time of every aligner proof before and after
+the ``deadline`` task moved to k-induction, each measured with ``sby`` one
+task at a time at a load average of about 10 to 23. Only ``deadline`` and
+``deadline_cover`` changed, so the other rows differ by the load alone. The
+proofs of the other harnesses were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -1357,63 +1391,36 @@ engine against engine. The whole ``make formal`` took 2,614 s before and
    * - Proof
      - Before
      - After
-   * - ``abort_bound``
-     - 24 s
-     - 39 s
    * - ``hr_aligner/order``
-     - 51 s
-     - 36 s
+     - 32 s
+     - 48 s
    * - ``hr_aligner/order_cover``
-     - 52 s
-     - 34 s
-   * - ``hr_aligner/received``
-     - 114 s
-     - 81 s
-   * - ``hr_aligner/received_cover``
-     - 73 s
-     - 64 s
-   * - ``hr_aligner/ring``
-     - 140 s
-     - 109 s
-   * - ``hr_aligner/ring_cover``
-     - 93 s
-     - 74 s
-   * - ``hr_aligner/lane``
-     - 358 s (BMC, 30 cycles, ``smtbmc yices``)
-     - 467 s (k-induction, ``smtbmc bitwuzla``)
-   * - ``hr_aligner/lane_cover``
-     - 171 s
-     - 132 s
-   * - ``hr_aligner/deadline``
-     - 980 s (``smtbmc yices``)
-     - 177 s (``abc bmc3``)
-   * - ``hr_aligner/deadline_cover``
-     - 142 s
-     - 56 s
-   * - ``hr_angle_gather/prove``
-     - 31 s
-     - 17 s
-   * - ``hr_angle_gather/cover``
-     - 21 s
-     - 13 s
-   * - ``hr_frame_seq/prove``
-     - 56 s
+     - 37 s
      - 46 s
-   * - ``hr_frame_seq/cover``
-     - 69 s
-     - 78 s
-   * - ``hr_mem_port_resp/prove``
-     - 4 s
-     - 6 s
-   * - ``hr_mem_port_resp/cover``
-     - 4 s
-     - 7 s
-   * - ``hr_table_access/prove``
-     - 119 s
-     - 121 s
-   * - ``hr_table_access/cover``
-     - 112 s
-     - 141 s
+   * - ``hr_aligner/received``
+     - 95 s
+     - 92 s
+   * - ``hr_aligner/received_cover``
+     - 105 s
+     - 58 s
+   * - ``hr_aligner/ring``
+     - 263 s
+     - 130 s
+   * - ``hr_aligner/ring_cover``
+     - 156 s
+     - 101 s
+   * - ``hr_aligner/lane``
+     - 1,274 s
+     - 829 s
+   * - ``hr_aligner/lane_cover``
+     - 190 s
+     - 159 s
+   * - ``hr_aligner/deadline``
+     - 158 s (BMC, 18 cycles, ``abc bmc3``)
+     - 348 s (k-induction, depth 10, ``smtbmc bitwuzla``)
+   * - ``hr_aligner/deadline_cover``
+     - 89 s
+     - 71 s
 
 With ``N`` = 2 a fragment's trailer is taken at cycle 6 at the earliest and
 its record is written at cycle 16. The induction did not close at depth 3 for
