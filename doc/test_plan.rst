@@ -1097,6 +1097,10 @@ wraps:
   counter, and its good flag and trailer stamp match either the slot's
   ended, good and end-stamp bits or its port's end report on its way.
 
+With the header branch of the port's oldest-stamp update removed on a copy
+of the tree, the ``deadline`` task fails in its base case at cycle 6, on the
+invariant that keeps the oldest stamp at or before a pending header.
+
 The invariants read these internal signals, which must be checked again
 after a change to the aligner:
 
