@@ -1363,8 +1363,9 @@ build machine while it carried other jobs, at a load average of about 20 to
 25, and each proof runs on one core. The ``lane`` induction was timed on its
 own with ``sby`` at the same load. ``make formal`` gives every proof 3,000 s
 (``FORMAL_TIMEOUT``), because a proof's run time grows steeply with the
-machine's load. The aligner rows were measured again with ``sby``, one task
-at a time, at a load average of about 10 to 23. The requirements ask for
+machine's load. The ``deadline`` and ``deadline_cover`` rows were measured
+with ``sby``, one task at a time, at a load average of about 20. The
+requirements ask for
 unbounded proofs of aligner no loss and no duplication. The record order,
 the received rule, the ring slot rule, the lane readout and the chirp
 deadline are proved unbounded, each at the sizes of its task:
@@ -1376,9 +1377,9 @@ deadline are proved unbounded, each at the sizes of its task:
   had spent 228 s of solver time by cycle 30, 90 s of it on the last cycle,
   so a bound that lets a whole chirp of 32 samples pass a lane (about 60
   cycles) was out of reach.
-* The ``deadline`` induction needs depth 10, because a header waits up to a
-  few cycles for its decision and a trailer up to seven for its end report.
-  It covers one frame of two chirps in context 0, so a close by a later
+* The ``deadline`` induction runs at depth 10, which spans the longest
+  waits of its stimulus (a header for its decision, a trailer for its end
+  report). Smaller depths were not tried. It covers one frame of two chirps in context 0, so a close by a later
   chirp and frames in both contexts are outside it. The harness's 8-bit
   cycle counter wraps freely, and the invariants keep every live stamp
   within 51 cycles of it. IC3 was not tried again.
