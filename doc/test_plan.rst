@@ -1377,9 +1377,8 @@ deadline are proved unbounded, each at the sizes of its task:
   had spent 228 s of solver time by cycle 30, 90 s of it on the last cycle,
   so a bound that lets a whole chirp of 32 samples pass a lane (about 60
   cycles) was out of reach.
-* The ``deadline`` induction runs at depth 10, which spans the longest
-  waits of its stimulus (a header for its decision, a trailer for its end
-  report). Smaller depths were not tried. It covers one frame of two chirps in context 0, so a close by a later
+* The ``deadline`` induction runs at depth 10, and smaller depths were
+  not tried. It covers one frame of two chirps in context 0, so a close by a later
   chirp and frames in both contexts are outside it. The harness's 8-bit
   cycle counter wraps freely, and the invariants keep every live stamp
   within 51 cycles of it. IC3 was not tried again.
