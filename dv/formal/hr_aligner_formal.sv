@@ -1685,7 +1685,7 @@ module hr_aligner_formal
   // Induction invariants of the stamps
   // Every live stamp lies in a window of about 50 cycles behind the line counter, and every slot
   // deadline at most one chirp timeout ahead of it, so the 8-bit compares are exact. The bounds
-  // below hold for one frame of two chirps and are not the tightest ones.
+  // below hold for one frame of two chirps and were not tightened.
   localparam int unsigned HoldMax = 8;
   localparam int unsigned HoldBehindEndMax = 6;
   localparam int unsigned DecideMax = 8;
