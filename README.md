@@ -217,7 +217,7 @@ also a line of the known issues.
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of this build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
 | The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not shown. Timed from buffered models of 17 of the 18 unit instances, built from the RTL of this build, with the glue synthesized and the angle engine left out because its model did not finish, `hr_top` meets by +1,033.7 ps with no failing endpoint, and the 3,381 bits that cross from one unit's logic into another's with no register between all fit. The previous run, with all 18 models from older RTL, also met by +1,033.7 ps. The flat full build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and its buffered slack is not known | `make hier-timing`, `make synth` |
 | 90 % of lines and branches, every cover point and bin hit or listed | Met for lines (99.4 %) and branches (99.2 %) in the last complete run, before this build. 27 of 30 cover points and 117 of 156 bins were hit, and four new cases reach 24 of the 37 that no test produced (measured case by case). The others are listed with their reasons, 13 of them stalls that were not shown to be reachable | `make coverage` |
-| Aligner no loss and no duplication proved | Not met. Proved unbounded for record order, the received rule, ring slots and the lane readout. The chirp deadline is bounded at 18 cycles | `make formal` |
+| Aligner no loss and no duplication proved | Partly met. Proved unbounded at the formal sizes for record order, the received rule, ring slots, the lane readout and the chirp deadline (k-induction, depth 10 for the deadline). The deadline proof covers one frame of two chirps in context 0, and the formal sizes are below the specification's minimum (Known issues) | `make formal` |
 
 ## Measured results
 
@@ -552,7 +552,7 @@ fast corner with the fast-corner delay of the arc.
 | CFAR map floorplan fails in the power grid | fakeram_512x8 is 4.18 um wide, narrower than the 5.4 um pitch of the platform's M5 power stripes, so a macro placed between two stripes gets no power connection. `make pnr-floorplan SYN_TOP=hr_cfar_map SYN_PARAMS=MAP_CELLS_MAX=8192` stopped in the power grid (PDN-0233) with 10 of its 32 macros unconnected. At 40 % core utilization the macro placer had found no tiling (MPL-0003), so the unit block of `syn/config.mk` sets 25 % for this module. The conditioner has 16 of these macros and can fail the same way. No fix was tried |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
 | Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
-| Aligner deadline proof bounded | The requirements ask for unbounded proofs of aligner no loss and no duplication. `make formal` proves the record order, the received rule, the ring slot rule and the lane readout by k-induction, and buffer ownership and the abort bound by IC3, all unbounded. The chirp deadline holds only to 18 cycles (`abc bmc3`), and its first chirp closed by the deadline with a fragment received comes at cycle 17, so the bound holds only the earliest such close. A bound of 19 cycles took 414 s of solver time at a load average of about 43, and IC3 gave no result in 4 minutes. No induction invariants were written for the builder's deadlines and trailer stamps, and the harness's 8-bit stamp compare is exact only while stamps differ by less than 128 cycles. The new readout and port checkers that mirror the lane invariants in simulation were only shown to pass, and no fault was planted to show that they catch one. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
+| Aligner deadline proof for one frame | `make formal` proves the chirp deadline by k-induction at depth 10, unbounded, for one frame of two chirps in context 0 with N of 2 and two MMICs. A close by a later chirp and frames in both contexts are outside the proof. The harness compares 8-bit stamps, which is exact because its invariants keep every live stamp within 51 cycles of its wrapping cycle counter, and those invariants hold only for this stimulus. The invariants that read the harness's cycle counter, first stamp, checked fragment or context model have no simulation twin. The readout and port checkers that mirror the lane invariants in simulation were only shown to pass, and no fault was planted to show that they catch one. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
 | Later-chirp close proved only in simulation | The aligner decides a close by a later chirp by the ingress stamps, and the top-level tracker predicts every fragment from the port stamps. The aligner's deadline proof runs one frame of two chirps, so it never reaches such a close, and the cutoff is checked in simulation only. A close by the frame-end timer is still decided by arrival, as the specification says, and the tracker does not predict it. The late pulse that the builder carries to the next cycle relies on a port's header decisions being at least three cycles apart, which `a_late_owed` checks in simulation only. The top-level case `cutoff-example` runs the specification's worked example, with the later header behind at least 63 beats of its port's skid, a bound inferred from the skid rules of the specification rather than observed |
 | SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
