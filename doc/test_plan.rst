@@ -360,6 +360,10 @@ block of every frame and the counters:
    * - ``reduced``
      - The reduced build refuses every descriptor past its limits and runs a
        frame at its largest N, K, T, A and C
+   * - ``reduced-corners``
+     - The reduced build runs a frame at its largest K and D (``K D`` equal
+       to ``MAP_CELLS_MAX``) and one at its largest T, D and A (``T D`` of
+       256), both bit-exact with their statistics blocks and counters
 
 Review findings and corner cases
 --------------------------------
@@ -808,14 +812,6 @@ forbids the combination, or no top-level case produces it yet.
      - ``K`` must not exceed ``N``, so ``N`` of 16 allows only ``K`` of 16
    * - ``descriptor_cg.samples_x_kept.min_x_max``
      - As ``descriptor_cg.samples_x_kept.min_x_mid``
-   * - ``descriptor_cg.tx_x_doppler.max_x_max``
-     - ``T D`` must not exceed 1,024, which forbids ``T`` of 12 with ``D`` of
-       256 in the full build. The reduced build allows 4 with 64, but its only
-       case (``reduced``) has ``D`` of 16
-   * - ``descriptor_cg.kept_x_doppler.max_x_max``
-     - ``K D`` must not exceed ``MAP_CELLS_MAX``, which forbids ``K`` of 512
-       with ``D`` of 256 in the full build. The reduced build allows 128 with
-       64, but its only case has ``D`` of 16
    * - ``c_stall_axi_r``
      - The R skid of ``hr_mem_port_resp`` lowers ``rready`` only when a
        requester's four-beat FIFO is full, and neither requester refuses a
@@ -904,6 +900,15 @@ reaches ``c_stall_angle_report`` in 10,328 cycles,
 list. It reaches none of the ten stall bins and points that stay listed,
 which no case can reach for the reasons given there. The complete
 ``make coverage`` was not run with this case either.
+
+``reduced-corners`` was added next and measured in the same way, in the
+reduced build's coverage harness. The full build forbids the largest ``T``
+and the largest ``K`` with the largest ``D``, and the reduced build allows
+both. Its first frame (``K`` = 128, ``D`` = 64) reaches
+``descriptor_cg.kept_x_doppler.max_x_max`` and its second (``T`` = 4,
+``D`` = 64) reaches ``descriptor_cg.tx_x_doppler.max_x_max``, so both were
+removed from the list. Both frames are bit-exact against the model, and the
+case took 170.8 s of CPU time in the coverage build.
 
 .. list-table::
    :header-rows: 1

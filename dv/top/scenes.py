@@ -242,6 +242,17 @@ CASES.update({
 })
 
 
+# Cover points that no other case reaches
+CASES.update({
+    "reduced-corners": [Frame(log2_samples=7, tx_sequence=(0,), log2_doppler=6,
+                              targets=[Target(37.4, 12.3, 0.11, 0.07, 1800.0),
+                                       Target(90.2, -25.6, -0.23, -0.04, 1600.0)], seed=401),
+                        Frame(log2_samples=4, tx_sequence=(0, 1, 2, 3), log2_doppler=6,
+                              targets=[Target(5.3, 20.2, 0.15, 0.10, 1800.0),
+                                       Target(11.6, -9.4, -0.20, -0.05, 1600.0)], seed=402)],
+})
+
+
 def wide(seed, count):
     # Point targets in the kept bins of N = 128, K = 48 with three TX slots
     rng = np.random.default_rng(seed)

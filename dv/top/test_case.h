@@ -194,6 +194,10 @@ std::vector<std::string> full_case_names();
 // Cases of the header checks and descriptor limits
 bool find_audit_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> audit_case_names();
+// Cases of the cover points that no other case reaches
+bool find_reach_case(const std::string &name, CaseSpec *spec);
+std::vector<std::string> reach_case_names();
+
 // Random stress case random-stress-<seed> of cases_stress.cpp
 bool find_stress_case(const std::string &name, CaseSpec *spec);
 

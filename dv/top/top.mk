@@ -21,6 +21,7 @@ TOP_CASES += response-errors abort-phases abort-after-header mem-throttle post-s
 TOP_CASES += late-faults cutoff-example raw-frame-order raw-frame-order-full
 TOP_CASES += abort-window
 TOP_CASES += header-checks desc-limits stray-responses read-interleave
+TOP_CASES += reduced-corners
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
@@ -66,6 +67,7 @@ $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 # The reduced build of hr_top, which runs the cases that name it in TOP_BIN_<case>
 TOP_REDUCED_BIN := $(TOP_BUILD_DIR)/obj_reduced/Vtb
 TOP_BIN_reduced := $(TOP_REDUCED_BIN)
+TOP_BIN_reduced-corners := $(TOP_REDUCED_BIN)
 
 $(TOP_REDUCED_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 	@mkdir -p $(TOP_BUILD_DIR)

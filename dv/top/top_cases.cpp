@@ -355,6 +355,7 @@ std::vector<std::string> case_names() {
   for (const std::string &name : review_case_names()) names.push_back(name);
   for (const std::string &name : full_case_names()) names.push_back(name);
   for (const std::string &name : audit_case_names()) names.push_back(name);
+  for (const std::string &name : reach_case_names()) names.push_back(name);
   names.push_back("random-stress-<seed>");
   return names;
 }
@@ -375,6 +376,7 @@ bool find_case(const std::string &name, CaseSpec *spec) {
   else if (find_review_case(name, spec)) return true;
   else if (find_full_case(name, spec)) return true;
   else if (find_audit_case(name, spec)) return true;
+  else if (find_reach_case(name, spec)) return true;
   else if (find_stress_case(name, spec)) return true;
   else return false;
   return true;
