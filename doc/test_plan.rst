@@ -907,8 +907,7 @@ and the largest ``K`` with the largest ``D``, and the reduced build allows
 both. Its first frame (``K`` = 128, ``D`` = 64) reaches
 ``descriptor_cg.kept_x_doppler.max_x_max`` and its second (``T`` = 4,
 ``D`` = 64) reaches ``descriptor_cg.tx_x_doppler.max_x_max``, so both were
-removed from the list. Both frames are bit-exact against the model, and the
-case took 170.8 s of CPU time in the coverage build.
+removed from the list. Both frames are bit-exact against the model.
 
 .. list-table::
    :header-rows: 1
