@@ -364,6 +364,10 @@ block of every frame and the counters:
      - The reduced build runs a frame at its largest K and D (``K D`` equal
        to ``MAP_CELLS_MAX``) and one at its largest T, D and A (``T D`` of
        256), both bit-exact with their statistics blocks and counters
+   * - ``write-hold``
+     - A frame bit-exact with its statistics block and counters after the
+       memory refused every AW and W for 20,000 cycles in mid-ingest, with a
+       raw capture running, and again for 20,000 cycles in the Doppler pass
 
 Review findings and corner cases
 --------------------------------
@@ -850,12 +854,18 @@ forbids the combination, or no top-level case produces it yet.
        only after its command has entered the cube writer's issue skid. The
        128-beat buffer then holds the beats of at most 14 commands (8 in the
        port's command FIFO, 2 in the writer's issue skid and 4 in the port's
-       write data order FIFO), which is 28 beats
+       write data order FIFO), which is 28 beats. ``write-hold`` refuses
+       every AW and W for 20,000 cycles in mid-ingest with a capture
+       running: the cube command stream stalled for 19,879 cycles and the
+       links for 28,357, and the cube beat stream never stalled
    * - ``stall_cg.write_beat.raw``
      - The raw writer sends one burst of eight beats at a time and starts the
        next once the port has its command and every beat. The buffer then
        holds at most 13 bursts (8 in the command FIFO, 4 in the write data
-       order FIFO and the current one), which is 104 beats
+       order FIFO and the current one), which is 104 beats. In ``write-hold``
+       the capture's 256 bursts met no stall of the raw command stream
+       either, because the held cube writes stopped the lanes that feed the
+       capture, so this point was not pressed harder than by ``raw-full``
    * - ``stall_cg.write_command.report``
      - The report writer's fence offers a command only after every beat of
        the burst before it is in the port, so each report command waiting in
@@ -908,6 +918,12 @@ both. Its first frame (``K`` = 128, ``D`` = 64) reaches
 ``descriptor_cg.kept_x_doppler.max_x_max`` and its second (``T`` = 4,
 ``D`` = 64) reaches ``descriptor_cg.tx_x_doppler.max_x_max``, so both were
 removed from the list. Both frames are bit-exact against the model.
+
+``write-hold`` was measured in the same way. It holds every write for 20,000
+cycles twice, and reaches none of the listed points. Its counts are given in
+the reasons of ``stall_cg.write_beat.cube`` and
+``stall_cg.write_beat.raw``. The Doppler output beats stalled for 16,197
+cycles in the second hold, and the report writer's writes came after it.
 
 .. list-table::
    :header-rows: 1

@@ -80,13 +80,67 @@ CaseSpec reduced_corners() {
   return spec;
 }
 
+// Every AW and W refused for 20,000 cycles in mid-ingest with a raw capture running, then again in the Doppler
+// pass, so that the memory port's write buffers fill behind the cube, raw, Doppler and report writers
+CaseSpec write_hold() {
+  CaseSpec spec;
+  spec.name = "write-hold";
+  spec.seed = 402;
+  spec.cycle_limit = 600'000;
+  spec.control = [](const CaseSpec &own, const std::string &scenes, hr_unit::Checker &checker,
+                    VerilatedContext *context) {
+    ControlRunner runner(own, scenes, checker, context);
+    if (!runner.prepare(hr::Limits{})) return runner.finish();
+    Bench &bench = runner.bench();
+    FrameTracker &tracker = bench.tracker();
+    runner.start(0x0900, kIrqAll);
+    runner.allow_irq(kIrqRawIncomplete);
+    runner.write_tables(0);
+    runner.push(runner.plan(0).desc);
+    runner.enable();
+    runner.send(0, runner.cycle() + 10, 0x0900);
+
+    // Hold the writes once the capture has begun
+    const uint64_t capture = runner.cycle() + 40 + 9 * own.frames[0].trigger_period;
+    runner.run_until([&runner, capture] { return runner.cycle() >= capture; }, kFrameLimit, "the capture");
+    checker.progress("writes held from cycle %llu", static_cast<unsigned long long>(runner.cycle()));
+    bench.memory().hold_writes(true);
+    runner.run_for(20'000);
+    bench.memory().hold_writes(false);
+
+    // Hold them again in the Doppler pass
+    runner.run_until([&tracker] { return tracker.in_post(0); }, kFrameLimit, "the post stage");
+    runner.run_for(500);
+    checker.progress("writes held from cycle %llu", static_cast<unsigned long long>(runner.cycle()));
+    bench.memory().hold_writes(true);
+    runner.run_for(20'000);
+    bench.memory().hold_writes(false);
+
+    runner.wait_done(0, kFrameLimit);
+    runner.check_stats(0, {0, 0, 0, 0});
+    runner.check_counters({0}, 0, true);
+    return runner.finish();
+  };
+  FrameSpec frame;
+  frame.desc = make_descriptor(kControlFamily, 6, 32, tx_slots(2), 4, 4, 0);
+  frame.desc.raw_address = 0x1'0C00'0000;
+  frame.desc.raw_first = 8;
+  frame.desc.raw_count = 16;
+  frame.trigger_period = 400;
+  spec.frames = {frame};
+  spec.min_detections = 1;
+  return spec;
+}
+
 }  // namespace
 
-std::vector<std::string> reach_case_names() { return {"reduced-corners"}; }
+std::vector<std::string> reach_case_names() { return {"reduced-corners", "write-hold"}; }
 
 bool find_reach_case(const std::string &name, CaseSpec *spec) {
   if (name == "reduced-corners") {
     *spec = reduced_corners();
+  } else if (name == "write-hold") {
+    *spec = write_hold();
   } else {
     return false;
   }

@@ -250,6 +250,7 @@ CASES.update({
                         Frame(log2_samples=4, tx_sequence=(0, 1, 2, 3), log2_doppler=6,
                               targets=[Target(5.3, 20.2, 0.15, 0.10, 1800.0),
                                        Target(11.6, -9.4, -0.20, -0.05, 1600.0)], seed=402)],
+    "write-hold": [small(403, 2)],
 })
 
 

@@ -21,7 +21,7 @@ TOP_CASES += response-errors abort-phases abort-after-header mem-throttle post-s
 TOP_CASES += late-faults cutoff-example raw-frame-order raw-frame-order-full
 TOP_CASES += abort-window
 TOP_CASES += header-checks desc-limits stray-responses read-interleave
-TOP_CASES += reduced-corners
+TOP_CASES += reduced-corners write-hold
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
