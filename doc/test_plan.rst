@@ -863,9 +863,8 @@ forbids the combination, or no top-level case produces it yet.
        next once the port has its command and every beat. The buffer then
        holds at most 13 bursts (8 in the command FIFO, 4 in the write data
        order FIFO and the current one), which is 104 beats. In ``write-hold``
-       the capture's 256 bursts met no stall of the raw command stream
-       either, because the held cube writes stopped the lanes that feed the
-       capture, so this point was not pressed harder than by ``raw-full``
+       the capture's 256 bursts met no stall of the raw command stream, so
+       that case did not press this point
    * - ``stall_cg.write_command.report``
      - The report writer's fence offers a command only after every beat of
        the burst before it is in the port, so each report command waiting in
