@@ -856,8 +856,9 @@ forbids the combination, or no top-level case produces it yet.
        port's command FIFO, 2 in the writer's issue skid and 4 in the port's
        write data order FIFO), which is 28 beats. ``write-hold`` refuses
        every AW and W for 20,000 cycles in mid-ingest with a capture
-       running: the cube command stream stalled for 19,879 cycles and the
-       links for 28,357, and the cube beat stream never stalled
+       running: the cube command stream stalled for 19,879 cycles and
+       ``tready`` was low on every port for 28,357, and the cube beat stream
+       never stalled
    * - ``stall_cg.write_beat.raw``
      - The raw writer sends one burst of eight beats at a time and starts the
        next once the port has its command and every beat. The buffer then
@@ -923,6 +924,7 @@ cycles twice, and reaches none of the listed points. Its counts are given in
 the reasons of ``stall_cg.write_beat.cube`` and
 ``stall_cg.write_beat.raw``. The Doppler output beats stalled for 16,197
 cycles in the second hold, and the report writer's writes came after it.
+Neither case was part of a complete ``make coverage`` run.
 
 .. list-table::
    :header-rows: 1
