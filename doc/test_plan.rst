@@ -367,7 +367,8 @@ block of every frame and the counters:
    * - ``write-hold``
      - A frame bit-exact with its statistics block and counters after the
        memory refused every AW and W for 20,000 cycles in mid-ingest, with a
-       raw capture running, and again for 20,000 cycles in the Doppler pass
+       raw capture running, again for 20,000 cycles in the Doppler pass and
+       for 5,000 cycles from the first report write
 
 Review findings and corner cases
 --------------------------------
@@ -919,11 +920,13 @@ both. Its first frame (``K`` = 128, ``D`` = 64) reaches
 ``D`` = 64) reaches ``descriptor_cg.tx_x_doppler.max_x_max``, so both were
 removed from the list. Both frames are bit-exact against the model.
 
-``write-hold`` was measured in the same way. It holds every write for 20,000
-cycles twice, and reaches none of the listed points. Its counts are given in
-the reasons of ``stall_cg.write_beat.cube`` and
-``stall_cg.write_beat.raw``. The Doppler output beats stalled for 16,197
-cycles in the second hold, and the report writer's writes came after it.
+``write-hold`` was measured in the same way. It holds every write three
+times, and reaches none of the listed points. Its counts are given in the
+reasons of ``stall_cg.write_beat.cube`` and ``stall_cg.write_beat.raw``. The
+Doppler output beats stalled for 21,197 cycles in the second and third
+holds. Its frame writes only three report bursts, so the third hold could
+not fill the report writer's command FIFO, and it is no test of
+``stall_cg.write_command.report``.
 Neither case was part of a complete ``make coverage`` run.
 
 .. list-table::

@@ -80,8 +80,8 @@ CaseSpec reduced_corners() {
   return spec;
 }
 
-// Every AW and W refused for 20,000 cycles in mid-ingest with a raw capture running, then again in the Doppler
-// pass, so that the memory port's write buffers fill behind the cube, raw, Doppler and report writers
+// Every AW and W refused for 20,000 cycles in mid-ingest with a raw capture running, again in the Doppler pass and
+// for 5,000 cycles from the first report write, so that the memory port's write buffers fill behind each writer
 CaseSpec write_hold() {
   CaseSpec spec;
   spec.name = "write-hold";
@@ -114,6 +114,13 @@ CaseSpec write_hold() {
     checker.progress("writes held from cycle %llu", static_cast<unsigned long long>(runner.cycle()));
     bench.memory().hold_writes(true);
     runner.run_for(20'000);
+    bench.memory().hold_writes(false);
+
+    // Hold them a third time from the first report write, so that the report writer's commands wait
+    runner.run_until([&runner] { return runner.beats_issued(kIdReport) > 0; }, kFrameLimit, "a report write");
+    checker.progress("writes held from cycle %llu", static_cast<unsigned long long>(runner.cycle()));
+    bench.memory().hold_writes(true);
+    runner.run_for(5'000);
     bench.memory().hold_writes(false);
 
     runner.wait_done(0, kFrameLimit);
