@@ -377,6 +377,15 @@ block of every frame and the counters:
    * - ``reduced``
      - The reduced build refuses every descriptor past its limits and runs a
        frame at its largest N, K, T, A and C
+   * - ``reduced-corners``
+     - The reduced build runs a frame at its largest K and D (``K D`` equal
+       to ``MAP_CELLS_MAX``) and one at its largest T, D and A (``T D`` of
+       256), both bit-exact with their statistics blocks and counters
+   * - ``write-hold``
+     - A frame bit-exact with its statistics block and counters after the
+       memory refused every AW and W for 20,000 cycles in mid-ingest, with a
+       raw capture running, again for 20,000 cycles in the Doppler pass and
+       for 5,000 cycles from the first report write
 
 Review findings and corner cases
 --------------------------------
@@ -825,14 +834,6 @@ forbids the combination, or no top-level case produces it yet.
      - ``K`` must not exceed ``N``, so ``N`` of 16 allows only ``K`` of 16
    * - ``descriptor_cg.samples_x_kept.min_x_max``
      - As ``descriptor_cg.samples_x_kept.min_x_mid``
-   * - ``descriptor_cg.tx_x_doppler.max_x_max``
-     - ``T D`` must not exceed 1,024, which forbids ``T`` of 12 with ``D`` of
-       256 in the full build. The reduced build allows 4 with 64, but its only
-       case (``reduced``) has ``D`` of 16
-   * - ``descriptor_cg.kept_x_doppler.max_x_max``
-     - ``K D`` must not exceed ``MAP_CELLS_MAX``, which forbids ``K`` of 512
-       with ``D`` of 256 in the full build. The reduced build allows 128 with
-       64, but its only case has ``D`` of 16
    * - ``c_stall_axi_r``
      - The R skid of ``hr_mem_port_resp`` lowers ``rready`` only when a
        requester's four-beat FIFO is full, and neither requester refuses a
@@ -871,12 +872,18 @@ forbids the combination, or no top-level case produces it yet.
        only after its command has entered the cube writer's issue skid. The
        128-beat buffer then holds the beats of at most 14 commands (8 in the
        port's command FIFO, 2 in the writer's issue skid and 4 in the port's
-       write data order FIFO), which is 28 beats
+       write data order FIFO), which is 28 beats. ``write-hold`` refuses
+       every AW and W for 20,000 cycles in mid-ingest with a capture
+       running: the cube command stream stalled for 19,879 cycles and
+       ``tready`` was low on every port for 28,357, and the cube beat stream
+       never stalled
    * - ``stall_cg.write_beat.raw``
      - The raw writer sends one burst of eight beats at a time and starts the
        next once the port has its command and every beat. The buffer then
        holds at most 13 bursts (8 in the command FIFO, 4 in the write data
-       order FIFO and the current one), which is 104 beats
+       order FIFO and the current one), which is 104 beats. In ``write-hold``
+       the capture's 256 bursts met no stall of the raw command stream, so
+       that case did not press this point
    * - ``stall_cg.write_command.report``
      - The report writer's fence offers a command only after every beat of
        the burst before it is in the port, so each report command waiting in
@@ -921,6 +928,23 @@ reaches ``c_stall_angle_report`` in 10,328 cycles,
 list. It reaches none of the ten stall bins and points that stay listed,
 which no case can reach for the reasons given there. The complete
 ``make coverage`` was not run with this case either.
+
+``reduced-corners`` was added next and measured in the same way, in the
+reduced build's coverage harness. The full build forbids the largest ``T``
+and the largest ``K`` with the largest ``D``, and the reduced build allows
+both. Its first frame (``K`` = 128, ``D`` = 64) reaches
+``descriptor_cg.kept_x_doppler.max_x_max`` and its second (``T`` = 4,
+``D`` = 64) reaches ``descriptor_cg.tx_x_doppler.max_x_max``, so both were
+removed from the list. Both frames are bit-exact against the model.
+
+``write-hold`` was measured in the same way. It holds every write three
+times, and reaches none of the listed points. Its counts are given in the
+reasons of ``stall_cg.write_beat.cube`` and ``stall_cg.write_beat.raw``. The
+Doppler output beats stalled for 21,197 cycles in the second and third
+holds. Its frame writes only three report bursts, so the third hold could
+not fill the report writer's command FIFO, and it is no test of
+``stall_cg.write_command.report``.
+Neither case was part of a complete ``make coverage`` run.
 
 .. list-table::
    :header-rows: 1
