@@ -68,6 +68,14 @@ start. Every test build, test run and mutant row also prints its own wall
 time and CPU time (user and system), so the log shows where the CPU time
 goes.
 
+Each generated C++ file of a unit test is compiled on its own
+(`--output-groups 0`) rather than in two groups, so that a mutant row
+compiles only the file that holds its changed line and takes the others
+from the cache. With `python3 scripts/mutants.py run`, 29 of the 73 test rows
+took 1,140 s of CPU time instead of the 1,435 s of the last eight-core
+`make check`, and sixteen unit test builds from an empty cache took 656 s
+instead of 626 s.
+
 The scenes of the top-level cases are written first, then the full `hr_top`
 elaboration, its harness build and the proofs start, then the tests run
 longest first, with the short lint and elaboration runs last, so that no
@@ -293,6 +301,16 @@ flat). Full-width rows and constant bits cost nothing, because Yosys removes
 them before mapping. The worst path of every variant starts at the `enable`
 port, and the worst from a register of the new design has +1,760.9 ps.
 `hr_mul_tree` alone went from 5,027 to 3,209 cells.
+
+The multiplier and the sum of squares of the angle profile share one
+carry-save tree module, `hr_csa_tree`. It carries `keep_hierarchy = 0`,
+because the flow kept it as a module of its own, where constant rows no
+longer fold, and `hr_cmul3` then grew to 16,192 cells and 1,896 um^2. With
+the attribute, `make synth SYN_TOP=hr_cmul3` gives 13,689 cells, 1,579 um^2
+and +1,698.9 ps (13,691 cells, 1,583 um^2 and +1,698.9 ps with the copied
+tree), and `make synth SYN_TOP=hr_angle_profile` gives 22,602 cells,
+2,792 um^2 and +580.6 ps (22,324, 2,755 um^2 and +581.8 ps before), with
++1,737.3 ps from register to register in both.
 
 One FFT path without its multipliers, part by part, before and after the
 three-multiplier twiddle, the register-file delay lines of 8 and 16 words and
@@ -546,6 +564,7 @@ fast corner with the fast-corner delay of the arc.
 | Top-level netlist test in parts only | Even at the sizes of `smoke`, `hr_top` synthesizes to 1,590,884 cells. Most of the logic does not shrink with the build maxima, and memories below the macro sizes become flops (189,816 flops against 180,171 in the full build). A Verilator model took 5.2 GB for 165,000 netlist cells, and Icarus passed 10 GB compiling the whole small netlist, so neither runs whole within the 6 GB allowed a run here. `smoke` passed in seven runs that take 43.3 % of the cells from the netlist. These did not run in a top-level case: the CFAR top, engine and emitter; the azimuth, grid, profile and elevation stages of the angle engine, whose unpacked array ports Verilator cannot connect to a netlist; the conditioner lanes, ingress checkers, aligner ports and lanes and memory-port writers, which share a module across instances; and the `hr_top` glue. The reduced build was not synthesized. The checkers of `rtl/sva` are not part of any netlist run. `make gate` flattens each netlist with Yosys onto the cell functions of the ASAP7 Liberty files, because Verilator's build time on the platform's Verilog cell models grows much faster than the cell count, so those models run only in `make reset-x` |
 | Twiddle ROM warnings settled on the ROMs alone | Every sum of the octant lies between 2^16 and 92,682, so bits 16 and 15 of the old sum table were the same in every entry, as bit 16 of the old sine table was. Yosys then built a narrower ROM, merged the output register into its read port and left a dead slice of the register reading the table net with no driver until it was trimmed. `scripts/gen_twiddle_rom.py` now stores each table without its shared top bits. `make synth` of each ROM alone gives the same netlist before and after (817 and 823 cells) without the warning, and `make gate SYN_TOP=hr_twiddle_terms_rom` and `SYN_TOP=hr_twiddle_rom` pass every address against the model on both netlists. `hr_top` and the angle engine were not synthesized again, so their 8 and 60 warnings are expected to be gone but have not been shown gone |
 | Multipliers still a large share of the area | One `hr_cmul3` went from 22,861 to 13,691 cells with the default settings, and the FFT twiddle stages use three multipliers (see Datapath area). The area script of the default settings maps the same multiplier to about twice the cells of the flow's speed script, and the full build was not synthesized with the speed script in this build (a run was started and stopped for time). The angle engine's azimuth bank (525,379 cells, 231,864 of them in its 72 multipliers) was not cut (see Datapath area) |
+| Sum of squares maps larger with the shared carry-save tree | `hr_square_csa` at 16 terms maps to 19,983 cells against 19,701 with its own copy of the tree, and `hr_angle_profile` to 22,602 against 22,324 (`make synth SYN_TOP=hr_angle_profile`). The logic before mapping has the same gate count, so the difference comes from ABC's mapping. At 2 terms the shared tree maps to 118 fewer cells |
 | On-chip RAM above the plan's budget | The full build holds 1,183.8 KB against the plan's budget of about 1,004 KB in the Memories table, which already adds the buffers the plan left out. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files, and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The FFT delay lines of 8 and 16 words moved from flops into register files in this build |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
 | Units not laid out | The ingress checker and the frame sequencer are laid out and meet. `hr_report` was started and did not finish in this build, and no other unit or sub-unit has been laid out. The layout plan (Place and route) has 29 sub-unit runs for the range FFT, Doppler engine, CFAR, aligner and angle engine, and four full-size units, about 25 hours at 30,000 cells an hour, where the two layouts so far ran at about a fifth of that rate. The plan leaves the top-level logic of the Doppler engine, CFAR, aligner and angle engine, the CFAR engine outside its rank selects and most of the azimuth stage in no run. The cube writer (56,378 cells), memory port (64,784) and conditioner (71,240) are planned at full size, although they are past the 40,000 cells after which the requirements allow a reduced size or sub-units, and their parts were not measured (one conditioner lane has 28,223 cells, the cube writer's path 12,038). The CFAR rank select (53,052) and the Doppler transform at 16 points (50,672) are above 50,000 cells and cannot be cut further into modules or sizes of the RTL |
@@ -558,9 +577,9 @@ fast corner with the fast-corner delay of the arc.
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share measured over windows | The write arbiter keeps a balance in weighted beats, so over every window in which ingest has a whole burst ready at each post grant it gets its weighted share less fewer than 64 beats. A post burst granted while the next ingest burst is still filling is not charged, as the specification says, so a share taken over a whole run can read below the weights (59.94 % at the lowest of 50 seeds of `share_full_long_ingest`, printed and not checked). Under contention ingest now runs up to about 96 beats at the default weights before post is granted, where the previous round robin alternated in steps of about one weight. A write to `MEM_WRITE_WEIGHTS` clears the balance, and the testbench judges windows only with `awready` held high |
-| Coverage points and bins not reached | The last complete `make coverage` reached 27 of 30 cover points and 117 of 156 covergroup bins, before the last top-level changes of the previous build. Of the 42 others, 5 cannot be reached (`bready` is held high) or are forbidden by a descriptor limit (four size crosses). Four new top-level cases (`response-errors`, `abort-phases`, `abort-after-header`, `mem-throttle`) reach 24 of the other 37, measured by running each case alone in the coverage build and reading its own counts: DECERR on raw, Doppler and report writes, SLVERR on report writes, late and length errors on ports 1 and 2, aborts while CFAR, the angle engine or the last responses hold post, the six allowed descriptor-size crosses and the Doppler window table request stall. The other 13 are stalls (angle to report, AXI R, read beats, the angle read command, four table requests, cube, raw and report write beats and the report write command) that `mem-throttle` tried for and did not reach, and it was not shown whether the block can produce them. `make coverage` was not run to the end on this build, and it is not run by `.ci/run` |
+| Coverage points and bins not reached | The last complete `make coverage` ran before the last top-level changes of the previous build. Of the 13 stalls that were not shown reachable there, `post-stall` reaches three (angle to report, report write beats, the angle read command). The test plan gives each of the other ten its reason: `rready` and the angle read beats are proved high, the four table requests are proved taken at once, and the Doppler read beats, the cube and raw write beats and the report write command are bounded by buffer sizes. `write-hold` refuses every write for 20,000 cycles in ingest and in the Doppler pass and reaches none of them, but it did not press the raw and report streams. `reduced-corners` reaches the crosses of the largest `T` and `K` with the largest `D` in the reduced build, measured alone in the coverage build. A `make coverage` of the build at the start of this one was stopped after the unit tests and 22 of its 62 top-level cases, for machine time. Its counts so far gave 98.9 % of lines and 99.1 % of branches and showed that the multiplier files count only constant functions run at elaboration, so `hr_mul_tree`, `hr_csa_tree`, `hr_mul_csa`, `hr_square_csa` and `hr_prefix_adder` are now in the exclusion list with that reason. `make coverage` was not run to the end on this build, so the new exclusions and the list of points not reached are not shown to pass, and it is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
-| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last complete two-core run, on cores 0 and 1 with every other process held on the other six, took 4,363 s (7,260 s of CPU time). Since then the aligner's fragment map checker no longer loops over every chirp in every cycle, which took the aligner test run from 220 s to 7 s and was about 40 % of a top-level case. The run on this build, on two cores that every other process of a machine at a load average of 16 to 45 could also use, took 6,811 s of wall time and 6,955 s of CPU time, so the requirement is not shown to be met. Its CPU time by step is under Building and testing. No test, proof or mutant row was dropped and no stimulus was changed to shorten it |
+| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last complete two-core run, on cores 0 and 1 with every other process held on the other six, took 4,363 s (7,260 s of CPU time), three builds ago. The eight-core `.ci/run` log of the previous build gives 7,440 s of CPU time, and compiling each generated file of a unit test on its own takes about 230 s off that, so at least 3,600 s remain on two cores with no idle core, before the cases, checkers and proofs added in this build. No two-core run was made on this build. The mutant rows M46 and M55 are killed only by the angle test's watchdog at 3,000,000 cycles and M01 and M05 only by the Doppler test's at 6,000,000 cycles, about 320 s of CPU time. `abc pdr` gave no verdict on the aligner lane proof within 900 s. No test, proof or mutant row was dropped and no stimulus was changed to shorten the run |
 | Mutant M75 proved on the event builder alone | M75 is proved equivalent by k-induction on the aligner's event builder at four ports, with reset and `discard` free in every cycle (`python3 scripts/mutants.py run M75`). The ports are modelled by their one-cycle request, and the ingress rule (a header names an open context and a chirp below its trigger count) is assumed where a header enters its port, not proved |
 | Mutants M36 and M40 rest on traffic rules checked in simulation only | The proofs of M36 and M40 assume the Doppler feeder's read order and the raw capture lane's row order. `hr_doppler_accumulate_chk` and `hr_cube_writer_raw_lane_chk` assert these rules in every RTL simulation, so they hold for the traffic of the unit tests and top-level cases, but no proof covers them |
 | Mutant M30 proved under a corner-turn assumption | The M30 miter assumes that the output corner turn holds both halves empty from reset until the first `run_start`. `hr_doppler_quiet_chk` asserts this in simulation, and `dv/mutants/proofs/M30/engine.sby`, run by hand and not in CI, proves it for the whole engine at `DOPPLER_LEN_MAX` 16 for read beats that come only after a read command. `pdr` on the whole engine took from seconds to more than ten minutes from run to run, so it is not part of `make mutants` |
