@@ -340,6 +340,19 @@ block of every frame and the counters:
        every issued burst given all its W beats, no W beat without its AW
        and nothing valid 3,000 cycles after ``ABORT_DONE``, then a clean
        frame bit-exact with its statistics block
+   * - ``abort-burst``
+     - Twelve small frames, each aborted in post while AW and W are refused,
+       W runs at a 5 % grant or AR is refused, so that the Doppler output
+       writer is caught with part of a burst in the memory port. Each abort
+       checked as ``abort-ingest``, at least one inside a Doppler output
+       burst at the port (a probe bound into the port reports each writer's
+       command and beat streams), then a clean frame bit-exact. The
+       memory-port checker asserts in every run that a writer takes back a
+       stalled command or beat only in an abort and only before the port
+       holds any of its burst, that a begun burst keeps its last flag, and
+       that every writer stands at a burst boundary when the abort ends
+       (``a_abort_ends_whole``), and that no address is granted while another
+       waits on its channel (``a_aw_alone``, ``a_ar_alone``)
    * - ``read-interleave-long``
      - A frame of T = 4 with detections in all eight range groups under a
        slow R channel, so that Doppler and angle reads wait together in the
