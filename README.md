@@ -255,7 +255,7 @@ writer and angle engine that this build contains.
 | False alarms with the detection descriptor, 25 noise-only frames of 8,192 cells (model) | none | 0 per frame, 0 per cell (one-sided 95 % upper bound 1.5e-5 per cell) | `make detection` |
 | First detection scene through the design | bit-exact with the model | `detection-rtl` passes | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
-| Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build before its last checker change (the memory port's write beat streams excused during an abort), in 28.4 minutes on three jobs of a shared machine | `make random SEEDS=100` |
+| Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build's design RTL, before its last checker and testbench changes (the aligner deadline checkers, the cube writer's abort excuses and the runner's abort address rule), in 37 minutes on two jobs of a shared machine | `make random SEEDS=100` |
 | Random stress case, seeds 1 to 49 (seed 41 not run), each with five frames of drawn shapes, port faults, chirp gaps, stalled MMICs, interference, descriptor changes during post, refused descriptors, error responses, throttling, APB reads and one abort or reset | every seed passes | 48 of 48 pass. Seeds 24 and 42 first stopped on the write beat checker of the memory port in an abort, which now excuses the writers' beat streams during an abort as the Doppler engine's own checks do, and both then passed with every later frame bit-exact (Known issues). Over seeds 1 to 40, 42 and 43 the draws gave 17 aborts, 13 resets, 45 refused descriptors, 53 error responses and 34 frames at a corner of the limits. 35 s to 10 minutes per seed on two jobs of a shared machine Seeds 50 to 60 pass too (11 of 11, with 5 aborts and 3 resets drawn, 17 to 251 s per seed on one job of a loaded machine, `make random-stress FIRST_SEED=50 SEEDS=60`), and seeds 24 and 42 pass again after the memory port's one-address change | `make random-stress SEEDS=49` |
 | Aborts against a throttled memory (`abort-memory-post`, `abort-memory-output`, `abort-memory-ingest`) | `ABORT_DONE` at most 2,048 cycles after the later of the abort write and the last response, no new transaction during the abort, every AW given AWLEN + 1 W beats, the next frame bit-exact | 15, 16 and 13 aborts over the Doppler output, the report writes and ingest, under a W grant of 8 %, AW or AR ready at 2 %, responses 1,200 cycles late, interleaved R beats or AW and W held. Each was done at most 53, 53 and 47 cycles after the later event (at most 1,723, 1,735 and 2,693 cycles after the abort write) and followed by a bit-exact frame. 27 aborts fell inside a W burst | `make test` (top-level cases) |
 | Abort inside a write burst at the memory port (`abort-burst`: AW and W held, W at a 5 % grant, memory running freely, AR held) | as above | 12 aborts, each followed by a bit-exact clean frame. 11 fell inside a Doppler output burst with the command and some of its beats in the port. `ABORT_DONE` came 7 to 202 cycles after the later event | `make test` (top-level cases) |
