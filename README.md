@@ -222,8 +222,8 @@ also a line of the known issues.
 | `.ci/run` within 60 minutes on two cores | Not shown. The last complete two-core run took 4,363 s. On this build, on two cores that the rest of a loaded machine also used, the run took 6,811 s and 6,955 s of CPU time and failed on two mutant rows whose lines had moved by one in an earlier change of this build, which now name their current lines (see Building and testing) | `.ci/run` |
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker and the frame sequencer are routed with no violation and meet setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
-| The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of this build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
-| The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not shown. Timed from buffered models of 17 of the 18 unit instances, built from the RTL of this build, with the glue synthesized and the angle engine left out because its model did not finish, `hr_top` meets by +1,033.7 ps with no failing endpoint, and the 3,381 bits that cross from one unit's logic into another's with no register between all fit. The previous run, with all 18 models from older RTL, also met by +1,033.7 ps. The flat full build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and its buffered slack is not known | `make hier-timing`, `make synth` |
+| The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of the previous build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
+| The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not shown. Timed from buffered models of 17 of the 18 unit instances, built from the RTL of the previous build (before this build's changes to the memory port's address grant and the shared carry-save tree of the multipliers), with the glue synthesized and the angle engine left out because its model did not finish, `hr_top` meets by +1,033.7 ps with no failing endpoint, and the 3,381 bits that cross from one unit's logic into another's with no register between all fit. The previous run, with all 18 models from older RTL, also met by +1,033.7 ps. The flat full build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and its buffered slack is not known | `make hier-timing`, `make synth` |
 | 90 % of lines and branches, every cover point and bin hit or listed | Met for lines (99.4 %) and branches (99.2 %) in the last complete run, before this build. 27 of 30 cover points and 117 of 156 bins were hit, and four new cases reach 24 of the 37 that no test produced (measured case by case). The others are listed with their reasons, 13 of them stalls that were not shown to be reachable | `make coverage` |
 | Aligner no loss and no duplication proved | Partly met. Proved unbounded at the formal sizes for record order, the received rule, ring slots, the lane readout and the chirp deadline (k-induction, depth 10 for the deadline). The deadline proof covers one frame of two chirps in context 0, and the formal sizes are below the specification's minimum (Known issues) | `make formal` |
 
@@ -263,7 +263,7 @@ writer and angle engine that this build contains.
 | Read interleaving (`read-interleave-long`) | none | 290 of 16,952 read beats interleaved into another ID's burst, with Doppler and angle reads outstanding together for 6,777 cycles (longest stretch 1,607), frame bit-exact. Its 71 detections give 568 gather beats, which bound the beats that can interleave | `make test` (top-level cases) |
 | Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
 | Mutant table, 85 rows | every row killed or proved equivalent, at most two waived | 74 killed, 11 proved equivalent by SymbiYosys miters or k-induction, none waived. M20 is proved by a miter of the ingress checker and M30 by a miter of the Doppler engine that keeps its output writer (21 s and 35 s, `python3 scripts/mutants.py run M20 M30`). M75 is now proved on the aligner's event builder with `discard` and reset free in every cycle (75 s). All 11 proofs passed again on this build (`python3 scripts/mutants.py run` of the 11 rows). M59, which had left the table with M42 and M47 although its line is still in the rewritten round robin, is back unchanged and killed. No row was redrawn and no fault was rewritten (`doc/mutants.rst`, Rows that left the table) | `make mutants` |
-| Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | Not shown in full, because the angle engine's model was not finished. With the other 17 instances modelled from the RTL of this build before the angle area cuts (which touch only the angle engine) and the angle engine left as a black box, `hr_top` meets by +1,033.7 ps with no failing endpoint of 20,351. The worst endpoints are the inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input), and `u_frame_seq/ctx_info` into the range FFT (+1,141.2 ps). The 3,381 bits that cross from one unit's logic into another's with no register between all fit. The worst of them are `ctx_info` into the range FFT (+1,141.2 ps), the range FFT's `sat_event_count` into the events unit (+1,278.0 ps), `ctx_info` into the cube writer (+1,377.2 ps) and the range FFT's `lane_in_ready` into the conditioner (+1,380.3 ps). The `abort_next` net reaches each of the 12 modelled unit flops with +2,374.1 ps. Each unit alone after buffering: ingress +1,031.6 ps, aligner +686.7, CFAR +1,132.5 (-63.2 as synthesized), conditioner +1,061.5, cube writer +899.6, Doppler +802.1, events +472.2, fragment map +1,403.5, frame sequencer +858.4, memory port +700.8, range FFT +259.1, registers +856.8, report writer +776.8, reset synchronizer +1,735.6. The 16 finished units took 22,310 s of run time at a machine load of 20 to 49 on 8 cores. The previous run, with all 18 instances modelled from older RTL, met by +1,033.7 ps and gave the angle engine +756.6 ps alone | `make hier-timing` (`make hier-top HIER_ABSENT=u_angle`) |
+| Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | Not shown in full, because the angle engine's model was not finished. With the other 17 instances modelled from the RTL of the previous build before the angle area cuts (which touch only the angle engine) and the angle engine left as a black box, `hr_top` meets by +1,033.7 ps with no failing endpoint of 20,351. The worst endpoints are the inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input), and `u_frame_seq/ctx_info` into the range FFT (+1,141.2 ps). The 3,381 bits that cross from one unit's logic into another's with no register between all fit. The worst of them are `ctx_info` into the range FFT (+1,141.2 ps), the range FFT's `sat_event_count` into the events unit (+1,278.0 ps), `ctx_info` into the cube writer (+1,377.2 ps) and the range FFT's `lane_in_ready` into the conditioner (+1,380.3 ps). The `abort_next` net reaches each of the 12 modelled unit flops with +2,374.1 ps. Each unit alone after buffering: ingress +1,031.6 ps, aligner +686.7, CFAR +1,132.5 (-63.2 as synthesized), conditioner +1,061.5, cube writer +899.6, Doppler +802.1, events +472.2, fragment map +1,403.5, frame sequencer +858.4, memory port +700.8, range FFT +259.1, registers +856.8, report writer +776.8, reset synchronizer +1,735.6. The 16 finished units took 22,310 s of run time at a machine load of 20 to 49 on 8 cores. The previous run, with all 18 instances modelled from older RTL, met by +1,033.7 ps and gave the angle engine +756.6 ps alone | `make hier-timing` (`make hier-top HIER_ABSENT=u_angle`) |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -531.9 ps as synthesized, before buffering (total -2,178,367 ps), against -2,452 ps in the previous build. The worst endpoints are the abort broadcast `u_frame_seq/abort_active` into the flop FIFOs of the CFAR verdict lanes (`u_cfar/u_emit`), a net of many loads that only buffering can judge. The buffering step was stopped unfinished for time, so the buffered figure is not known | `make synth` |
 | Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
 | Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
@@ -274,7 +274,7 @@ writer and angle engine that this build contains.
 | Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
 | Cells, flops, area and macros, small build of `hr_top` (`RANGE_LEN_MAX=64 KEPT_BINS_MAX=32 DOPPLER_LEN_MAX=32 TX_MAX=2 AZIMUTH_LEN_MAX=16 MAP_CELLS_MAX=512 LIST_RECORDS_MAX=256`) | none | 1,590,884 cells, 189,816 flops, 249,714 um^2 and 163 macros. Cells per unit: angle engine 532,041, CFAR 215,564, Doppler 164,633, aligner 143,399, range FFT 117,943, conditioner 96,878, cube writer 85,530, memory port 71,654, ingress (four) 66,681, events 30,396, registers 26,961, report writer 17,517, frame sequencer 14,276, fragment map 5,564, glue 1,847. Yosys took 44 min 35 s and 3.3 GB on two jobs of a shared machine. The timing step was stopped, because OpenROAD needs about 10 GB for a netlist of this size | `make synth SYN_TOP=hr_top SYN_BUILD=small` |
 | `smoke` with units of the small `hr_top` netlist, flattened onto the Liberty cell functions, in the RTL of the rest | bit-exact with the model, as on the RTL | every run passes with 20,907 checks. The seven runs took from the netlist: the registers, report writer, sequencer, events and fragment map (94,714 cells, 10 min 10 s, 2.6 GB); the Doppler engine (164,633 cells, 14 min 41 s, 5.2 GB); the angle search, record, gather and correction with the CFAR map, sum and reader (133,791 cells); the aligner builder, readout and skew with five memory-port parts (91,774 cells); the cube writer (85,530 cells); the range FFT (117,943 cells, 3.9 GB); and none (`GATE_FROM=rtl`) | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
-| Netlist reset check of units cut from the small `hr_top` netlist | every control output known | Pass: `hr_top_events` (2 control outputs), `hr_angle_search` (2), `hr_angle_record` (4), `hr_angle_gather` (5), `hr_angle_correct` (9), `hr_angle_grid` (1), `hr_cfar_engine` (6), `hr_cfar_emit` (3). Fail before the framing resets of this build: `hr_angle_profile` (3 of 5 unknown), `hr_angle_elevation` (1 of 5), `hr_angle_azimuth` (5 of 10). After the resets each of the three passes on its own netlist of this build, synthesized alone at `AZIMUTH_LEN_MAX=16` with the default settings: `hr_angle_profile` (59,623 cells, 5 control outputs), `hr_angle_elevation` (53,585 cells, 5) and `hr_angle_azimuth` (228,731 cells, 10, 44 s), with `make synth SYN_TOP=<stage> SYN_PARAMS=AZIMUTH_LEN_MAX=16` and `make reset-x` on the same settings. `hr_frag_map` has no control output, so the check fails it by its rule. The largest run (azimuth, 230,000 cells) took 64 s and 2.5 GB | `make reset-x SYN_TOP=<module> RESET_X_NETLIST=<cut unit>` |
+| Netlist reset check of units cut from the small `hr_top` netlist | every control output known | Pass: `hr_top_events` (2 control outputs), `hr_angle_search` (2), `hr_angle_record` (4), `hr_angle_gather` (5), `hr_angle_correct` (9), `hr_angle_grid` (1), `hr_cfar_engine` (6), `hr_cfar_emit` (3). Fail before the framing resets of the previous build: `hr_angle_profile` (3 of 5 unknown), `hr_angle_elevation` (1 of 5), `hr_angle_azimuth` (5 of 10). After the resets each of the three passes on its own netlist of the previous build, synthesized alone at `AZIMUTH_LEN_MAX=16` with the default settings: `hr_angle_profile` (59,623 cells, 5 control outputs), `hr_angle_elevation` (53,585 cells, 5) and `hr_angle_azimuth` (228,731 cells, 10, 44 s), with `make synth SYN_TOP=<stage> SYN_PARAMS=AZIMUTH_LEN_MAX=16` and `make reset-x` on the same settings. `hr_frag_map` has no control output, so the check fails it by its rule. The largest run (azimuth, 230,000 cells) took 64 s and 2.5 GB | `make reset-x SYN_TOP=<module> RESET_X_NETLIST=<cut unit>` |
 | Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. The aligner (14 control outputs, hierarchical netlist with the area script) failed first on `offset_ctx`, a one-bit output without reset, and passes since that register is reset. Not run on the whole angle engine, whose stages are checked one by one in the row above, or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
 
 ## Datapath area
@@ -584,7 +584,7 @@ fast corner with the fast-corner delay of the arc.
 | Mutants M36 and M40 rest on traffic rules checked in simulation only | The proofs of M36 and M40 assume the Doppler feeder's read order and the raw capture lane's row order. `hr_doppler_accumulate_chk` and `hr_cube_writer_raw_lane_chk` assert these rules in every RTL simulation, so they hold for the traffic of the unit tests and top-level cases, but no proof covers them |
 | Mutant M30 proved under a corner-turn assumption | The M30 miter assumes that the output corner turn holds both halves empty from reset until the first `run_start`. `hr_doppler_quiet_chk` asserts this in simulation, and `dv/mutants/proofs/M30/engine.sby`, run by hand and not in CI, proves it for the whole engine at `DOPPLER_LEN_MAX` 16 for read beats that come only after a read command. `pdr` on the whole engine took from seconds to more than ten minutes from run to run, so it is not part of `make mutants` |
 | Abort window checked with modelled neighbours | Every unit registers the abort at its input from the sequencer's `abort_next`, and the report writer decides a frame done in an abort from the memory port's `report_answered` mark, so the response delay does not matter and an abort no longer clears the record counts. The top-level case `abort-window` completes the abort write 0 to 3 cycles after the header response, with dropped records, and the `report`, `frame_seq` and `mem_port` unit tests run the window's edges at several response delays. `a_abort_frame_done` and `a_abort_frame_kept` restate the writer's RTL closely. `a_header_counted_first` and `a_header_count_shown` report a header counted and answered before the writer looks, and the `report` cases `header-unseen-gap0` and `header-unseen-gap1` pass only when they do (each run's log therefore shows the checker's two expected failure lines). `a_header_count_shown` relies on the port's count reaching the readable bit two cycles after the command, which the microarchitecture states and the interface specification does not, and it is not checked within three cycles of an abort. The new `abort_next` net is a few gates of sequencer logic into 13 unit flops and is timed only by `make hier-timing`. A flat synthesis would merge those flops into one |
-| Angle engine missing from the hierarchical timing | Every model except the angle engine's was built again from the RTL of this build. The angle engine's synthesis took 7,814 s at a machine load of about 30, and its model was not finished in time, so its paths are not timed on this RTL, including `abort_next` into its flop and its crossings into the report writer. That synthesis also predates the angle profile, search and elevation cuts. `make hier-timing` fails until the model exists |
+| Angle engine missing from the hierarchical timing | Every model except the angle engine's was built again from the RTL of the previous build, and none from this build's RTL. The angle engine's synthesis took 7,814 s at a machine load of about 30, and its model was not finished in time, so its paths are not timed on this RTL, including `abort_next` into its flop and its crossings into the report writer. That synthesis also predates the angle profile, search and elevation cuts. `make hier-timing` fails until the model exists |
 | Top-level rules not checked at the ports | Read from the specification against the testbench: pulses before the synchronized reset is released, CFAR idle within 8 cycles of an abort, the arbitration share bound (checked in the `mem_port` unit test), counter saturation at 2^32 - 1, the arrival-offset clamp at 65,535 and the time at which `INGRESS_ERROR` is set have no top-level check, because they are internal, out of reach in simulation time or not bounded by the specification |
 | Abort cuts shown at the top level for the Doppler output only | The memory port's write buffers have no abort clear, and they need none: the Doppler engine and the report writer reach the port through a write fence that drops a burst in an abort only when the port holds nothing of it and finishes every other burst with zero beats, the raw writer finishes every started burst with zero beats, and the cube writer drops a row's command and beats together. `a_abort_ends_whole` and the new withdraw rules of `hr_mem_port_chk` check this in every simulation. `abort-burst` caught only the Doppler writer inside a burst, always with its command and some beats in the port. The report, cube and raw writers were between bursts at every abort, and a command alone or beats ahead of their command were never seen at the top level. Those cuts are shown only by the `mem_port` unit test's modelled writers. The case's abort with `arready` held did not queue a second read address, so the read side of the one-address rule is shown only in the `mem_port` unit test |
 | One address at a time on AW and AR | The memory port grants an address only while none waits on its channel, so that no address granted behind a stalled one reaches the bus after an abort began. Consecutive addresses are therefore at least two cycles apart, and a run of one-beat bursts can use at most half of a data channel. Which requesters issue such runs was not measured. `latency`, `latency-rows`, `mem-throttle`, `sustained-short`, `review-8` and the share phases of the `mem_port` unit test pass with the change. `make sustained`, `make full` and `make random` were not run on it |
