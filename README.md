@@ -230,9 +230,13 @@ also a line of the known issues.
 ## Measured results
 
 The figures of `make latency`, `make sustained` and `make full` come from runs
-of the build named in each row. Where a row says "before this build", the
-target was not run again after the changes to the aligner, range FFT, cube
-writer and angle engine that this build contains.
+of the build named in each row. This build changes the design RTL in two
+places only: the memory port grants an address only while none waits on its
+channel, and the Booth multiplier and the sum of squares share one carry-save
+tree module, bit-exact with the copied tree before it. Where a row says "the
+previous build" or "before this build", its target was not run again after
+these changes. Synthesis, timing and layout figures come from the build that
+their row or section names.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
