@@ -113,6 +113,25 @@ grows faster than the size of a function. Without ccache on a loaded
 machine, the reduced build then took 214 s of CPU time instead of 266 s and
 the full build 313 s instead of 331 s.
 
+On this build, on a clean clone with an empty home folder and all eight
+cores of a machine that also ran layouts and the random seeds on two jobs
+(load average about 12 to 17), `.ci/run` passed in 2,083 s, and
+`make check` used 8,070 s of CPU time (7,630 s user, 440 s system). The
+19 proofs had passed by 1,732 s (the aligner's lane proof took 737 s and its
+deadline proof, now by induction, 208 s), lint (32), elaboration (32) and the
+tests (116) were counted at 1,734 s, and the 85 mutant rows ended at
+2,082 s. The CPU time by step was:
+
+| Step | Runs | CPU time |
+| --- | --- | --- |
+| `hr_top` harness builds, full and reduced | 2 | 713 s |
+| Unit test builds | 48 | 1,456 s |
+| Top-level case runs | 65 | 1,826 s |
+| Unit test and model self-test runs | 51 | 172 s |
+| Proofs, lint, elaboration, scenes and model self-test builds | | 1,830 s |
+| Mutant rows run as tests | 74 | 1,784 s |
+| Mutant rows run as equivalence proofs | 11 | 289 s |
+
 The last complete two-core run (`taskset -c 0,1`, empty home folder, every
 other process of the machine held on cores 2 to 7) passed in 4,363 s of wall
 time and 7,260 s of CPU time, on the tree before the abort, share, stall and
@@ -218,8 +237,8 @@ also a line of the known issues.
 
 | Condition | State | Make target |
 | --- | --- | --- |
-| Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met on this build, in 2,915 s (7,441 s of CPU time) on eight cores of a machine that also ran a coverage run, the random seeds and a layout (load average about 17 to 22) | `.ci/run` |
-| `.ci/run` within 60 minutes on two cores | Not shown. The last complete two-core run took 4,363 s. On this build, on two cores that the rest of a loaded machine also used, the run took 6,811 s and 6,955 s of CPU time and failed on two mutant rows whose lines had moved by one in an earlier change of this build, which now name their current lines (see Building and testing) | `.ci/run` |
+| Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met on this build, in 2,083 s (8,070 s of CPU time) on eight cores of a machine that also ran layouts and the random seeds (load average about 12 to 17): lint 32, elaboration 32, tests 116, proofs 19 and mutant rows 85 passed, none listed as a known issue | `.ci/run` |
+| `.ci/run` within 60 minutes on two cores | Not met by estimate. No two-core run was made on this build. Its eight-core run used 8,070 s of CPU time, so two cores need at least 4,035 s even with neither ever idle. The last complete two-core run, three builds ago, took 4,363 s | `.ci/run` |
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker and the frame sequencer are routed with no violation and meet setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of the previous build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
@@ -583,7 +602,7 @@ fast corner with the fast-corner delay of the arc.
 | Ingest share measured over windows | The write arbiter keeps a balance in weighted beats, so over every window in which ingest has a whole burst ready at each post grant it gets its weighted share less fewer than 64 beats. A post burst granted while the next ingest burst is still filling is not charged, as the specification says, so a share taken over a whole run can read below the weights (59.94 % at the lowest of 50 seeds of `share_full_long_ingest`, printed and not checked). Under contention ingest now runs up to about 96 beats at the default weights before post is granted, where the previous round robin alternated in steps of about one weight. A write to `MEM_WRITE_WEIGHTS` clears the balance, and the testbench judges windows only with `awready` held high |
 | Coverage points and bins not reached | The last complete `make coverage` ran before the last top-level changes of the previous build. Of the 13 stalls that were not shown reachable there, `post-stall` reaches three (angle to report, report write beats, the angle read command). The test plan gives each of the other ten its reason: `rready` and the angle read beats are proved high, the four table requests are proved taken at once, and the Doppler read beats, the cube and raw write beats and the report write command are bounded by buffer sizes. `write-hold` refuses every write for 20,000 cycles in ingest and in the Doppler pass and reaches none of them, but it did not press the raw and report streams. `reduced-corners` reaches the crosses of the largest `T` and `K` with the largest `D` in the reduced build, measured alone in the coverage build. A `make coverage` of the build at the start of this one was stopped after the unit tests and 22 of its 62 top-level cases, for machine time. Its counts so far gave 98.9 % of lines and 99.1 % of branches and showed that the multiplier files count only constant functions run at elaboration, so `hr_mul_tree`, `hr_csa_tree`, `hr_mul_csa`, `hr_square_csa` and `hr_prefix_adder` are now in the exclusion list with that reason. `make coverage` was not run to the end on this build, so the new exclusions and the list of points not reached are not shown to pass, and it is not run by `.ci/run` |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
-| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. The last complete two-core run, on cores 0 and 1 with every other process held on the other six, took 4,363 s (7,260 s of CPU time), three builds ago. The eight-core `.ci/run` log of the previous build gives 7,440 s of CPU time, and compiling each generated file of a unit test on its own takes about 230 s off that, so at least 3,600 s remain on two cores with no idle core, before the cases, checkers and proofs added in this build. No two-core run was made on this build. The mutant rows M46 and M55 are killed only by the angle test's watchdog at 3,000,000 cycles and M01 and M05 only by the Doppler test's at 6,000,000 cycles, about 320 s of CPU time. `abc pdr` gave no verdict on the aligner lane proof within 900 s. No test, proof or mutant row was dropped and no stimulus was changed to shorten the run |
+| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. This build's eight-core `.ci/run` used 8,070 s of CPU time, so two cores need at least 4,035 s even with neither ever idle, and the requirement is not met. The last complete two-core run, on cores 0 and 1 with every other process held on the other six, took 4,363 s (7,260 s of CPU time), three builds ago. Compiling each generated file of a unit test on its own took about 230 s of CPU time off the mutant rows, and this build's new cases, checkers and proofs added more than that. The mutant rows M46 and M55 are killed only by the angle test's watchdog at 3,000,000 cycles and M01 and M05 only by the Doppler test's at 6,000,000 cycles, about 320 s of CPU time. `abc pdr` gave no verdict on the aligner lane proof within 900 s. No test, proof or mutant row was dropped and no stimulus was changed to shorten the run |
 | Mutant M75 proved on the event builder alone | M75 is proved equivalent by k-induction on the aligner's event builder at four ports, with reset and `discard` free in every cycle (`python3 scripts/mutants.py run M75`). The ports are modelled by their one-cycle request, and the ingress rule (a header names an open context and a chirp below its trigger count) is assumed where a header enters its port, not proved |
 | Mutants M36 and M40 rest on traffic rules checked in simulation only | The proofs of M36 and M40 assume the Doppler feeder's read order and the raw capture lane's row order. `hr_doppler_accumulate_chk` and `hr_cube_writer_raw_lane_chk` assert these rules in every RTL simulation, so they hold for the traffic of the unit tests and top-level cases, but no proof covers them |
 | Mutant M30 proved under a corner-turn assumption | The M30 miter assumes that the output corner turn holds both halves empty from reset until the first `run_start`. `hr_doppler_quiet_chk` asserts this in simulation, and `dv/mutants/proofs/M30/engine.sby`, run by hand and not in CI, proves it for the whole engine at `DOPPLER_LEN_MAX` 16 for read beats that come only after a read command. `pdr` on the whole engine took from seconds to more than ten minutes from run to run, so it is not part of `make mutants` |
