@@ -239,7 +239,7 @@ also a line of the known issues.
 | --- | --- | --- |
 | Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met on this build, in 2,083 s (8,070 s of CPU time) on eight cores of a machine that also ran layouts and the random seeds (load average about 12 to 17): lint 32, elaboration 32, tests 116, proofs 19 and mutant rows 85 passed, none listed as a known issue | `.ci/run` |
 | `.ci/run` within 60 minutes on two cores | Not met by estimate. No two-core run was made on this build. Its eight-core run used 8,070 s of CPU time, so two cores need at least 4,035 s even with neither ever idle. The last complete two-core run, three builds ago, took 4,363 s | `.ci/run` |
-| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker and the frame sequencer are routed with no violation and meet setup and hold at both corners, and no other unit has been laid out | `make pnr SYN_TOP=<unit>` |
+| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker and the frame sequencer are routed with no violation and meet setup and hold at both corners, and so are five sub-units laid out in this build (`hr_doppler_window`, `hr_aligner_readout`, `hr_angle_tables`, `hr_cfar_reader`, `hr_doppler_reader`). The aligner bank failed in clock tree synthesis on its first attempt, and no other unit or sub-unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of the previous build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
 | The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not shown. Timed from buffered models of 17 of the 18 unit instances, built from the RTL of the previous build (before this build's changes to the memory port's address grant and the shared carry-save tree of the multipliers), with the glue synthesized and the angle engine left out because its model did not finish, `hr_top` meets by +1,033.7 ps with no failing endpoint, and the 3,381 bits that cross from one unit's logic into another's with no register between all fit. The previous run, with all 18 models from older RTL, also met by +1,033.7 ps. The flat full build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and its buffered slack is not known | `make hier-timing`, `make synth` |
@@ -439,7 +439,7 @@ which the ingress checker exceeded, so `syn/pnr_hold.tcl` raises the limit to
 
 ### Unit results
 
-Two units are routed to the end. The figures are those that
+Two whole units are routed to the end. The figures are those that
 `scripts/pnr_report.py` printed for `make pnr SYN_TOP=<unit>`. The ingress
 checker ran with a hold margin of 25 ps for the resizer (`HOLD_SLACK_MARGIN`
 in the unit block of `syn/config.mk`). The run before it, without the margin,
@@ -470,9 +470,30 @@ of them end-of-line keep-out and recheck markers on M2, and then 391, 170, 5,
 no overflow, so these point to pin access next to the cells rather than to
 congestion, and no placement setting was changed for them.
 
+Sub-units of this build were laid out one at a time, smallest first, in the
+order of the layout plan below, with the unit block of `syn/config.mk` and
+no other setting (`make pnr SYN_TOP=<module>`, three threads, at a machine
+load of about 12 to 17). Six were started, and the five below are routed to
+the end, each meeting setup and hold at both corners with no router DRC or antenna
+violation. The figures are those that `scripts/pnr_report.py` printed, with
+the net counts that the flow's global and detailed routers logged.
+
+| Module | Setup, slow corner | Hold, fast corner | Hold, slow corner | Setup, fast corner | Cells, without taps and fillers | Macros | Core area and utilization | Router DRC and antenna violations, nets routed | Run time and peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `hr_doppler_window` | +720.5 ps | +4.9 ps | +10.6 ps | +840.1 ps | 952 | 1 | 2,422.7 um^2, 16.1 % | 0 and 0, 1,070 nets in detailed routing (1,070 in global routing) | 8.6 min, 1.6 GB |
+| `hr_aligner_readout` | +256.3 ps | +10.3 ps | +6.0 ps | +599.7 ps | 1,438 | 0 | 382.1 um^2, 44.6 % | 0 and 0, 1,506 nets in detailed routing (1,506 in global routing) | 7.0 min, 1.5 GB |
+| `hr_angle_tables` | +1,483.6 ps | +10.8 ps | +55.9 ps | +1,664.2 ps | 1,880 | 3 | 2,560.1 um^2, 42.2 % | 0 and 0, 2,118 nets in detailed routing (2,118 in global routing) | 12.0 min, 2.1 GB |
+| `hr_cfar_reader` | +654.3 ps | +4.2 ps | +3.2 ps | +807.1 ps | 3,152 | 0 | 659.3 um^2, 55.1 % | 0 and 0, 3,421 nets in detailed routing (3,419 in global routing) | 14.0 min, 1.9 GB |
+| `hr_doppler_reader` | +709.1 ps | +6.8 ps | +9.6 ps | +797.7 ps | 4,931 | 0 | 1,159.2 um^2, 52.4 % | 0 and 0, 5,226 nets in detailed routing (5,224 in global routing) | 15.6 min, 2.3 GB |
+
+The aligner bank (`hr_aligner_bank`, plan row 7) failed in clock tree
+synthesis on its first attempt: hold repair found 1,534 endpoints with hold
+violations, inserted 4,532 hold buffers and detailed placement could not
+place 314 of them (DPL-0036). The run was not repeated in this build.
+
 ### Layout plan
 
-No run of this plan beyond its floorplan has been made. Every sub-unit row
+The plan's rows for `hr_doppler_window`, `hr_aligner_readout`, `hr_angle_tables`, `hr_cfar_reader` and `hr_doppler_reader` were laid out in this build (see Unit results above), and the run of `hr_aligner_bank` failed. The CFAR map was skipped because its floorplan fails, and the other rows have been run only to their floorplan. Every sub-unit row
 was synthesized and floorplanned with `make pnr-floorplan` on this build, one
 run at a time, before the angle profile, search and elevation cuts. The cell
 counts are those of its synthesis step, which is the netlist that `make pnr`
@@ -590,7 +611,7 @@ fast corner with the fast-corner delay of the arc.
 | Sum of squares maps larger with the shared carry-save tree | `hr_square_csa` at 16 terms maps to 19,983 cells against 19,701 with its own copy of the tree, and `hr_angle_profile` to 22,602 against 22,324 (`make synth SYN_TOP=hr_angle_profile`). The logic before mapping has the same gate count, so the difference comes from ABC's mapping. At 2 terms the shared tree maps to 118 fewer cells |
 | On-chip RAM above the plan's budget | The full build holds 1,183.8 KB against the plan's budget of about 1,004 KB in the Memories table, which already adds the buffers the plan left out. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files, and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The FFT delay lines of 8 and 16 words moved from flops into register files in this build |
 | Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
-| Units not laid out | The ingress checker and the frame sequencer are laid out and meet. `hr_report` was started and did not finish in this build, and no other unit or sub-unit has been laid out. The layout plan (Place and route) has 29 sub-unit runs for the range FFT, Doppler engine, CFAR, aligner and angle engine, and four full-size units, about 25 hours at 30,000 cells an hour, where the two layouts so far ran at about a fifth of that rate. The plan leaves the top-level logic of the Doppler engine, CFAR, aligner and angle engine, the CFAR engine outside its rank selects and most of the azimuth stage in no run. The cube writer (56,378 cells), memory port (64,784) and conditioner (71,240) are planned at full size, although they are past the 40,000 cells after which the requirements allow a reduced size or sub-units, and their parts were not measured (one conditioner lane has 28,223 cells, the cube writer's path 12,038). The CFAR rank select (53,052) and the Doppler transform at 16 points (50,672) are above 50,000 cells and cannot be cut further into modules or sizes of the RTL |
+| Units not laid out | The ingress checker and the frame sequencer are laid out and meet, and five sub-units of the plan (the Doppler window table and reader, the aligner readout, the angle tables and the CFAR reader, 952 to 4,931 cells) were laid out in this build and meet with no router violation. The aligner bank failed in clock tree synthesis on its first attempt, when detailed placement could not place the 4,532 hold buffers that hold repair inserted for 1,534 endpoints. `hr_report` was started in the previous build and resumed in this one from its global route, and its detailed routing was stopped with 8,216 violations after the first pass, to run the small sub-units in the time left. The layout plan (Place and route) has 29 sub-unit runs for the range FFT, Doppler engine, CFAR, aligner and angle engine, and four full-size units. The plan leaves the top-level logic of the Doppler engine, CFAR, aligner and angle engine, the CFAR engine outside its rank selects and most of the azimuth stage in no run. The cube writer (56,378 cells), memory port (64,784) and conditioner (71,240) are planned at full size, although they are past the 40,000 cells after which the requirements allow a reduced size or sub-units, and their parts were not measured (one conditioner lane has 28,223 cells, the cube writer's path 12,038). The CFAR rank select (53,052) and the Doppler transform at 16 points (50,672) are above 50,000 cells and cannot be cut further into modules or sizes of the RTL |
 | CFAR map floorplan fails in the power grid | fakeram_512x8 is 4.18 um wide, narrower than the 5.4 um pitch of the platform's M5 power stripes, so a macro placed between two stripes gets no power connection. `make pnr-floorplan SYN_TOP=hr_cfar_map SYN_PARAMS=MAP_CELLS_MAX=8192` stopped in the power grid (PDN-0233) with 10 of its 32 macros unconnected. At 40 % core utilization the macro placer had found no tiling (MPL-0003), so the unit block of `syn/config.mk` sets 25 % for this module. The conditioner has 16 of these macros and can fail the same way. No fix was tried |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
 | Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
