@@ -2,6 +2,7 @@
 # RTL mutant table
 
 import argparse
+import collections
 import concurrent.futures
 import csv
 import fnmatch
@@ -386,9 +387,7 @@ def command_run(arguments):
                 known += 1
                 say(f"mutants: known issue survived: {name}")
     failed = len(results) - passed - known
-    counts = {}
-    for outcome in results.values():
-        counts[outcome] = counts.get(outcome, 0) + 1
+    counts = collections.Counter(results.values())
     say("mutants: " + ", ".join(f"{counts[outcome]} {outcome}" for outcome in sorted(counts)) +
         f" of {len(results)} rows")
     say(f"{passed} passed, {failed} failed, {known} known issues")
