@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "control_runner.h"
+#include "interleave_probe.h"
 #include "test_case.h"
 #include "top_bench.h"
 
@@ -82,31 +83,6 @@ CaseSpec stray_responses() {
   return spec;
 }
 
-// Count of the read beats that came between the beats of another ID's burst
-class InterleaveProbe : public Probe {
- public:
-  void cycle(Bench &bench, uint64_t cycle) override {
-    (void)cycle;
-    const Vtb &top = bench.top();
-    if (top.m_axi_arvalid && top.m_axi_arready) ++outstanding_[top.m_axi_arid & 3];
-    if (top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rlast && outstanding_[top.m_axi_rid & 3] > 0) {
-      --outstanding_[top.m_axi_rid & 3];
-    }
-    if (outstanding_[2] > 0 && outstanding_[3] > 0) ++both_;
-  }
-  void finish(Bench &bench, hr_unit::Checker &checker) override {
-    const uint64_t beats = bench.memory().interleaved_beats();
-    checker.progress("%llu cycles with Doppler and angle reads outstanding together, %llu read beats interleaved "
-                     "with another ID's burst",
-                     static_cast<ull>(both_), static_cast<ull>(beats));
-    checker.check(beats > 0, "no read beat interleaved, so the case did not try it");
-  }
-
- private:
-  uint64_t outstanding_[4] = {};
-  uint64_t both_ = 0;
-};
-
 // Sixteen targets over the first four of eight range groups, so that their gathers meet the tile reads of the last
 // groups. A long read latency keeps reads of both IDs waiting together, and the memory interleaves their beats.
 CaseSpec read_interleave() {
@@ -124,7 +100,7 @@ CaseSpec read_interleave() {
   spec.memory.interleave = true;
   spec.min_detections = 8;
   spec.check_observe = true;
-  spec.probe = std::make_shared<InterleaveProbe>();
+  spec.probe = std::make_shared<InterleaveProbe>(1);
   return spec;
 }
 

@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "control_runner.h"
+#include "interleave_probe.h"
 #include "test_case.h"
 #include "top_bench.h"
 
@@ -435,42 +436,6 @@ CaseSpec abort_memory_ingest() {
   return spec;
 }
 
-// Read beats interleaved between the bursts of the Doppler engine and the angle engine
-class InterleaveCount : public Probe {
- public:
-  void cycle(Bench &bench, uint64_t cycle) override {
-    (void)cycle;
-    const Vtb &top = bench.top();
-    if (top.m_axi_arvalid && top.m_axi_arready) ++outstanding_[top.m_axi_arid & 3];
-    if (top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rlast && outstanding_[top.m_axi_rid & 3] > 0) {
-      --outstanding_[top.m_axi_rid & 3];
-    }
-    if (outstanding_[kIdDoppler] > 0 && outstanding_[kIdAngle] > 0) {
-      ++both_;
-      ++stretch_;
-      longest_ = std::max(longest_, stretch_);
-    } else {
-      stretch_ = 0;
-    }
-  }
-
-  void finish(Bench &bench, hr_unit::Checker &checker) override {
-    const uint64_t beats = bench.memory().interleaved_beats();
-    checker.progress("%llu cycles with Doppler and angle reads outstanding together, the longest stretch %llu "
-                     "cycles; %llu of %llu read beats interleaved with another ID's burst",
-                     static_cast<ull>(both_), static_cast<ull>(longest_), static_cast<ull>(beats),
-                     static_cast<ull>(bench.memory().read_beats()));
-    checker.check(beats >= kInterleavedMin, "%llu read beats interleaved, fewer than %llu", static_cast<ull>(beats),
-                  static_cast<ull>(kInterleavedMin));
-  }
-
- private:
-  uint64_t outstanding_[4] = {};
-  uint64_t both_ = 0;
-  uint64_t stretch_ = 0;
-  uint64_t longest_ = 0;
-};
-
 // T = 4 gives gathers of eight beats, and eight targets in each range group keep the angle engine reading while the
 // Doppler engine reads the next group. A slow R channel keeps bursts of both IDs ready in the memory together.
 CaseSpec read_interleave_long() {
@@ -488,7 +453,7 @@ CaseSpec read_interleave_long() {
   spec.memory.interleave = true;
   spec.min_detections = 40;
   spec.check_observe = true;
-  spec.probe = std::make_shared<InterleaveCount>();
+  spec.probe = std::make_shared<InterleaveProbe>(kInterleavedMin);
   return spec;
 }
 
