@@ -290,6 +290,10 @@ Header beat
      - Reserved
      - Ignored
 
+The checks are made when the checker reads the header from the skid FIFO,
+not at its handshake, so a header that waits in the FIFO is judged against
+the open contexts, trigger counts and ``STATUS_MASK`` of that later cycle.
+
 The trigger-count check bounds the damage of an undetected bit error in the
 header, which the CRC does not cover. A chirp index that has not yet been
 triggered cannot be genuine, so such a header is refused instead of opening a
@@ -320,7 +324,8 @@ port's counters.
        or equal to one already received
      - Late or duplicate. Counted and dropped.
    * - Chirp index above the next expected index
-     - Sequence gap. Counted once per event, and the fragment is accepted.
+     - Sequence gap. Counted once per event. The fragment is accepted and
+       still goes through the length and CRC checks, which count as well.
    * - ``tlast`` on a beat other than beat ``N + 1``, or no ``tlast`` by beat
        ``N + 1``
      - Length error. The fragment is marked bad at its trailer (or at beat
@@ -330,13 +335,24 @@ port's counters.
      - CRC error. The fragment is marked bad and logged with its frame and
        chirp numbers.
 
+The outcome is counted when the beat that decides it has passed the checker.
+That beat is the header, the beat with an early ``tlast``, beat ``N + 1``
+without ``tlast``, or the trailer. If it is accepted in cycle ``n`` while the
+skid FIFO is empty, ``IRQ_STATUS.INGRESS_ERROR`` is set from cycle ``n + 9``
+and the port's counter holds the new count from cycle ``n + 10``. The length
+error of a one-beat fragment (a header with ``tlast``) comes one cycle later.
+A backlog in the skid FIFO, and cycles in which the port waits for the
+aligner, add to these delays. A sequence gap sets no interrupt bit.
+
 Lateness is not one of these checks. The aligner decides it at the header, from
 the header's stamp and the cutoff of its chirp, or because the frame-end timer
 has already closed the chirp (see Event building), whatever the port finds
 later in the fragment. A late fragment is counted as late at the aligner and
-dropped there. If its length or CRC check also fails, the port still counts it
-as that error, and a CRC error is logged as for any other fragment, so the
-fragment is counted once at its port and once at the aligner.
+dropped there. That count also sets ``IRQ_STATUS.INGRESS_ERROR``, and its
+delay from the header's handshake is free. If its length or CRC check also
+fails, the port still counts it as that error, and a CRC error is logged as
+for any other fragment, so the fragment is counted once at its port and once
+at the aligner.
 
 The next expected index of a port starts at 0 for each context and becomes
 ``c + 1`` when a header with index ``c`` is accepted, whatever happens later
@@ -1411,9 +1427,10 @@ when every Doppler group tag is closed with a zero count, every read of the
 buffer has completed and the header's write response has returned.
 ``IRQ_STATUS.FRAME_DONE`` is then set, together with ``MEM_ERROR``,
 ``LIST_OVERFLOW``, ``FRAGMENT_MISSING`` and ``SATURATION`` where bits 0, 4, 1
-and 2 of the frame header's status are set. ``INGRESS_ERROR`` is set as soon
-as a port counts a bad header, CRC error, length error, late or duplicate
-fragment, or the aligner counts a late fragment, and ``RAW_INCOMPLETE`` when a capture ends early.
+and 2 of the frame header's status are set. ``INGRESS_ERROR`` is set when a
+port counts a bad header, CRC error, length error, late or duplicate fragment,
+or the aligner counts a late fragment (see Checks and outcomes), and
+``RAW_INCOMPLETE`` when a capture ends early.
 
 Frame start
 -----------
