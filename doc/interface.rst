@@ -1460,13 +1460,22 @@ Interrupts
 ``irq_error`` is the OR over the other bits of ``IRQ_STATUS`` and
 ``IRQ_ENABLE``. Both are registered outputs.
 
+When the header's write response of a frame is accepted in cycle ``n``
+(``bvalid`` and ``bready`` high), ``FRAME_DONE`` is set from cycle ``n + 7``
+and the frames-done counter holds the new count from cycle ``n + 8``. With
+``IRQ_ENABLE.FRAME_DONE`` set, ``irq_frame_done`` is high from cycle
+``n + 8``. When an event sets a bit of ``IRQ_STATUS`` at the clock edge at
+which a write of 1 clears it, the bit stays set.
+
 Registers
 =========
 
 The APB4 target decodes ``paddr[15:0]``. It may insert wait states, so you
-must wait for ``pready`` on every access. ``pslverr`` is raised, and a write has no effect,
-for an address that is not word aligned or not mapped, for a write to a
-read-only register, for a table write with ``pstrb`` other than 0xF, for a
+must wait for ``pready`` on every access. A read of a register or counter
+returns its value in the cycle before ``pready``, and a register write takes
+effect at the end of that cycle. ``pslverr`` is raised, and a write has no
+effect, for an address that is not word aligned or not mapped, for a write to
+a read-only register, for a table write with ``pstrb`` other than 0xF, for a
 table write to a locked bank, and for a ring producer write that would
 overfill the ring. Register writes honour ``pstrb`` byte by byte. Reserved
 bits read as zero.
@@ -1575,7 +1584,8 @@ Control and status
      - ``FRAME_NUMBER``
      - RO
      - 0
-     - 15:0 number of the last accepted frame
+     - 15:0 number taken by the last accepted ``frame_start``, skipped or
+       not
    * - 0x0050
      - ``RAW_STATUS``
      - RO
@@ -1586,9 +1596,11 @@ Control and status
 The ring holds four descriptors. Its count is
 ``(RING_PRODUCER - RING_CONSUMER) mod 8``. Entry ``i mod 4`` is the one at
 index ``i``. You write the descriptor into the entry at the producer index
-and then advance ``RING_PRODUCER`` by one. A write that would make the count
-exceed 4 is refused with ``pslverr``. Entries between the consumer and the
-producer must not be rewritten.
+and then advance ``RING_PRODUCER`` by one. A ``frame_start`` pulse in the
+cycle before that write completes with ``pready``, or in any later cycle,
+sees the new entry, and an earlier pulse does not. A write that would make
+the count exceed 4 is refused with ``pslverr``. Entries between the consumer
+and the producer must not be rewritten.
 
 Counters
 --------
