@@ -1971,7 +1971,15 @@ of table entries read as zero.
      - 192, entry ``v``
      - 3:0 elevation row, 10:4 azimuth column, 15 enable
 
-Table reads return the entry. A bank is locked while any frame in flight (in
-an ingest context or in post) or any descriptor in the ring names it, and an
-APB write to a locked bank is refused with ``pslverr``. To change a table,
-write the other bank and name it in the next descriptor.
+The entry counts are those of the full build. A build with smaller maxima
+maps only ``RANGE_LEN_MAX`` range-window entries, ``DOPPLER_LEN_MAX``
+Doppler-window entries and ``16 TX_MAX`` virtual-array calibration and
+antenna entries, and refuses an access to any other entry with ``pslverr``.
+
+Table reads return the entry. A bank is locked while any frame in flight
+(from its accepted ``frame_start`` until it is done or dropped by an abort)
+or any descriptor in the ring names it, and an APB write to a locked bank is
+refused with ``pslverr``. A bank named only by a frame that is done becomes
+writable no later than the cycle in which that frame sets
+``IRQ_STATUS.FRAME_DONE``. To change a table, write the other bank and name
+it in the next descriptor.
