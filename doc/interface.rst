@@ -1070,14 +1070,17 @@ The list region starts at ``LIST_ADDRESS``.
      - Frame header
    * - 64
      - ``32 ceil(C / 2)``
-     - Records, 16 bytes each, record ``i`` at ``64 + 16 i``
+     - Records, 16 bytes each, record ``i`` at ``64 + 16 i``. The slots from
+       the record count on are not written, except the zero upper half of an
+       odd last beat.
    * - ``S = 64 + 32 ceil(C / 2)``
      - 256
      - Statistics block
    * - ``S + 256``
      - ``32 ceil(T D / 64)``
      - Fragment map, bit ``4 c + m`` set when the fragment of chirp ``c``
-       from MMIC ``m`` was good, bit 0 in the lowest bit of byte 0
+       from MMIC ``m`` was good, bit 0 in the lowest bit of byte 0. The bits
+       above ``4 T D - 1`` of the last beat are written as zero.
 
 Frame header (16 words of 32 bits):
 
