@@ -1400,9 +1400,10 @@ holds even when another frame is in post while the write is answered. Every
 read, and every write on a Doppler group tag or the report tag, belongs to the
 frame in post. The frame runs to completion with its data as returned,
 its header status bit 0 is set, and ``IRQ_STATUS.MEM_ERROR`` is set. The next
-frame starts clean. Responses are never retried. A response whose ID has nothing outstanding is
-dropped. The memory may interleave the read beats of different IDs, and the
-beats of one ID arrive in order.
+frame starts clean. Responses are never retried. A response whose ID has
+nothing outstanding is dropped. A read is outstanding from its AR handshake
+until its last beat. The memory may interleave the read beats of different
+IDs, and the beats of one ID arrive in order.
 
 A bad frame is not stopped or shortened. A Doppler tile read or an angle
 gather read with an error uses the beats as they arrive, and a range row
