@@ -103,13 +103,21 @@ First review
      - High
      - ``rst_n`` is ARESETn of every AXI4 and AXI4-Stream port, every
        handshake output is low in reset, and the first frame number after a
-       reset comes from a register.
+       reset comes from a register. Where the memory network does not reset
+       with ``rst_n``, its port to the block must complete and discard every
+       transaction that the block has outstanding, remaining W beats
+       included, and drop the W beats of a burst whose AW was not sent,
+       before the block leaves reset. Otherwise the block is aborted with
+       ``CTRL.ENABLE`` cleared, and ``rst_n`` is asserted only after
+       ``ABORT_DONE``.
      - ``ingress`` and ``mem_port`` unit tests (reset in mid-traffic with
        the memory model reset alongside, an access in the first cycle after
        reset) and ``reset-traffic`` of ``dv/top`` (reset with reads
        outstanding, a W burst half sent and fragments in flight, the memory
        and link models reset alongside, an access on every interface in the
-       first cycle after reset, the next frame bit-exact).
+       first cycle after reset, the next frame bit-exact). Every top-level
+       reset resets the memory model too, so the condition for a memory
+       network that does not reset with the block is not run.
    * - 8
      - An early ``frame_start`` or a dead link made 156 empty chirps each
        read out zero-filled for 4,096 cycles, which filled the skids of the

@@ -174,9 +174,15 @@ Reset
 
 While ``rst_n`` is low, ``tready``, ``pready``, ``awvalid``, ``wvalid``,
 ``arvalid``, ``rready`` and ``bready`` are low, every interrupt is low, and no
-transfer is accepted on any port. Because ``rst_n`` is the ARESETn of the
-memory and stream interfaces, the interconnect and the link deframers reset
-with the block, so no beat or response from before a reset arrives after it.
+transfer is accepted on any port. ``rst_n`` is the ARESETn of the memory and
+stream interfaces. When the interconnect and the link deframers reset with the
+block, no beat or response from before a reset arrives after it. Where the
+memory network does not reset with ``rst_n`` (for example, one network shared
+by several instances), its port to the block must complete and discard every
+transaction that the block has outstanding, including the remaining W beats of
+a burst whose AW was sent, and drop the W beats of a burst whose AW was not
+sent, before the block leaves reset. Otherwise you must clear ``CTRL.ENABLE``,
+abort and wait for ``ABORT_DONE`` before you assert ``rst_n``.
 
 After ``rst_n`` rises, the internal synchronized reset is released two cycles
 later. From the third rising edge of ``clk`` with ``rst_n`` high, the block
