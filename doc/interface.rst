@@ -1989,7 +1989,9 @@ antenna entries, and refuses an access to any other entry with ``pslverr``.
 Table reads return the entry. A bank is locked while any frame in flight
 (from its accepted ``frame_start`` until it is done or dropped by an abort)
 or any descriptor in the ring names it, and an APB write to a locked bank is
-refused with ``pslverr``. A bank named only by a frame that is done becomes
-writable no later than the cycle in which that frame sets
-``IRQ_STATUS.FRAME_DONE``. To change a table, write the other bank and name
-it in the next descriptor.
+refused with ``pslverr``. A descriptor used again from an empty ring locks
+its banks from the third cycle after the ``frame_start`` pulse, and a table
+write whose access phase begins before then is not refused for that frame. A
+bank named only by a frame that is done becomes writable no later than the
+cycle in which that frame sets ``IRQ_STATUS.FRAME_DONE``. To change a table,
+write the other bank and name it in the next descriptor.
