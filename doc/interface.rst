@@ -823,19 +823,30 @@ SNR
 CFAR forwards at most ``C`` detections per frame. The detections beyond that
 are counted as CFAR overflow and not forwarded.
 
-Integrated SNR
-  Detection performance is stated against the integrated SNR of a target.
-  It is the target's power in its own range-Doppler cell after the range
-  and Doppler transforms, divided by the mean noise power of a cell, both
-  per virtual channel. Both are taken from the chain without rounding or
+Target SNR
+  Accuracy and detection are stated against the SNR of a target, in two
+  measures. Both start from ``S``, the target's power in its own
+  range-Doppler cell after the range and Doppler transforms, and ``N``, the
+  mean noise power of a cell, each per virtual channel and averaged over the
+  ``V`` channels. Both are taken from the chain without rounding or
   saturation (DC removal, RX calibration, range window and FFT, Doppler
   window and FFT) with the frame's tables, and the noise includes the
   rounding of the input samples. The cell of a target is the one nearest to
-  its range and Doppler frequency, so a target between cells has a lower
-  integrated SNR than one of the same amplitude on a cell. Because the map
-  adds the powers of the ``V`` channels, a target's expected accumulator
-  value exceeds that of a noise cell by the integrated SNR times the noise
-  cell's value.
+  its range and Doppler frequency, so a target between cells has a lower SNR
+  than one of the same amplitude on a cell.
+
+  * The per-channel SNR is ``S / N``. The accuracy figures use it.
+  * The integrated SNR is taken at the detector, after the map has summed the
+    powers of the ``V`` channels. It is ``sqrt(V) S / N``, or
+    ``10 log10(S / N) + 5 log10(V)`` in dB, which is 9.03 dB above the
+    per-channel SNR at ``V = 64``. The detection figures use it.
+
+  For complex Gaussian noise the power of a cell in one channel has a
+  standard deviation equal to its mean, so the sum over ``V`` independent
+  channels has mean ``V N`` and standard deviation ``sqrt(V) N``. A target raises the expected sum of its
+  cell by ``V S``. The integrated SNR is that rise divided by the standard
+  deviation of a noise cell's sum, and it counts no integration gain beyond
+  ``sqrt(V)``.
 
 Angle engine
 ------------

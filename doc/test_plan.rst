@@ -597,7 +597,7 @@ accuracy noise level and of the detection run through the design.
        512 detections in the last three range groups)
    * - Accuracy
      - ``make accuracy``
-     - 48 targets from 10 to 60 dB integrated SNR in eight scenes of three
+     - 48 targets from 10 to 60 dB per-channel SNR in eight scenes of three
        noise realizations, at input noise of 4, 16 and 64 LSB with one
        descriptor and one set of tables. The bit-exact model runs against a
        float64 chain written from the processing steps, and one scene of

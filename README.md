@@ -268,7 +268,7 @@ their row or section names.
 | Doppler reads per range group at full size, V = 192, D = 64, 50 % grant, 144-cycle latency | compute rate | 97.0 %, before this build | `make full` (`full-array`) |
 | Sustained ingest (16 RX at 25 Msample/s, 64 chirps of 512 samples at full duty, K = 512, 25 % grant, 144-cycle latency, previous frame's post running) | no dropped chirp, no backpressure beyond the 64-beat skid | no chirp missing, `tready` never low, worst skid occupancy 1 of 64 beats (`SKID_HIGH_WATER`); the cube writer took 56.0 % of the W beats, measured again with the balance counter of the write arbiter | `make sustained` |
 | Steady-state frames, 1,024 chirps of 256 samples at D = 256, back to back at full duty | no frame skipped | four frames, none skipped, all bit-exact; each post stage 2.66 M cycles of the 3.81 M-cycle frame, before this build | `make full` (`full-steady`) |
-| Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB integrated SNR at input noise of 4, 16 and 64 LSB (noise floor moved by 24.06 dB), one descriptor (model) | 0.5 dB or less | worst 0.319 dB, mean 0.286 dB at 4 LSB; 0.021 dB and 0.019 dB at 16 LSB; 0.001 dB at 64 LSB | `make accuracy` |
+| Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB per-channel SNR at input noise of 4, 16 and 64 LSB (noise floor moved by 24.06 dB), one descriptor (model) | 0.5 dB or less | worst 0.319 dB, mean 0.286 dB at 4 LSB; 0.021 dB and 0.019 dB at 16 LSB; 0.001 dB at 64 LSB | `make accuracy` |
 | Angle against the float model, same targets and descriptor (model) | within 0.05 bin | worst 0.031 bin at 4 LSB (elevation, at 12.1 dB), 0.011 bin at 16 LSB, 0.004 bin at 64 LSB; no angle saturation event | `make accuracy` |
 | First accuracy scene of each noise level through the design | bit-exact with the model | `accuracy-rtl`, `accuracy-rtl-noise16` and `accuracy-rtl-noise64` pass, the last with 6 detections for 6 targets (6 to 14 before the floating accumulator) | `make accuracy` |
 | Strong targets at 64 LSB of input noise, six targets of 35 to 60 dB, `MAP_SHIFT` 6 and then 0 | bit-exact with the model, no detection beside a strong target that the model does not give | `accuracy-rtl-strong` passes: 6 detections and no clamp at shift 6, 7 clamped cells counted in header word 11 and statistics word 60 at shift 0 | `make accuracy` |
