@@ -613,10 +613,14 @@ accuracy noise level and of the detection run through the design.
        model's
    * - Detection
      - ``make detection``
-     - 750 targets at 15 dB integrated SNR in 25 scenes through the model,
-       every miss printed, 25 noise-only frames with the same descriptor
-       for the false alarms per frame and per cell, and the first scene
-       through the design
+     - 750 targets at 15 dB integrated SNR (at the detector, after the sum
+       over the ``V`` channels) in 25 scenes through the model with the
+       detection descriptor, every miss printed, 25 noise-only frames with
+       the same descriptor for the false alarms per frame and per cell, and
+       the first scene through the design. The run fails when fewer than
+       98 % of the targets are detected, on any false alarm, and when the
+       model's detections differ from the specification's CFAR applied to
+       the model's map
 
 Coverage
 --------

@@ -17,6 +17,7 @@ from scenes_full import Frame, Target
 # Scene sizes of the accuracy and detection cases in cases_full.cpp
 LOG2_SAMPLES = 8
 TX_COUNT = 4
+CHANNELS = 16 * TX_COUNT
 LOG2_DOPPLER = 6
 KEPT = 128
 NOISE = 4.0
@@ -49,11 +50,17 @@ def cell_gain(window, offset):
 
 
 def amplitude_for(snr_db, range_bin, doppler_bin, noise):
-    # Input amplitude of a target whose integrated SNR is snr_db: its power per virtual channel in its own
+    # Input amplitude of a target whose per-channel SNR is snr_db: its power per virtual channel in its own
     # range-Doppler cell against the mean noise power of a cell, input rounding included in the noise
     gain = cell_gain(hann(1 << LOG2_SAMPLES), range_bin - round(range_bin)) * \
         cell_gain(hann(1 << LOG2_DOPPLER), doppler_bin - round(doppler_bin))
     return math.sqrt(10 ** (snr_db / 10) * 2 * (noise ** 2 + 1 / 12) / gain)
+
+
+def per_channel_db(integrated_db):
+    # Per-channel SNR of a target at integrated_db at the detector, where the sum over the V channels raises the
+    # target's excess V times and the spread of a noise cell sqrt(V) times
+    return integrated_db - 5 * math.log10(CHANNELS)
 
 
 def frame_of(targets, seed, noise, phases=None):
@@ -123,7 +130,7 @@ def detection_scenes(noise):
             doppler_bin = slots[c][1] + float(rng.uniform(-1, 1))
             targets.append(Target(range_bin, doppler_bin, float(rng.uniform(-0.4, 0.4)),
                                   float(rng.uniform(-0.3, 0.3)),
-                                  amplitude_for(DETECTION_SNR_DB, range_bin, doppler_bin, noise)))
+                                  amplitude_for(per_channel_db(DETECTION_SNR_DB), range_bin, doppler_bin, noise)))
         frames.append(frame_of(targets, 610 + s, noise))
     return frames
 
@@ -190,6 +197,52 @@ def read_model(path):
                              + doppler_shift)
     model["map_shift"] = (int(desc[3]) >> 26) & 0x1F
     return model
+
+
+def cfar_headroom(model):
+    # CFAR of the specification on the model's map: the local peaks, and how far both offsets could rise before each
+    # cell fails its thresholds (negative where it already fails)
+    word12, word13 = int(model["desc"][12]), int(model["desc"][13])
+    guard_range, train_range, rank = word12 & 0x1F, (word12 >> 5) & 0x1F, (word12 >> 10) & 0x3F
+    guard_doppler, train_log2 = (word12 >> 16) & 0x7, (word12 >> 19) & 0x7
+    offset_range, offset_doppler = word13 & 0xFFFF, word13 >> 16
+    cells = model["map"].astype(np.int64)
+    kept, doppler = cells.shape
+
+    # Order statistic along range, positions outside the map at 65,535
+    edge = guard_range + train_range
+    padded = np.full((kept + 2 * edge, doppler), 65535, np.int64)
+    padded[edge:edge + kept] = cells
+    sides = list(range(-edge, -guard_range)) + list(range(guard_range + 1, edge + 1))
+    ordered = np.sort(np.stack([padded[edge + o:edge + o + kept] for o in sides]), axis=0)[rank - 1]
+
+    # Cell average along Doppler with wraparound
+    train = 1 << train_log2
+    sides = list(range(-guard_doppler - train, -guard_doppler)) + \
+        list(range(guard_doppler + 1, guard_doppler + train + 1))
+    average = sum(np.roll(cells, -o, axis=1) for o in sides) >> (train_log2 + 1)
+
+    # Local peak over the eight neighbours, rows outside the map ignored
+    peak = np.ones(cells.shape, bool)
+    padded = np.full((kept + 2, doppler), -1, np.int64)
+    padded[1:kept + 1] = cells
+    for dr in (-1, 0, 1):
+        for dk in (-1, 0, 1):
+            if dr or dk:
+                peak &= cells >= np.roll(padded[1 + dr:1 + dr + kept], -dk, axis=1)
+    headroom = np.minimum(cells - ordered - offset_range, cells - average - offset_doppler)
+    return peak, headroom
+
+
+def cfar_agrees(model, peak, headroom):
+    # Detections of the specification's CFAR in map order against the model's, up to the list capacity
+    capacity = (int(model["desc"][5]) >> 8) & 0x1FFF
+    expected = np.argwhere(peak & (headroom >= 0))[:capacity]
+    return np.array_equal(expected, model["detections"][:, :2])
+
+
+def octaves_db(units):
+    return f"{units / 2048:.3f} octaves, {10 * math.log10(2) * units / 2048:.2f} dB"
 
 
 def run_model(harness, folder, case):
@@ -410,42 +463,61 @@ def lower_bound(successes, trials):
 def measure_detection(folder, harness, noise):
     doppler = 1 << LOG2_DOPPLER
     print(f"detection: {DETECTION_SCENES} scenes of {DETECTION_TARGETS} targets at {DETECTION_SNR_DB} dB "
-          f"integrated SNR, random fractional cells and angles, at least 10 range or 8 Doppler bins apart, input "
-          f"noise {noise} LSB per part")
+          f"integrated SNR ({per_channel_db(DETECTION_SNR_DB):.2f} dB per channel, V={CHANNELS}), random "
+          f"fractional cells and angles, at least 10 range or 8 Doppler bins apart, input noise {noise} LSB per part")
 
     # Measure the noise floor of a cell and the false alarms on noise-only frames with the same descriptor
     floors = []
+    sums = []
     alarms = []
     clamps = 0
+    disagreements = 0
+    noise_headroom = -math.inf
     for s, frame in enumerate(noise_scenes(noise)):
         case = f"detection-{DETECTION_SCENES + s}"
         quantized = write_scene(os.path.join(folder, f"{case}_f0.bin"), frame)
         model = run_model(harness, folder, case)
         floating = float_chain(samples_of(quantized), model)
         floors.append(float(np.mean(np.abs(floating[3:]) ** 2)))
+        sums.append((np.abs(floating[3:]) ** 2).sum(axis=2).ravel())
         alarms.append(len(model["detections"]))
         clamps += model["map_clamp"]
+        peak, headroom = cfar_headroom(model)
+        noise_headroom = max(noise_headroom, int(headroom[peak].max()))
+        if not cfar_agrees(model, peak, headroom):
+            disagreements += 1
+            print(f"detection: noise frame {s}: model detections differ from the specification's CFAR  MISS")
         cells = model["kept"] * doppler
         where = ", ".join(f"({r}, {k})" for r, k, _ in model["detections"][:8])
         print(f"detection: noise frame {s}: {alarms[-1]} false alarms in {cells} cells"
               + (f" at (range, Doppler) {where}" if alarms[-1] else ""))
     floor = float(np.mean(floors))
+    sums = np.concatenate(sums)
+    print(f"detection: float noise per channel and cell {floor:.4g}; sum of a cell over the {CHANNELS} channels has "
+          f"mean {np.mean(sums):.4g} and standard deviation {np.std(sums):.4g}, {np.std(sums) / floor:.2f} times "
+          f"the per-channel floor (sqrt(V) = {math.sqrt(CHANNELS):g})")
     cells_tested = NOISE_FRAMES * KEPT * doppler
     total_alarms = sum(alarms)
     upper = 1 - 0.05 ** (1 / cells_tested) if total_alarms == 0 else \
         float(stats.beta.ppf(0.95, total_alarms + 1, cells_tested - total_alarms))
     print(f"detection: {total_alarms} false alarms in {NOISE_FRAMES} noise-only frames, "
           f"{total_alarms / NOISE_FRAMES:.3f} per frame, {total_alarms / cells_tested:.3g} per cell (one-sided 95 % "
-          f"upper bound {upper:.3g} per cell); float noise per channel and cell {floor:.4g}")
+          f"upper bound {upper:.3g} per cell)")
 
     total = detected = away = 0
     measured = []
+    target_headroom = []
     for s, frame in enumerate(detection_scenes(noise)):
         case = f"detection-{s}"
         write_scene(os.path.join(folder, f"{case}_f0.bin"), frame)
         model = run_model(harness, folder, case)
         detections = model["detections"]
         clamps += model["map_clamp"]
+        peak, headroom = cfar_headroom(model)
+        if not cfar_agrees(model, peak, headroom):
+            disagreements += 1
+            print(f"detection: scene {s}: model detections differ from the specification's CFAR  MISS")
+        best = np.where(peak, headroom, np.iinfo(np.int64).min)
 
         # Integrated SNR of each target as generated, from the noise-free float chain
         clean = float_chain(scenes_full.synthesize(frame, noise_free=True), model)
@@ -453,8 +525,11 @@ def measure_detection(folder, harness, noise):
         misses = []
         for t in frame.targets:
             r, k = round(t.range_bin), round(t.doppler_bin) % doppler
-            measured.append(10 * math.log10(float(np.mean(np.abs(clean[r, k]) ** 2)) / floor))
+            power = float(np.mean(np.abs(clean[r, k]) ** 2))
+            measured.append(10 * math.log10(math.sqrt(CHANNELS) * power / floor))
             near = (np.abs(detections[:, 0] - r) <= 1) & (np.abs(circular(detections[:, 1] - k, doppler)) <= 1)
+            rows = slice(max(r - 1, 0), r + 2)
+            target_headroom.append(int(best[rows, :][:, [(k - 1) % doppler, k, (k + 1) % doppler]].max()))
             total += 1
             if near.any():
                 detected += 1
@@ -475,11 +550,15 @@ def measure_detection(folder, harness, noise):
     print(f"detection: integrated SNR of the targets against the noise-only floor: mean {np.mean(measured):.2f} dB, "
           f"{min(measured):.2f} to {max(measured):.2f} dB")
     print(f"detection: {clamps} map clamp events over the noise-only and target frames")
+    print(f"detection: CFAR headroom over the offsets (2048 map units an octave): highest noise peak "
+          f"{noise_headroom} ({octaves_db(noise_headroom)}), weakest target {min(target_headroom)} "
+          f"({octaves_db(min(target_headroom))}); {disagreements} frames where the model differs from the "
+          f"specification's CFAR")
     print(f"detection: {detected} of {total} targets detected ({100 * rate:.2f} %), one-sided 95 % lower bound "
           f"{100 * lower_bound(detected, total):.2f} % (Clopper-Pearson), {total - detected} missed; {away} "
           f"detections away from every target in {DETECTION_SCENES} frames; required "
-          f"{100 * DETECTION_REQUIRED:.0f} %")
-    return rate >= DETECTION_REQUIRED
+          f"{100 * DETECTION_REQUIRED:.0f} % and no false alarm")
+    return rate >= DETECTION_REQUIRED and total_alarms == 0 and disagreements == 0
 
 
 def scenes_of(case):

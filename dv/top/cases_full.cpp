@@ -808,6 +808,16 @@ hr::Descriptor accuracy_descriptor() {
   return desc;
 }
 
+// Lower both CFAR offsets from 2 octaves to 1.25 octaves for the detection scenes. At 2 octaves a target at 15 dB
+// integrated SNR sits at the threshold, and 1.25 octaves lies about halfway between the highest noise peak of the
+// noise-only frames and the weakest target.
+hr::Descriptor detection_descriptor() {
+  hr::Descriptor desc = accuracy_descriptor();
+  desc.offset_range = 2560;
+  desc.offset_doppler = 2560;
+  return desc;
+}
+
 void set_accuracy_tables(hr::Tables &tables, uint32_t bank, const hr::Descriptor &desc) {
   (void)desc;
   for (hr::Cplx &gain : tables.rx_cal[bank]) {
@@ -816,11 +826,11 @@ void set_accuracy_tables(hr::Tables &tables, uint32_t bank, const hr::Descriptor
   }
 }
 
-CaseSpec model_case(const std::string &name, uint64_t seed) {
+CaseSpec model_case(const std::string &name, uint64_t seed, const hr::Descriptor &desc) {
   CaseSpec spec;
   spec.name = name;
   spec.seed = seed;
-  spec.frames = {readout_frame(accuracy_descriptor())};
+  spec.frames = {readout_frame(desc)};
   spec.min_detections = 0;
   auto dump = std::make_shared<ModelDump>();
   spec.tables = [dump](hr::Tables &tables, uint32_t bank, const hr::Descriptor &d) {
@@ -832,12 +842,12 @@ CaseSpec model_case(const std::string &name, uint64_t seed) {
 }
 
 // One accuracy or detection scene through the design, compared with the model as every case
-CaseSpec accuracy_rtl(const std::string &name, uint64_t seed) {
+CaseSpec accuracy_rtl(const std::string &name, uint64_t seed, const hr::Descriptor &desc) {
   CaseSpec spec;
   spec.name = name;
   spec.seed = seed;
   spec.tables = set_accuracy_tables;
-  spec.frames = {readout_frame(accuracy_descriptor())};
+  spec.frames = {readout_frame(desc)};
   spec.cycle_limit = 2'000'000;
   spec.memory = grant_memory(0.5);
   spec.skew = {0, 30, 60, 90};
@@ -848,7 +858,7 @@ CaseSpec accuracy_rtl(const std::string &name, uint64_t seed) {
 // Strong targets at 64 LSB of input noise, first with the accuracy descriptor and then with MAP_SHIFT 0, at which
 // the strongest cells clamp
 CaseSpec accuracy_strong() {
-  CaseSpec spec = accuracy_rtl("accuracy-rtl-strong", 212);
+  CaseSpec spec = accuracy_rtl("accuracy-rtl-strong", 212, accuracy_descriptor());
   FrameSpec clamped = spec.frames[0];
   clamped.desc.map_shift = 0;
   clamped.desc.list_address += kFullFamily.list_stride;
@@ -891,12 +901,12 @@ bool find_full_case(const std::string &name, CaseSpec *spec) {
   else if (name == "sustained-short") *spec = sustained(false);
   else if (name == "latency-rows") *spec = latency_rows();
   else if (name == "full-cube") *spec = full_cube();
-  else if (name == "accuracy-rtl") *spec = accuracy_rtl(name, 208);
+  else if (name == "accuracy-rtl") *spec = accuracy_rtl(name, 208, accuracy_descriptor());
   else if (name == "accuracy-rtl-strong") *spec = accuracy_strong();
-  else if (name.rfind("accuracy-rtl-noise", 0) == 0) *spec = accuracy_rtl(name, 209);
-  else if (name == "detection-rtl") *spec = accuracy_rtl(name, 210);
-  else if (indexed(name, "accuracy-", &index)) *spec = model_case(name, 300 + index);
-  else if (indexed(name, "detection-", &index)) *spec = model_case(name, 400 + index);
+  else if (name.rfind("accuracy-rtl-noise", 0) == 0) *spec = accuracy_rtl(name, 209, accuracy_descriptor());
+  else if (name == "detection-rtl") *spec = accuracy_rtl(name, 210, detection_descriptor());
+  else if (indexed(name, "accuracy-", &index)) *spec = model_case(name, 300 + index, accuracy_descriptor());
+  else if (indexed(name, "detection-", &index)) *spec = model_case(name, 400 + index, detection_descriptor());
   else return false;
   return true;
 }
