@@ -49,8 +49,10 @@ Unit tests
      - Every header error alone (including a chirp index at the trigger
        count), late, duplicate and gap fragments, CRC and length faults,
        skid-full behaviour, discard, reset in mid-fragment, a beat in the
-       first cycle after reset, header stamps, the CRC-error log across its
-       wrap, the frame each event is charged to and the skid high-water mark
+       first cycle after reset, one-beat fragments, the stamp of every beat
+       (inserted trailers included) and the oldest-stamp bound, the
+       CRC-error log across its wrap, the frame each event is charged to and
+       the skid high-water mark
    * - ``aligner``
      - ``hr_aligner``
      - Skewed ports, a stalled MMIC past the timeout, trailers accepted one

@@ -291,6 +291,7 @@ module hr_ingress
   logic skid_in_ready;
   logic insert_done;
   logic fragment_stale_q;
+  logic [StampWidth-1:0] sent_stamp_q;
 
   assign expected_s4 = next_expected_q[header_ctx_s4];
   assign consume = valid_s4_q && pipe_enable && !discard_q;
@@ -317,7 +318,10 @@ module hr_ingress
 
     if (insert_pending_q) begin
       // Close a one-beat fragment, or one cut by a discard, with a bad trailer
+      // The trailer takes the stamp of the fragment's last beat sent, because stage 4 holds a
+      // later beat or stale content by now.
       emit = 1'b1;
+      emit_beat.stamp = sent_stamp_q;
       emit_beat.kind = BeatTrailer;
       emit_beat.good = 1'b0;
       emit_beat.data = '0;
@@ -429,6 +433,13 @@ module hr_ingress
       fragment_ctx_q   <= header_ctx_s4;
       fragment_chirp_q <= chirp_s4;
       fragment_frame_q <= frame_s4;
+    end
+  end
+
+  // Keep the stamp of the last beat sent
+  always_ff @(posedge clk) begin
+    if (consume && emit) begin
+      sent_stamp_q <= word_s4_q.stamp;
     end
   end
 
@@ -574,6 +585,8 @@ module hr_ingress
   always_comb begin
     if (frag_valid) begin
       oldest_stamp_d = frag_beat.stamp;
+    end else if (insert_pending_q) begin
+      oldest_stamp_d = sent_stamp_q;
     end else if (valid_s4_q) begin
       oldest_stamp_d = word_s4_q.stamp;
     end else if (valid_s3_q) begin

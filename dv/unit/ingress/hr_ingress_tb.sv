@@ -37,6 +37,7 @@ module hr_ingress_tb
     output logic                        frag_good,
     output logic [     StreamWidth-1:0] frag_data,
     output logic [      StampWidth-1:0] frag_stamp,
+    output logic [      StampWidth-1:0] oldest_stamp,
     output logic                        bad_header_pulse,
     output logic                        late_duplicate_pulse,
     output logic                        sequence_gap_pulse,
@@ -56,10 +57,6 @@ module hr_ingress_tb
 
   ingest_ctx_t [NumContexts-1:0] ctx_info;
   frag_beat_t                    frag_beat;
-  // Checked against the output beats by the aligner's checker at the top level
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [ StampWidth-1:0] oldest_stamp;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Assemble the contexts
   always_comb begin

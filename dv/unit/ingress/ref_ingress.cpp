@@ -14,8 +14,9 @@ const char *const kEventNames[kEventCount] = {"bad header", "late or duplicate",
 std::string OutBeat::describe() const {
   static const char *const kinds[] = {"header", "payload", "trailer", "?"};
   char text[160];
-  std::snprintf(text, sizeof text, "%s ctx %u chirp %u good %d data %08x_%08x_%08x_%08x",
-                kinds[kind & 3u], ctx, chirp, good ? 1 : 0, data[3], data[2], data[1], data[0]);
+  std::snprintf(text, sizeof text,
+                "%s ctx %u chirp %u good %d data %08x_%08x_%08x_%08x stamp %08x", kinds[kind & 3u],
+                ctx, chirp, good ? 1 : 0, data[3], data[2], data[1], data[0], stamp);
   return text;
 }
 
@@ -86,9 +87,9 @@ void IngressModel::header(const Beat &beat) {
   payload_.clear();
   expected.push_back({kHeader, static_cast<uint32_t>(index), chirp, true, beat.data, beat.stamp});
 
-  // A one-beat fragment is closed at once by a bad trailer with zero data
+  // A one-beat fragment is closed at once by a bad trailer with zero data, stamped as its header
   if (beat.last) {
-    expected.push_back({kTrailer, static_cast<uint32_t>(index), chirp, false, Words{}});
+    expected.push_back({kTrailer, static_cast<uint32_t>(index), chirp, false, Words{}, beat.stamp});
     raise(kLength, frame, chirp, beat.stamp, true, index);
     mode_ = Mode::kIdle;
   } else {
@@ -114,12 +115,12 @@ void IngressModel::accept(const Beat &beat) {
   if (position_ <= fragment_samples_) {
     if (beat.last) {
       // tlast before beat N + 1
-      expected.push_back({kTrailer, ctx_index, fragment_chirp_, false, beat.data});
+      expected.push_back({kTrailer, ctx_index, fragment_chirp_, false, beat.data, beat.stamp});
       raise(kLength, fragment_frame_, fragment_chirp_, beat.stamp, fragment_charged(), fragment_ctx_);
       mode_ = Mode::kIdle;
       return;
     }
-    expected.push_back({kPayload, ctx_index, fragment_chirp_, true, beat.data});
+    expected.push_back({kPayload, ctx_index, fragment_chirp_, true, beat.data, beat.stamp});
     for (uint32_t word : beat.data) {
       for (int byte = 0; byte < 4; ++byte) payload_.push_back(static_cast<uint8_t>(word >> (8 * byte)));
     }
@@ -128,13 +129,13 @@ void IngressModel::accept(const Beat &beat) {
 
   // Beat N + 1
   if (!beat.last) {
-    expected.push_back({kTrailer, ctx_index, fragment_chirp_, false, beat.data});
+    expected.push_back({kTrailer, ctx_index, fragment_chirp_, false, beat.data, beat.stamp});
     raise(kLength, fragment_frame_, fragment_chirp_, beat.stamp, fragment_charged(), fragment_ctx_);
     mode_ = Mode::kDrop;
     return;
   }
   const bool crc_good = hr::crc32_bytes(payload_.data(), payload_.size()) == beat.data[0];
-  expected.push_back({kTrailer, ctx_index, fragment_chirp_, crc_good, beat.data});
+  expected.push_back({kTrailer, ctx_index, fragment_chirp_, crc_good, beat.data, beat.stamp});
   if (!crc_good) {
     raise(kCrc, fragment_frame_, fragment_chirp_, beat.stamp, fragment_charged(), fragment_ctx_);
   }

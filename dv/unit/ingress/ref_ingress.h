@@ -29,10 +29,9 @@ struct OutBeat {
   bool good = false;
   Words data{};
   uint32_t stamp = 0;
-  // Only a header's stamp is defined, as the port acceptance cycle of the header beat
   bool operator==(const OutBeat &other) const {
     return kind == other.kind && ctx == other.ctx && chirp == other.chirp && good == other.good &&
-           data == other.data && (kind != kHeader || stamp == other.stamp);
+           data == other.data && stamp == other.stamp;
   }
   std::string describe() const;
 };

@@ -274,6 +274,7 @@ class Bench {
     got.good = top_->frag_good;
     for (int word = 0; word < 4; ++word) got.data[word] = top_->frag_data[word];
     got.stamp = top_->frag_stamp;
+    const uint32_t oldest_stamp = top_->oldest_stamp;
     const bool event_charged = top_->event_charged != 0;
     const uint32_t event_ctx = top_->event_ctx;
     const std::array<bool, ref::kEventCount> pulses = {
@@ -295,6 +296,12 @@ class Bench {
         fail("tready " + std::to_string(tready_) + " with " + std::to_string(fill_) +
              " beats held");
       }
+    }
+
+    // Offer no beat stamped before the oldest-stamp bound, outside a discard as the aligner checks
+    if (rst_n_ && !discard_ && top_->frag_valid &&
+        static_cast<int32_t>(got.stamp - oldest_stamp) < 0) {
+      fail("beat " + got.describe() + " offered below the oldest-stamp bound " + hex(oldest_stamp));
     }
 
     top_->clk = 1;
@@ -443,6 +450,7 @@ class Bench {
         closing.ctx = previous.ctx;
         closing.chirp = previous.chirp;
         closing.good = false;
+        closing.stamp = previous.stamp;
         if (!(got == closing)) {
           fail("beat " + got.describe() + " after a discard, expected " + closing.describe());
         }
@@ -885,6 +893,41 @@ void test_faults(Bench &bench) {
   }
 }
 
+// One-beat fragments among good ones, into an empty FIFO and behind held beats
+void test_one_beat(Bench &bench) {
+  std::printf("ingress: one-beat fragments closed by an inserted trailer\n");
+  bench.open_context(0, make_context(bench.rng(), 0x5200, 1, 6, 4));
+  bench.run(3);
+  uint32_t chirp = 0;
+
+  // Send each one-beat fragment alone into an empty FIFO, after a good fragment has passed
+  bench.set_traffic(0.0, 1.0);
+  for (int round = 0; round < 4; ++round) {
+    const auto before = bench.seen();
+    bench.send(bench.build(bench.good_fragment(0, chirp++)));
+    bench.drain("good fragment before a one-beat fragment");
+    bench.run(static_cast<uint32_t>(20 * round));
+    bench.send(bench.build(bench.good_fragment(0, chirp++), Fault::kHeaderLast));
+    bench.drain("one-beat fragment alone");
+    expect_events(bench, before, events_of({Event::kLength}), "one-beat fragment alone");
+  }
+
+  // Follow it at once with good fragments, with the aligner slow and fast
+  for (const double ready : {1.0, 0.5, 0.1}) {
+    bench.set_traffic(0.0, ready);
+    const auto before = bench.seen();
+    bench.send(bench.build(bench.good_fragment(0, chirp++)));
+    bench.send(bench.build(bench.good_fragment(0, chirp++), Fault::kHeaderLast));
+    bench.send(bench.build(bench.good_fragment(0, chirp++)));
+    bench.send(bench.build(bench.good_fragment(0, chirp++), Fault::kHeaderLast));
+    bench.send(bench.build(bench.good_fragment(0, chirp++), Fault::kHeaderLast));
+    bench.send(bench.build(bench.good_fragment(0, chirp++)));
+    bench.drain("one-beat fragments among good ones");
+    expect_events(bench, before, events_of({Event::kLength, Event::kLength, Event::kLength}),
+                  "one-beat fragments among good ones");
+  }
+}
+
 void test_skid_full(Bench &bench) {
   std::printf("ingress: skid FIFO full with the aligner stalled\n");
   bench.open_context(0, make_context(bench.rng(), 500, 1, 6, 4));
@@ -1008,6 +1051,22 @@ void test_discard(Bench &bench) {
   bench.set_traffic(0.2, 0.7);
   bench.send(bench.build(bench.good_fragment(0, 0)));
   bench.drain("discard from full");
+
+  // Cut a fragment with a one-cycle discard after the aligner has taken every beat sent
+  bench.set_traffic(0.0, 1.0);
+  for (uint32_t cut = 1; cut < 6; ++cut) {
+    const auto beats = bench.build(bench.good_fragment(0, cut));
+    bench.send(std::vector<Beat>(beats.begin(), beats.begin() + cut));
+    bench.run(30);
+    bench.check(bench.model().expected.empty(), "beats of the cut fragment still held");
+    bench.begin_discard();
+    bench.run(1);
+    bench.end_discard();
+    bench.run(static_cast<uint32_t>(3 * cut));
+    bench.send(std::vector<Beat>(beats.begin() + cut, beats.end()));
+    bench.send(bench.build(bench.good_fragment(0, cut + 1)));
+    bench.drain("one-cycle discard");
+  }
 }
 
 void test_reset(Bench &bench) {
@@ -1201,6 +1260,7 @@ int main(int argc, char **argv) {
   test_crc_log(bench);
   test_stale_charge(bench);
   test_reopen_in_flight(bench);
+  test_one_beat(bench);
   test_skid_full(bench);
   test_throughput(bench);
   test_discard(bench);
