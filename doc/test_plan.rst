@@ -165,6 +165,12 @@ Unit tests
        ``abort_next`` against the reference's next abort state in every
        cycle, and a frame in post whose report writer signals done 0 to 12
        cycles into an abort, released before the abort ends
+   * - ``top_events``
+     - ``hr_top_events`` with ``hr_regs_counters``
+     - The list-overflow counter against the running counts of records
+       dropped and detections not forwarded, with two detections not
+       forwarded in one cycle, both counts rising in one cycle, unit starts
+       that return a count to zero and random rises past the step's low bits
 
 The ``angle`` test prints the cycles per detection of the azimuth feed (from
 its first grid read to its last) and the steady-state rate fitted to the

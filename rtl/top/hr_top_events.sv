@@ -159,10 +159,10 @@ module hr_top_events
   logic [          31:0]                                         doppler_saturation_q;
   logic [          31:0]                                         angle_saturation_q;
   logic [          31:0]                                         map_clamp_q;
-  logic [          31:0]                                         dropped_q;
-  logic [          31:0]                                         not_forwarded_q;
-  logic                                                          dropped_step;
-  logic                                                          not_forwarded_step;
+  logic [STEP_WIDTH-1:0]                                         dropped_q;
+  logic [STEP_WIDTH-1:0]                                         not_forwarded_q;
+  logic [STEP_WIDTH-1:0]                                         dropped_step;
+  logic [STEP_WIDTH-1:0]                                         not_forwarded_step;
   logic                                                          saturated;
   logic                                                          overflow;
   logic [STEP_WIDTH-1:0]                                         range_step;
@@ -519,20 +519,22 @@ module hr_top_events
   end
 
   // Turn the running overflow counts into steps
-  // Both counts rise by one at a time and return to zero at their unit's start.
+  // Each count returns to zero at its unit's start and otherwise only rises, by up to two a cycle
+  // for the CFAR count. The rise is taken on the step's low bits, which is exact while a count
+  // rises by less than 2**STEP_WIDTH in one cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dropped_q       <= '0;
       not_forwarded_q <= '0;
     end else begin
-      dropped_q       <= records_dropped;
-      not_forwarded_q <= detections_not_forwarded;
+      dropped_q       <= records_dropped[STEP_WIDTH-1:0];
+      not_forwarded_q <= detections_not_forwarded[STEP_WIDTH-1:0];
     end
   end
 
-  assign dropped_step = records_dropped != dropped_q && records_dropped != '0;
-  assign not_forwarded_step = detections_not_forwarded != not_forwarded_q &&
-      detections_not_forwarded != '0;
+  assign dropped_step = records_dropped == '0 ? '0 : records_dropped[STEP_WIDTH-1:0] - dropped_q;
+  assign not_forwarded_step = detections_not_forwarded == '0 ? '0 :
+      detections_not_forwarded[STEP_WIDTH-1:0] - not_forwarded_q;
 
   // Drive the header figures of the frame in post
   assign missing_fragments = buffer_missing_q[post_buffer];
@@ -574,7 +576,7 @@ module hr_top_events
     counter_step[CountFramesSkipped] = STEP_WIDTH'(frame_skipped) + STEP_WIDTH'(desc_refused);
     counter_step[CountRangeSat] = range_step;
     counter_step[CountDopplerSat] = STEP_WIDTH'(doppler_saturation);
-    counter_step[CountOverflow] = STEP_WIDTH'(dropped_step) + STEP_WIDTH'(not_forwarded_step);
+    counter_step[CountOverflow] = dropped_step + not_forwarded_step;
     counter_step[CountMemoryError] = STEP_WIDTH'(write_error_valid) + STEP_WIDTH'(read_error_valid);
   end
 
