@@ -156,7 +156,11 @@ Unit tests
        ingest share and reserved slots, error routing, reset in mid-traffic.
        Report responses held before the abort return in the cycle of the
        abort input and the cycle after, and ``report_answered`` follows the
-       last report response taken before the port's abort flag rose
+       last report response taken before the port's abort flag rose. B and
+       R responses on IDs with nothing outstanding on the bus are dropped,
+       also while an address of the same ID waits for its ready, in the
+       cycle of its handshake and while a stray beat waits in the port
+       behind beats a slow reader has not taken
    * - ``regs``, ``frame_seq``
      - ``hr_regs``, ``hr_frame_seq``
      - Register access types and ``pslverr`` cases, descriptor limits, ring

@@ -11,6 +11,7 @@ module hr_mem_port_resp_formal
     input logic                   tag_push_valid,
     input logic [WriterWidth-1:0] tag_push_writer,
     input logic [   TagWidth-1:0] tag_push_tag,
+    input logic [ NumWriters-1:0] writer_outstanding,
     input logic [ AxiIdWidth-1:0] m_axi_bid,
     input logic [            1:0] m_axi_bresp,
     input logic                   m_axi_bvalid,
@@ -37,14 +38,16 @@ module hr_mem_port_resp_formal
 
   // DUT ports
   logic                       b_done;
+  logic     [WriterWidth-1:0] b_done_writer;
   logic                       b_post;
   logic                       dec_valid;
   logic     [   TagWidth-1:0] dec_tag;
   logic                       write_error_valid;
   logic     [ AxiIdWidth-1:0] write_error_id;
   logic     [   TagWidth-1:0] write_error_tag;
+  logic                       r_bus_done;
+  logic     [ReaderWidth-1:0] r_bus_done_reader;
   logic                       r_done;
-  logic     [ReaderWidth-1:0] r_done_reader;
   logic                       read_error_valid;
   logic     [ AxiIdWidth-1:0] read_error_id;
   logic     [ NumReaders-1:0] rd_beat_valid;
@@ -60,7 +63,9 @@ module hr_mem_port_resp_formal
       .tag_push_valid    (tag_push_valid),
       .tag_push_writer   (tag_push_writer),
       .tag_push_tag      (tag_push_tag),
+      .writer_outstanding(writer_outstanding),
       .b_done            (b_done),
+      .b_done_writer     (b_done_writer),
       .b_post            (b_post),
       .dec_valid         (dec_valid),
       .dec_tag           (dec_tag),
@@ -68,8 +73,9 @@ module hr_mem_port_resp_formal
       .write_error_id    (write_error_id),
       .write_error_tag   (write_error_tag),
       .reader_outstanding(reader_outstanding),
+      .r_bus_done        (r_bus_done),
+      .r_bus_done_reader (r_bus_done_reader),
       .r_done            (r_done),
-      .r_done_reader     (r_done_reader),
       .read_error_valid  (read_error_valid),
       .read_error_id     (read_error_id),
       .rd_beat_valid     (rd_beat_valid),

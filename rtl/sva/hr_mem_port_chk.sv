@@ -34,6 +34,7 @@ module hr_mem_port_chk
     input logic     [    WriterWidth-1:0]                    tag_push_writer,
     input logic     [     NumWriters-1:0]                    tag_push_ready,
     input logic                                              b_unmatched,
+    input logic                                              b_outstanding,
     input logic     [     NumWriters-1:0]                    eligible,
     input logic     [WriteCountWidth-1:0]                    writes_outstanding,
     input logic     [ ReadCountWidth-1:0]                    reads_outstanding,
@@ -369,7 +370,7 @@ module hr_mem_port_chk
 
   // Find the tag of every response whose ID has a write outstanding
   property p_b_matched;
-    @(posedge clk) disable iff (!rst_n) !b_unmatched;
+    @(posedge clk) disable iff (!rst_n) b_outstanding |-> !b_unmatched;
   endproperty
   a_b_matched :
   assert property (p_b_matched);

@@ -218,6 +218,7 @@ bind hr_mem_port hr_mem_port_chk u_mem_port_chk (
     .tag_push_writer   (warb_resp_tag_writer),
     .tag_push_ready    (u_resp.tag_push_ready),
     .b_unmatched       (u_resp.b_valid_s1_q && u_resp.b_known && !u_resp.b_matched),
+    .b_outstanding     (u_resp.writer_outstanding[u_resp.b_writer]),
     .eligible          (u_warb.eligible),
     .writes_outstanding(writes_outstanding),
     .reads_outstanding (reads_outstanding),

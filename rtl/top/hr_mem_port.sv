@@ -97,13 +97,16 @@ module hr_mem_port
   logic    [   TagWidth-1:0]                   warb_tags_drop_tag;
   logic                                        warb_aw_pending;
   logic                                        resp_warb_b_done;
+  logic    [WriterWidth-1:0]                   resp_warb_b_writer;
   logic                                        resp_warb_b_post;
+  logic    [ NumWriters-1:0]                   warb_resp_outstanding;
   logic                                        resp_tags_dec_valid;
   logic    [   TagWidth-1:0]                   resp_tags_dec_tag;
   logic                                        resp_tags_dec_aborted;
   logic    [ NumReaders-1:0]                   rarb_resp_outstanding;
+  logic                                        resp_rarb_r_bus_done;
+  logic    [ReaderWidth-1:0]                   resp_rarb_r_bus_reader;
   logic                                        resp_rarb_r_done;
-  logic    [ReaderWidth-1:0]                   resp_rarb_r_reader;
   logic                                        rarb_busy;
   logic                                        resp_busy;
   logic                                        idle_q;
@@ -166,8 +169,10 @@ module hr_mem_port
       .drop_tag               (warb_tags_drop_tag),
       .w_burst_done           (wdata_warb_burst_done),
       .b_done                 (resp_warb_b_done),
+      .b_done_writer          (resp_warb_b_writer),
       .b_post                 (resp_warb_b_post),
       .writes_outstanding     (writes_outstanding),
+      .writer_outstanding     (warb_resp_outstanding),
       .post_writes_outstanding(post_writes_outstanding),
       .aw_pending             (warb_aw_pending),
       .m_axi_awid             (m_axi_awid),
@@ -212,8 +217,9 @@ module hr_mem_port
       .rd_cmd_valid      (rd_cmd_valid),
       .rd_cmd_ready      (rd_cmd_ready),
       .rd_cmd            (rd_cmd),
+      .r_bus_done        (resp_rarb_r_bus_done),
+      .r_bus_done_reader (resp_rarb_r_bus_reader),
       .r_done            (resp_rarb_r_done),
-      .r_done_reader     (resp_rarb_r_reader),
       .reads_outstanding (reads_outstanding),
       .reader_outstanding(rarb_resp_outstanding),
       .busy              (rarb_busy),
@@ -238,7 +244,9 @@ module hr_mem_port
       .tag_push_valid    (warb_resp_tag_valid),
       .tag_push_writer   (warb_resp_tag_writer),
       .tag_push_tag      (warb_resp_tag),
+      .writer_outstanding(warb_resp_outstanding),
       .b_done            (resp_warb_b_done),
+      .b_done_writer     (resp_warb_b_writer),
       .b_post            (resp_warb_b_post),
       .dec_valid         (resp_tags_dec_valid),
       .dec_tag           (resp_tags_dec_tag),
@@ -247,8 +255,9 @@ module hr_mem_port
       .write_error_id    (write_error_id),
       .write_error_tag   (write_error_tag),
       .reader_outstanding(rarb_resp_outstanding),
+      .r_bus_done        (resp_rarb_r_bus_done),
+      .r_bus_done_reader (resp_rarb_r_bus_reader),
       .r_done            (resp_rarb_r_done),
-      .r_done_reader     (resp_rarb_r_reader),
       .read_error_valid  (read_error_valid),
       .read_error_id     (read_error_id),
       .rd_beat_valid     (rd_beat_valid),

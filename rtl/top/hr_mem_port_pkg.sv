@@ -58,12 +58,13 @@ package hr_mem_port_pkg;
     logic                    last;
   } w_beat_t;
 
-  // Read data channel payload
+  // Read data channel payload, and whether a read on the bus expected it
   typedef struct packed {
     logic [AxiIdWidth-1:0]   id;
     logic [AxiDataWidth-1:0] data;
     logic [1:0]              resp;
     logic                    last;
+    logic                    expected;
   } r_beat_t;
 
 endpackage

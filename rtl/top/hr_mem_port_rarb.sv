@@ -14,8 +14,9 @@ module hr_mem_port_rarb
     input  logic    [    NumReaders-1:0] rd_cmd_valid,
     output logic    [    NumReaders-1:0] rd_cmd_ready,
     input  rd_cmd_t [    NumReaders-1:0] rd_cmd,
+    input  logic                         r_bus_done,
+    input  logic    [   ReaderWidth-1:0] r_bus_done_reader,
     input  logic                         r_done,
-    input  logic    [   ReaderWidth-1:0] r_done_reader,
     output logic    [ReadCountWidth-1:0] reads_outstanding,
     output logic    [    NumReaders-1:0] reader_outstanding,
     output logic                         busy,
@@ -89,7 +90,7 @@ module hr_mem_port_rarb
   assign grant_reader = grant[ReaderAngle] ? ReaderAngle : ReaderDoppler;
   assign issue = (grant != '0) && !abort_active;
 
-  // Count outstanding reads
+  // Count granted reads against the limit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_q <= '0;
@@ -98,18 +99,19 @@ module hr_mem_port_rarb
     end
   end
 
+  // Count each reader's reads on the bus, for the response side
   for (genvar reader = 0; reader < NumReaders; reader++) begin : g_count
-    logic reader_issue;
+    logic reader_accept;
     logic reader_done;
 
-    assign reader_issue = issue && grant_reader == ReaderWidth'(reader);
-    assign reader_done  = r_done && r_done_reader == ReaderWidth'(reader);
+    assign reader_accept = m_axi_arvalid && m_axi_arready && ar_out.id == ReaderIds[reader];
+    assign reader_done   = r_bus_done && r_bus_done_reader == ReaderWidth'(reader);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         reader_reads_q[reader] <= '0;
-      end else if (reader_issue != reader_done) begin
-        reader_reads_q[reader] <= reader_issue ? reader_reads_q[reader] + 1'b1 :
+      end else if (reader_accept != reader_done) begin
+        reader_reads_q[reader] <= reader_accept ? reader_reads_q[reader] + 1'b1 :
             reader_reads_q[reader] - 1'b1;
       end
     end

@@ -12,7 +12,9 @@ module hr_mem_port_resp
     input  logic                        tag_push_valid,
     input  logic     [ WriterWidth-1:0] tag_push_writer,
     input  logic     [    TagWidth-1:0] tag_push_tag,
+    input  logic     [  NumWriters-1:0] writer_outstanding,
     output logic                        b_done,
+    output logic     [ WriterWidth-1:0] b_done_writer,
     output logic                        b_post,
     output logic                        dec_valid,
     output logic     [    TagWidth-1:0] dec_tag,
@@ -21,8 +23,9 @@ module hr_mem_port_resp
     output logic     [  AxiIdWidth-1:0] write_error_id,
     output logic     [    TagWidth-1:0] write_error_tag,
     input  logic     [  NumReaders-1:0] reader_outstanding,
+    output logic                        r_bus_done,
+    output logic     [ ReaderWidth-1:0] r_bus_done_reader,
     output logic                        r_done,
-    output logic     [ ReaderWidth-1:0] r_done_reader,
     output logic                        read_error_valid,
     output logic     [  AxiIdWidth-1:0] read_error_id,
     output logic     [  NumReaders-1:0] rd_beat_valid,
@@ -125,13 +128,15 @@ module hr_mem_port_resp
         .fill_count(tag_fill[writer])
     );
 
-    assign tag_pop[writer] = b_valid_s1_q && b_known && b_writer == WriterWidth'(writer);
+    assign tag_pop[writer] = b_matched && b_writer == WriterWidth'(writer);
   end
 
   // Retire the response
-  // A response whose ID has no write outstanding is ignored.
-  assign b_matched = b_valid_s1_q && b_known && tag_valid[b_writer];
+  // A response whose ID has no write outstanding is ignored. The tag of a write is queued from its
+  // grant, so a queued tag alone does not make the write outstanding.
+  assign b_matched = b_valid_s1_q && b_known && writer_outstanding[b_writer] && tag_valid[b_writer];
   assign b_done = b_matched;
+  assign b_done_writer = b_writer;
   assign b_post = b_writer == WriterDoppler || b_writer == WriterReport;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,8 +170,9 @@ module hr_mem_port_resp
   logic                                          r_ready;
   r_beat_t                                       r_in;
   r_beat_t                                       r_beat;
+  logic     [ReaderWidth-1:0]                    r_bus_reader;
+  logic                                          r_bus_known;
   logic     [ReaderWidth-1:0]                    r_reader;
-  logic                                          r_known;
   logic                                          r_expected;
   logic                                          r_deliver;
   logic                                          r_fire;
@@ -178,11 +184,26 @@ module hr_mem_port_resp
   logic                                          read_error_valid_q;
   logic     [ AxiIdWidth-1:0]                    read_error_id_q;
 
+  // Mark the beats that a read on the bus expects
+  // A read counts from its AR handshake to its last beat taken here, so each beat is judged in the
+  // cycle it is taken, and a beat that waits in the skid is not claimed by a later address.
+  always_comb begin
+    r_bus_reader = '0;
+    r_bus_known  = 1'b0;
+    for (int reader = 0; reader < NumReaders; reader++) begin
+      if (m_axi_rid == ReaderIds[reader]) begin
+        r_bus_reader = ReaderWidth'(reader);
+        r_bus_known  = 1'b1;
+      end
+    end
+  end
+
   // Register the channel
-  assign r_in.id   = m_axi_rid;
+  assign r_in.id = m_axi_rid;
   assign r_in.data = m_axi_rdata;
   assign r_in.resp = m_axi_rresp;
   assign r_in.last = m_axi_rlast;
+  assign r_in.expected = r_bus_known && reader_outstanding[r_bus_reader];
 
   hr_skid #(
       .WIDTH($bits(r_beat_t))
@@ -198,26 +219,27 @@ module hr_mem_port_resp
       .out_data (r_beat)
   );
 
+  // End a read at its last beat on the bus
+  assign r_bus_done = m_axi_rvalid && m_axi_rready && r_in.expected && m_axi_rlast;
+  assign r_bus_done_reader = r_bus_reader;
+
   // Route by ID
-  // A beat whose ID has no read outstanding is dropped, and so is every beat while an abort runs.
+  // A beat whose ID had no read outstanding is dropped, and so is every beat while an abort runs.
   always_comb begin
     r_reader = '0;
-    r_known  = 1'b0;
     for (int reader = 0; reader < NumReaders; reader++) begin
       if (r_beat.id == ReaderIds[reader]) begin
         r_reader = ReaderWidth'(reader);
-        r_known  = 1'b1;
       end
     end
   end
 
-  assign r_expected = r_known && reader_outstanding[r_reader];
+  assign r_expected = r_beat.expected;
   assign r_deliver = r_expected && !abort_active;
   assign r_ready = r_deliver ? push_ready[r_reader] : 1'b1;
   assign r_fire = r_valid && r_ready;
 
   assign r_done = r_fire && r_expected && r_beat.last;
-  assign r_done_reader = r_reader;
 
   assign fifo_in.data = r_beat.data;
   assign fifo_in.last = r_beat.last;

@@ -23,8 +23,10 @@ module hr_mem_port_warb
     output logic    [       TagWidth-1:0] drop_tag,
     input  logic                          w_burst_done,
     input  logic                          b_done,
+    input  logic    [    WriterWidth-1:0] b_done_writer,
     input  logic                          b_post,
     output logic    [WriteCountWidth-1:0] writes_outstanding,
+    output logic    [     NumWriters-1:0] writer_outstanding,
     output logic    [WriteCountWidth-1:0] post_writes_outstanding,
     output logic                          aw_pending,
     output logic    [     AxiIdWidth-1:0] m_axi_awid,
@@ -222,6 +224,35 @@ module hr_mem_port_warb
         post_turn_q <= grant_writer == WriterDoppler;
       end
     end
+  end
+
+  // Count each writer's writes on the bus, for the response side
+  // A write counts from the cycle after its AW handshake, in step with the registered B channel, so
+  // a stray response taken in the handshake cycle is still ignored.
+  for (genvar writer = 0; writer < NumWriters; writer++) begin : g_count
+    logic writer_accept_q;
+    logic writer_done;
+    logic [WriteCountWidth-1:0] writer_writes_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        writer_accept_q <= 1'b0;
+      end else begin
+        writer_accept_q <= m_axi_awvalid && m_axi_awready && aw_out.id == WriterIds[writer];
+      end
+    end
+
+    assign writer_done = b_done && b_done_writer == WriterWidth'(writer);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        writer_writes_q <= '0;
+      end else if (writer_accept_q != writer_done) begin
+        writer_writes_q <= writer_accept_q ? writer_writes_q + 1'b1 : writer_writes_q - 1'b1;
+      end
+    end
+
+    assign writer_outstanding[writer] = writer_writes_q != '0;
   end
 
   // Drive the address channel

@@ -220,6 +220,8 @@ struct Phase {
   bool abort;             // abort in mid-traffic
   bool cut;               // hold the writers mid-burst and the memory before the abort, then cut as a fence does
   uint32_t cut_rotation;  // shifts the hold of each writer
+  double stray;           // chance per cycle of a response on an ID with nothing outstanding on the bus
+  bool stray_waiting;     // strays on both channels must meet an address of their ID waiting
 };
 
 struct WriteBurst {
@@ -392,6 +394,9 @@ class Bench {
     for (auto &queue : r_queue_) queue.clear();
     b_on_ = false;
     r_on_ = false;
+    b_stray_ = false;
+    r_stray_ = false;
+    aw_open_.fill(0);
     for (auto &queue : write_errors_) queue.clear();
     read_errors_.fill(0);
     axi_writes_ = 0;
@@ -436,6 +441,8 @@ class Bench {
     max_writes_ = 0;
     max_reads_ = 0;
     max_post_writes_ = 0;
+    strays_b_.fill(0);
+    strays_r_.fill(0);
     measuring_ = true;
 
     // Pick the cycles of resets and of the abort
@@ -501,6 +508,7 @@ class Bench {
     for (const Reader &reader : readers_) {
       if (reader.cmd_on || !reader.issued.empty()) return false;
     }
+    if (b_stray_ || r_stray_) return false;
     return top_->idle;
   }
 
@@ -541,6 +549,17 @@ class Bench {
                       phase_.name, image_.size(), max_writes_, max_post_writes_, max_reads_,
                       (unsigned long long)(writers_[0].segments + writers_[1].segments + writers_[2].segments +
                                            writers_[3].segments));
+    if (phase_.stray > 0) {
+      checker_.progress("phase %s: stray responses dropped: %llu B (%llu with the ID's address waiting), %llu R "
+                        "(%llu with the ID's address waiting)",
+                        phase_.name, (unsigned long long)strays_b_[0], (unsigned long long)strays_b_[1],
+                        (unsigned long long)strays_r_[0], (unsigned long long)strays_r_[1]);
+      checker_.check(strays_b_[0] > 0 && strays_r_[0] > 0, "phase %s: no stray B or no stray R taken", phase_.name);
+      if (phase_.stray_waiting) {
+        checker_.check(strays_b_[1] > 0 && strays_r_[1] > 0,
+                       "phase %s: no stray B or no stray R met an address of its ID waiting", phase_.name);
+      }
+    }
     if (phase_.expect_limits) {
       checker_.check(max_writes_ == kWriteSlots, "phase %s: at most %u writes outstanding, expected %u",
                      phase_.name, max_writes_, kWriteSlots);
@@ -851,6 +870,8 @@ class Bench {
     for (int word = 0; word < kWords; word++) w_data[word] = top_->m_axi_wdata[word];
     bool w_last = top_->m_axi_wlast;
     uint32_t ar_id = top_->m_axi_arid;
+    const bool aw_waiting = top_->m_axi_awvalid;
+    const bool ar_waiting = top_->m_axi_arvalid;
     uint64_t ar_address = top_->m_axi_araddr;
     uint32_t ar_len = top_->m_axi_arlen;
     check_error_pulses();
@@ -881,9 +902,17 @@ class Bench {
     if (aw_fire) memory_aw(aw_id, aw_address, aw_len);
     if (w_fire) memory_w(w_data, w_last);
     port_abort_ = abort_input;
-    if (b_fire) memory_b_done(port_abort);
+    if (b_fire && b_stray_) {
+      take_stray(b_on_, b_stray_, strays_b_, aw_waiting && aw_id == b_id_);
+    } else if (b_fire) {
+      memory_b_done(port_abort);
+    }
     if (ar_fire) memory_ar(ar_id, ar_address, ar_len);
-    if (r_fire) memory_r_done();
+    if (r_fire && r_stray_) {
+      take_stray(r_on_, r_stray_, strays_r_, ar_waiting && ar_id == r_id_);
+    } else if (r_fire) {
+      memory_r_done();
+    }
     match_writes();
     check_status();
     check_readable();
@@ -1138,10 +1167,12 @@ class Bench {
         b_id_ = uint32_t(pick);
       }
     }
+    const bool stray_now = measuring_ && phase_.stray > 0;
+    if (!b_on_ && stray_now && random_.chance(phase_.stray)) offer_stray_b();
     top_->m_axi_bvalid = b_on_;
     if (b_on_) {
       top_->m_axi_bid = b_id_;
-      top_->m_axi_bresp = b_queue_[b_id_].front().resp;
+      top_->m_axi_bresp = b_stray_ ? stray_b_resp_ : b_queue_[b_id_].front().resp;
     }
 
     // Offer a read beat, interleaving IDs beat by beat
@@ -1152,8 +1183,14 @@ class Bench {
         r_id_ = uint32_t(pick);
       }
     }
+    if (!r_on_ && stray_now && random_.chance(phase_.stray)) offer_stray_r();
     top_->m_axi_rvalid = r_on_;
-    if (r_on_) {
+    if (r_on_ && r_stray_) {
+      for (int word = 0; word < kWords; word++) top_->m_axi_rdata[word] = stray_r_beat_[word];
+      top_->m_axi_rid = r_id_;
+      top_->m_axi_rresp = stray_r_resp_;
+      top_->m_axi_rlast = stray_r_last_;
+    } else if (r_on_) {
       const RRecord &record = r_queue_[r_id_].front();
       Beat data = read_pattern(record.burst.address + record.sent * kBeatBytes);
       for (int word = 0; word < kWords; word++) top_->m_axi_rdata[word] = data[word];
@@ -1161,6 +1198,57 @@ class Bench {
       top_->m_axi_rresp = record.burst.resp[record.sent];
       top_->m_axi_rlast = record.sent + 1 == record.burst.beats;
     }
+
+    // Hold the address of a stray's ID until the stray is taken
+    // A beat still offered after the address handshake would belong to that transaction.
+    if (b_on_ && b_stray_ && !top_->m_axi_bready && top_->m_axi_awvalid && top_->m_axi_awid == b_id_) {
+      top_->m_axi_awready = 0;
+    }
+    if (r_on_ && r_stray_ && !top_->m_axi_rready && top_->m_axi_arvalid && top_->m_axi_arid == r_id_) {
+      top_->m_axi_arready = 0;
+    }
+  }
+
+  // Pick an ID with nothing outstanding on the bus, most often the ID of an address still waiting
+  template <typename Open>
+  int pick_stray(bool waiting, uint32_t waiting_id, Open open) {
+    if (waiting && waiting_id < kIds && !open(waiting_id) && random_.chance(0.7)) return int(waiting_id);
+    const uint32_t id = uint32_t(random_.below(kIds));
+    return open(id) ? -1 : int(id);
+  }
+
+  // Answer a write that is not on the bus
+  void offer_stray_b() {
+    const int id = pick_stray(top_->m_axi_awvalid, top_->m_axi_awid, [&](uint32_t candidate) {
+      return aw_open_[candidate] != 0;
+    });
+    if (id < 0) return;
+    b_on_ = true;
+    b_stray_ = true;
+    b_id_ = uint32_t(id);
+    stray_b_resp_ = uint32_t(random_.below(4));
+  }
+
+  // Send a read beat that no read on the bus expects
+  void offer_stray_r() {
+    const int id = pick_stray(top_->m_axi_arvalid, top_->m_axi_arid, [&](uint32_t candidate) {
+      return !r_queue_[candidate].empty();
+    });
+    if (id < 0) return;
+    r_on_ = true;
+    r_stray_ = true;
+    r_id_ = uint32_t(id);
+    for (uint32_t &word : stray_r_beat_) word = uint32_t(random_.bits(32));
+    stray_r_resp_ = uint32_t(random_.below(4));
+    stray_r_last_ = random_.chance(0.8);
+  }
+
+  // Count a stray taken by the port, which must drop it
+  void take_stray(bool &on, bool &stray, std::array<uint64_t, 2> &count, bool address_waiting) {
+    on = false;
+    stray = false;
+    count[0]++;
+    if (address_waiting) count[1]++;
   }
 
   // Pick an ID whose oldest response is due, at random or oldest first
@@ -1199,6 +1287,7 @@ class Bench {
   void memory_aw(uint32_t id, uint64_t address, uint32_t len) {
     int w = writer_of(id);
     axi_writes_++;
+    if (id < kIds) aw_open_[id]++;
     if (id == 2 || id == 4) axi_post_writes_++;
     if (!checker_.check(w >= 0 && !writers_[w].issued.empty(), "cycle %llu: AW with ID %u matches no write",
                         (unsigned long long)cycle_, id)) {
@@ -1294,6 +1383,7 @@ class Bench {
     b_queue_[id].pop_front();
     b_on_ = false;
     axi_writes_--;
+    aw_open_[id]--;
     if (id == 2 || id == 4) axi_post_writes_--;
     int w = writer_of(id);
     WriteBurst burst = writers_[w].awaiting_b.front();
@@ -1468,6 +1558,15 @@ class Bench {
   uint32_t b_id_ = 0;
   bool r_on_ = false;
   uint32_t r_id_ = 0;
+  bool b_stray_ = false;
+  bool r_stray_ = false;
+  uint32_t stray_b_resp_ = 0;
+  Beat stray_r_beat_{};
+  uint32_t stray_r_resp_ = 0;
+  bool stray_r_last_ = false;
+  std::array<uint32_t, kIds> aw_open_{};
+  std::array<uint64_t, 2> strays_b_{};  // taken, and taken with an address of the same ID waiting
+  std::array<uint64_t, 2> strays_r_{};
   std::array<uint64_t, kIds> last_b_due_{};
   std::array<uint64_t, kIds> last_r_due_{};
   std::array<std::deque<uint32_t>, kIds> write_errors_;
@@ -1543,6 +1642,8 @@ Phase base_phase(const char *name) {
   phase.abort = false;
   phase.cut = false;
   phase.cut_rotation = 0;
+  phase.stray = 0;
+  phase.stray_waiting = false;
   return phase;
 }
 
@@ -1695,6 +1796,32 @@ std::vector<Phase> phases() {
   reads.read_share_min = 0.75;
   reads.read_share_max = 0.75 + kShareTolerance;
   list.push_back(reads);
+
+  // Responses on IDs with nothing outstanding, often while an address of the same ID waits for its ready
+  // The short latency empties each ID between addresses, as a memory that answers at once does.
+  Phase stray = base_phase("stray_slow_address");
+  stray.cycles = 40000;
+  stray.latency = 8;
+  stray.jitter = 4;
+  stray.aw_ready = 0.1;
+  stray.ar_ready = 0.1;
+  stray.r_grant = 1.0;
+  stray.rd_ready = 1.0;
+  stray.read_max_beats = 4;
+  stray.stray = 0.05;
+  stray.stray_waiting = true;
+  list.push_back(stray);
+
+  // The same with the readers slow, so that strays wait in the port behind beats it cannot deliver yet
+  Phase stray_stalled = stray;
+  stray_stalled.name = "stray_stalled_readers";
+  stray_stalled.rd_ready = 0.2;
+  list.push_back(stray_stalled);
+
+  Phase stray_mixed = base_phase("stray_mixed");
+  stray_mixed.cycles = 40000;
+  stray_mixed.stray = 0.02;
+  list.push_back(stray_mixed);
 
   // Zero weights count as one, and INGEST_SLOTS above 31 as 31
   Phase zero = base_phase("zero_weights");
