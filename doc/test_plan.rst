@@ -49,8 +49,10 @@ Unit tests
      - Every header error alone (including a chirp index at the trigger
        count), late, duplicate and gap fragments, CRC and length faults,
        skid-full behaviour, discard, reset in mid-fragment, a beat in the
-       first cycle after reset, header stamps, the CRC-error log across its
-       wrap, the frame each event is charged to and the skid high-water mark
+       first cycle after reset, one-beat fragments, the stamp of every beat
+       (inserted trailers included) and the oldest-stamp bound, the
+       CRC-error log across its wrap, the frame each event is charged to and
+       the skid high-water mark
    * - ``aligner``
      - ``hr_aligner``
      - Skewed ports, a stalled MMIC past the timeout, trailers accepted one
@@ -154,7 +156,11 @@ Unit tests
        ingest share and reserved slots, error routing, reset in mid-traffic.
        Report responses held before the abort return in the cycle of the
        abort input and the cycle after, and ``report_answered`` follows the
-       last report response taken before the port's abort flag rose
+       last report response taken before the port's abort flag rose. B and
+       R responses on IDs with nothing outstanding on the bus are dropped,
+       also while an address of the same ID waits for its ready, in the
+       cycle of its handshake and while a stray beat waits in the port
+       behind beats a slow reader has not taken
    * - ``regs``, ``frame_seq``
      - ``hr_regs``, ``hr_frame_seq``
      - Register access types and ``pslverr`` cases, descriptor limits, ring
@@ -163,6 +169,12 @@ Unit tests
        ``abort_next`` against the reference's next abort state in every
        cycle, and a frame in post whose report writer signals done 0 to 12
        cycles into an abort, released before the abort ends
+   * - ``top_events``
+     - ``hr_top_events`` with ``hr_regs_counters``
+     - The list-overflow counter against the running counts of records
+       dropped and detections not forwarded, with two detections not
+       forwarded in one cycle, both counts rising in one cycle, unit starts
+       that return a count to zero and random rises past the step's low bits
 
 The ``angle`` test prints the cycles per detection of the azimuth feed (from
 its first grid read to its last) and the steady-state rate fitted to the
