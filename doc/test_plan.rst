@@ -200,7 +200,7 @@ The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, review-8, ingress-faults, mem-error, adc-interference,
 raw-capture, raw-full, raw-stress, raw-frames, skew, skid-full,
 range-saturation, raw-frame-order, raw-frame-order-full, late-faults,
-cutoff-example and latency)
+cutoff-example, timer-close-1024 and latency)
 compare the range cube, the Doppler output, the detection list and the
 statistics block with the model, read back the logs and histograms, and
 check ownership of every memory access, the raw capture region included.
@@ -270,6 +270,11 @@ check ownership of every memory access, the raw capture region included.
        later chirp, with the later header behind a full skid
      - The trailer after the cutoff missing and the header after it late,
        although both reach the aligner before the later header
+   * - ``timer-close-1024``: two frames of T D = 1,024 chirps (T = 4 and
+       D = 256, then T = 8 and D = 128) with three chirps sent, the rest
+       closed by the frame-end timer
+     - Both frames bit-exact, with the readout walking all 1,024 chirps and
+       its walk counter wrapping after the last one
 
 The full-size cases run the same checks at the product's sizes. In
 ``make test`` they run in short forms: ``full-array-short`` (12 TX, 192

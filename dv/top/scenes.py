@@ -272,6 +272,15 @@ CASES.update({
 })
 
 
+# Legal input at the edges of the bound checkers
+CASES.update({
+    "timer-close-1024": [Frame(log2_samples=4, tx_sequence=(0, 1, 2, 3), log2_doppler=8,
+                               targets=[Target(6.4, 20.5, 0.12, 0.05, 2000.0)], seed=601),
+                         Frame(log2_samples=4, tx_sequence=tuple(range(8)), log2_doppler=7,
+                               targets=[Target(9.3, -11.2, -0.18, 0.1, 2000.0)], seed=602)],
+})
+
+
 def wide(seed, count):
     # Point targets in the kept bins of N = 128, K = 48 with three TX slots
     rng = np.random.default_rng(seed)

@@ -208,6 +208,10 @@ bool find_stress_case(const std::string &name, CaseSpec *spec);
 bool find_abort_burst_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> abort_burst_case_names();
 
+// Legal input at the edges of the bound checkers
+bool find_legal_case(const std::string &name, CaseSpec *spec);
+std::vector<std::string> legal_case_names();
+
 // Load frame k of a case, give it its table bank, check the scene against the descriptor, and fill
 // the bank's tables when the bank is first used. Returns nothing after a failed check.
 std::unique_ptr<FramePlan> load_frame_plan(const CaseSpec &spec, size_t k, const std::string &scenes,

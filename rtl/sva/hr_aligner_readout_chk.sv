@@ -121,11 +121,13 @@ module hr_aligner_readout_chk
     assert property (p_lane_slot);
 
     // Keep the walk one chirp past a chirp job, and closed behind a frame end
+    // Compare in the walk counter's own width, because it wraps to 0 after chirp 1,023 of a frame
+    // of 1,024 chirps and stays there until the frame end.
     property p_lane_walk;
       @(posedge clk) disable iff (!rst_n || discard)
           lane_state[lane] != StateIdle && lane_kind[lane] != LaneEndFrame |->
           walk_valid && walk_ctx == lane_ctx[lane] &&
-          (ChirpWidth + 1)'(walk_chirp) == (ChirpWidth + 1)'(lane_chirp[lane]) + 1'b1;
+          walk_chirp == ChirpWidth'(lane_chirp[lane] + 1'b1);
     endproperty
     a_lane_walk :
     assert property (p_lane_walk);
