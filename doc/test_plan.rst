@@ -358,6 +358,12 @@ block of every frame and the counters:
        that every writer stands at a burst boundary when the abort ends
        (``a_abort_ends_whole``), and that no address is granted while another
        waits on its channel (``a_aw_alone``, ``a_ar_alone``)
+   * - ``abort-read-stall``
+     - An abort 50 cycles into a 600-cycle stall of AR, which meets a Doppler
+       read command that the memory port has not taken. The abort checked as
+       ``abort-ingest``, then a clean frame bit-exact. The read command
+       checker of the memory port excuses a command withdrawn in an abort,
+       as the write command and beat checkers do
    * - ``read-interleave-long``
      - A frame of T = 4 with detections in all eight range groups under a
        slow R channel, so that Doppler and angle reads wait together in the

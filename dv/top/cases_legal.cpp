@@ -1,9 +1,48 @@
 // Legal input at the edges of the bound checkers
+#include <array>
 #include <cstdint>
 #include <string>
 #include <vector>
 
+#include "control_runner.h"
 #include "test_case.h"
+#include "top_bench.h"
+
+namespace top_tb {
+
+namespace {
+
+using ull = unsigned long long;
+
+constexpr int kReaders = 2;
+constexpr int kDopplerReader = 0;
+
+// Read command handshakes at the memory port, fed every cycle by the probe bound into the port
+struct ReadProbe {
+  std::array<bool, kReaders> waiting{};
+  std::array<bool, kReaders> waiting_at_abort{};
+  bool abort = false;
+  uint64_t aborts = 0;
+};
+
+ReadProbe read_probe;
+
+}  // namespace
+
+}  // namespace top_tb
+
+// Note which readers had a command waiting at the port in the cycle before its abort began
+extern "C" void tb_port_read_cycle(int abort_active, int cmd_valid, int cmd_ready) {
+  using top_tb::read_probe;
+  if (abort_active && !read_probe.abort) {
+    read_probe.aborts++;
+    read_probe.waiting_at_abort = read_probe.waiting;
+  }
+  read_probe.abort = abort_active != 0;
+  for (int reader = 0; reader < top_tb::kReaders; ++reader) {
+    read_probe.waiting[reader] = (cmd_valid & ~cmd_ready) >> reader & 1;
+  }
+}
 
 namespace top_tb {
 
@@ -43,12 +82,99 @@ CaseSpec timer_close_1024() {
   return spec;
 }
 
+// Abort during a stall of AR, with a Doppler read command waiting at the memory port, then a clean frame
+constexpr uint64_t kAbortBound = 2048;
+constexpr uint64_t kFrameLimit = 400'000;
+constexpr uint64_t kReadStall = 600;
+constexpr uint64_t kAbortAfter = 50;
+
+void read_stall_flow(ControlRunner &runner) {
+  Bench &bench = runner.bench();
+  hr_unit::Checker &checker = runner.checker();
+  runner.start(0x0F00, kIrqAll);
+  runner.allow_irq(kIrqAbortDone);
+  runner.write_tables(0);
+  runner.enable();
+
+  // Read the counters once every fragment is sent, because the reads take longer than the wait for the abort
+  uint32_t number = 0x0F00;
+  runner.push(runner.plan(0).desc);
+  runner.send(0, runner.cycle() + 10, number);
+  const auto sent = [&bench] {
+    for (uint32_t port = 0; port < 4; ++port) {
+      if (!bench.mmic(port).idle()) return false;
+    }
+    return true;
+  };
+  if (!runner.run_until(sent, kFrameLimit, "the last fragment")) return;
+  runner.snapshot();
+
+  // Refuse every AR from the Doppler engine's first one on, and abort once the stall has run for a while
+  if (!runner.run_until([&runner] { return runner.reads_issued(kIdDoppler) > 0; }, kFrameLimit,
+                        "the first Doppler read")) {
+    return;
+  }
+  MemoryConfig held = runner.spec().memory;
+  held.ar_ready = 0.0;
+  bench.memory().configure(held);
+  const uint64_t stall_start = runner.cycle();
+  runner.run_for(kAbortAfter);
+  checker.progress("AR refused from cycle %llu, abort write at cycle %llu", static_cast<ull>(stall_start),
+                   static_cast<ull>(runner.cycle()));
+  const uint64_t aborts_before = read_probe.aborts;
+  runner.begin_abort();
+  if (runner.cycle() < stall_start + kReadStall) runner.run_for(stall_start + kReadStall - runner.cycle());
+  bench.memory().configure(runner.spec().memory);
+  runner.finish_abort(kAbortBound, false, false);
+
+  // The abort must have met a Doppler read command that the port had not taken
+  checker.check(read_probe.aborts == aborts_before + 1, "the port probe saw %llu aborts, expected one",
+                static_cast<ull>(read_probe.aborts - aborts_before));
+  checker.progress("the abort found a Doppler read command %s at the port",
+                   read_probe.waiting_at_abort[kDopplerReader] ? "waiting" : "not waiting");
+  checker.check(read_probe.waiting_at_abort[kDopplerReader],
+                "no Doppler read command waited at the port when the abort reached it");
+  checker.check(!bench.tracker().done(0), "frame 0 done before its abort");
+
+  // Run a clean frame, which must be bit-exact
+  number += 0x10;
+  runner.set_expected_frame(number);
+  runner.push(runner.plan(1).desc);
+  runner.send(1, runner.cycle() + 10, number);
+  runner.wait_done(1, kFrameLimit);
+  runner.check_stats(1, {0, 0, 0, 0});
+  const uint32_t done = bench.apb_read(kCountFramesDone);
+  checker.check(done == 1, "frames-done counter %u, expected 1", done);
+  runner.check_status(0xFFFFFFFF, 0, "after the clean frame");
+}
+
+CaseSpec abort_read_stall() {
+  CaseSpec spec;
+  spec.name = "abort-read-stall";
+  spec.seed = 602;
+  spec.cycle_limit = 400'000;
+  spec.control = [](const CaseSpec &own, const std::string &scenes, hr_unit::Checker &checker,
+                    VerilatedContext *context) {
+    ControlRunner runner(own, scenes, checker, context);
+    if (runner.prepare(hr::Limits{})) read_stall_flow(runner);
+    return runner.finish();
+  };
+  for (uint32_t k = 0; k < 2; ++k) {
+    FrameSpec frame;
+    frame.desc = make_descriptor(kControlFamily, 4, 16, {0}, 4, 4, k);
+    frame.trigger_period = 400;
+    spec.frames.push_back(frame);
+  }
+  return spec;
+}
+
 }  // namespace
 
-std::vector<std::string> legal_case_names() { return {"timer-close-1024"}; }
+std::vector<std::string> legal_case_names() { return {"timer-close-1024", "abort-read-stall"}; }
 
 bool find_legal_case(const std::string &name, CaseSpec *spec) {
   if (name == "timer-close-1024") *spec = timer_close_1024();
+  else if (name == "abort-read-stall") *spec = abort_read_stall();
   else return false;
   return true;
 }

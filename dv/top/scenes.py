@@ -273,11 +273,14 @@ CASES.update({
 
 
 # Legal input at the edges of the bound checkers
+TINY = dict(log2_samples=4, tx_sequence=(0,), log2_doppler=4)
 CASES.update({
     "timer-close-1024": [Frame(log2_samples=4, tx_sequence=(0, 1, 2, 3), log2_doppler=8,
                                targets=[Target(6.4, 20.5, 0.12, 0.05, 2000.0)], seed=601),
                          Frame(log2_samples=4, tx_sequence=tuple(range(8)), log2_doppler=7,
                                targets=[Target(9.3, -11.2, -0.18, 0.1, 2000.0)], seed=602)],
+    "abort-read-stall": [Frame(**TINY, targets=[Target(5.6, 3.3, 0.14, 0.0, 2000.0)], seed=611),
+                         Frame(**TINY, targets=[Target(10.2, -4.6, -0.22, 0.0, 1800.0)], seed=612)],
 })
 
 

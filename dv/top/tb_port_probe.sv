@@ -12,7 +12,9 @@ module tb_port_probe
     input wr_cmd_t  [NumWriters-1:0] wr_cmd,
     input logic     [NumWriters-1:0] wr_beat_valid,
     input logic     [NumWriters-1:0] wr_beat_ready,
-    input wr_beat_t [NumWriters-1:0] wr_beat
+    input wr_beat_t [NumWriters-1:0] wr_beat,
+    input logic     [NumReaders-1:0] rd_cmd_valid,
+    input logic     [NumReaders-1:0] rd_cmd_ready
 );
 
   import "DPI-C" function void tb_port_cycle(
@@ -23,6 +25,12 @@ module tb_port_probe
     input int beat_ready,
     input int beat_last,
     input int lengths
+  );
+
+  import "DPI-C" function void tb_port_read_cycle(
+    input int abort_active,
+    input int cmd_valid,
+    input int cmd_ready
   );
 
   logic [NumWriters-1:0] beat_last;
@@ -42,6 +50,7 @@ module tb_port_probe
     if (rst_n) begin
       tb_port_cycle(32'(abort_active), 32'(wr_cmd_valid), 32'(wr_cmd_ready), 32'(wr_beat_valid),
                     32'(wr_beat_ready), 32'(beat_last), lengths);
+      tb_port_read_cycle(32'(abort_active), 32'(rd_cmd_valid), 32'(rd_cmd_ready));
     end
   end
 
@@ -56,5 +65,7 @@ bind hr_mem_port tb_port_probe u_tb_port_probe (
     .wr_cmd       (wr_cmd),
     .wr_beat_valid(wr_beat_valid),
     .wr_beat_ready(wr_beat_ready),
-    .wr_beat      (wr_beat)
+    .wr_beat      (wr_beat),
+    .rd_cmd_valid (rd_cmd_valid),
+    .rd_cmd_ready (rd_cmd_ready)
 );

@@ -24,7 +24,7 @@ TOP_CASES += header-checks desc-limits stray-responses read-interleave
 TOP_CASES += abort-memory-post abort-memory-output abort-memory-ingest read-interleave-long
 TOP_CASES += abort-burst
 TOP_CASES += reduced-corners write-hold
-TOP_CASES += timer-close-1024
+TOP_CASES += timer-close-1024 abort-read-stall
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design

@@ -248,9 +248,10 @@ bind hr_report hr_stream_chk #(
 );
 
 // Memory port requesters
-// Excuse the write streams during an abort
+// Excuse the requester streams during an abort
 // A writer drops a burst the port holds nothing of and fills a begun one with zero beats.
-// The port checker allows exactly that and no other change.
+// The port checker allows exactly that and no other change. A reader drops a command that the
+// port has not taken.
 bind hr_mem_port hr_stream_chk #(
     .WIDTH      ($bits(hr_pkg::wr_cmd_t)),
     .STREAMS    (hr_mem_port_pkg::NumWriters),
@@ -287,7 +288,7 @@ bind hr_mem_port hr_stream_chk #(
     .valid   (rd_cmd_valid),
     .ready   (rd_cmd_ready),
     .data    (rd_cmd),
-    .withdraw(1'b0)
+    .withdraw(abort_active_q)
 );
 
 // Memory port read data, which an abort flushes
