@@ -200,7 +200,7 @@ The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, review-8, ingress-faults, mem-error, adc-interference,
 raw-capture, raw-full, raw-stress, raw-frames, skew, skid-full,
 range-saturation, raw-frame-order, raw-frame-order-full, late-faults,
-cutoff-example, timer-close-1024 and latency)
+cutoff-example, timer-close-1024, same-cycle-headers and latency)
 compare the range cube, the Doppler output, the detection list and the
 statistics block with the model, read back the logs and histograms, and
 check ownership of every memory access, the raw capture region included.
@@ -275,6 +275,12 @@ check ownership of every memory access, the raw capture region included.
        closed by the frame-end timer
      - Both frames bit-exact, with the readout walking all 1,024 chirps and
        its walk counter wrapping after the last one
+   * - ``same-cycle-headers``: port 3 on a slow link falls behind, so that
+       ports 0 to 2 back up behind the ring and their headers of one chirp
+       reach the aligner in the same cycle
+     - Fragment map, cube and statistics block as the stamps decide them.
+       The chirp deadline counts from the earliest of the headers taken
+       together
 
 The full-size cases run the same checks at the product's sizes. In
 ``make test`` they run in short forms: ``full-array-short`` (12 TX, 192

@@ -297,7 +297,8 @@ void CaseRunner::schedule() {
   for (uint32_t port = 0; port < 4; ++port) {
     std::stable_sort(orders[port].begin(), orders[port].end(),
                      [](const FragmentOrder &a, const FragmentOrder &b) { return a.release_cycle < b.release_cycle; });
-    bench_.mmic(port).set_timing(spec_.link);
+    const auto own = spec_.port_links.find(port);
+    bench_.mmic(port).set_timing(own == spec_.port_links.end() ? spec_.link : own->second);
     for (const FragmentOrder &order : orders[port]) bench_.mmic(port).queue(order);
   }
 }

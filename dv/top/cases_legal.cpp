@@ -1,6 +1,8 @@
 // Legal input at the edges of the bound checkers
 #include <array>
 #include <cstdint>
+#include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -27,6 +29,14 @@ struct ReadProbe {
 
 ReadProbe read_probe;
 
+// Cycles in which the aligner took headers of one chirp with different stamps, fed by the probe bound into it
+struct HeaderProbe {
+  uint64_t cycles = 0;
+  std::set<uint32_t> chirps;
+};
+
+HeaderProbe header_probe;
+
 }  // namespace
 
 }  // namespace top_tb
@@ -42,6 +52,13 @@ extern "C" void tb_port_read_cycle(int abort_active, int cmd_valid, int cmd_read
   for (int reader = 0; reader < top_tb::kReaders; ++reader) {
     read_probe.waiting[reader] = (cmd_valid & ~cmd_ready) >> reader & 1;
   }
+}
+
+// Count each cycle in which the aligner took several headers of one chirp with different stamps
+extern "C" void tb_header_cycle(int chirp, int ports) {
+  (void)ports;
+  top_tb::header_probe.cycles++;
+  top_tb::header_probe.chirps.insert(static_cast<uint32_t>(chirp));
 }
 
 namespace top_tb {
@@ -168,13 +185,50 @@ CaseSpec abort_read_stall() {
   return spec;
 }
 
+// The case must reach the aligner with headers of one chirp taken together
+class SharedHeaderProbe : public Probe {
+ public:
+  void finish(Bench &bench, hr_unit::Checker &checker) override {
+    (void)bench;
+    std::string chirps;
+    for (uint32_t chirp : header_probe.chirps) chirps += (chirps.empty() ? "" : ", ") + std::to_string(chirp);
+    checker.progress("the aligner took headers of one chirp with different stamps together in %llu cycles (chirps %s)",
+                     static_cast<ull>(header_probe.cycles), chirps.empty() ? "none" : chirps.c_str());
+    checker.check(header_probe.cycles > 0, "the aligner never took two headers of one chirp in the same cycle");
+  }
+};
+
+// Ports 0 to 2 send each fragment at once and port 3 at a link rate with 50 to 90 % idle cycles, so that port 3
+// falls behind, ports 0 to 2 back up behind the ring, and their headers of one chirp reach the aligner together
+CaseSpec same_cycle_headers() {
+  CaseSpec spec;
+  spec.name = "same-cycle-headers";
+  spec.seed = 603;
+  spec.cycle_limit = 400'000;
+  FrameSpec frame;
+  frame.desc = make_descriptor(kCaseFamily, 4, 16, {0}, 4, 4, 0);
+  frame.desc.chirp_timeout = 334;
+  frame.trigger_period = 57;
+  spec.frames = {frame};
+  LinkTiming slow;
+  slow.beat_interval_x16 = 32;
+  slow.stall = 0.6;
+  slow.stall_max = 8;
+  spec.port_links[3] = slow;
+  spec.check_port_counters = true;
+  spec.check_observe = true;
+  spec.probe = std::make_shared<SharedHeaderProbe>();
+  return spec;
+}
+
 }  // namespace
 
-std::vector<std::string> legal_case_names() { return {"timer-close-1024", "abort-read-stall"}; }
+std::vector<std::string> legal_case_names() { return {"timer-close-1024", "abort-read-stall", "same-cycle-headers"}; }
 
 bool find_legal_case(const std::string &name, CaseSpec *spec) {
   if (name == "timer-close-1024") *spec = timer_close_1024();
   else if (name == "abort-read-stall") *spec = abort_read_stall();
+  else if (name == "same-cycle-headers") *spec = same_cycle_headers();
   else return false;
   return true;
 }

@@ -281,6 +281,7 @@ CASES.update({
                                targets=[Target(9.3, -11.2, -0.18, 0.1, 2000.0)], seed=602)],
     "abort-read-stall": [Frame(**TINY, targets=[Target(5.6, 3.3, 0.14, 0.0, 2000.0)], seed=611),
                          Frame(**TINY, targets=[Target(10.2, -4.6, -0.22, 0.0, 1800.0)], seed=612)],
+    "same-cycle-headers": [Frame(**TINY, targets=[Target(7.3, 2.4, 0.09, 0.0, 2000.0)], seed=621)],
 })
 
 

@@ -109,6 +109,8 @@ struct CaseSpec {
   std::vector<FrameSpec> frames;
   MemoryConfig memory;
   LinkTiming link;
+  // Link timing of single ports in place of link
+  std::map<uint32_t, LinkTiming> port_links;
   std::array<uint32_t, 4> skew{};
   uint32_t jitter = 0;
   uint64_t cube_a = 0x1'0000'0000;

@@ -24,7 +24,7 @@ TOP_CASES += header-checks desc-limits stray-responses read-interleave
 TOP_CASES += abort-memory-post abort-memory-output abort-memory-ingest read-interleave-long
 TOP_CASES += abort-burst
 TOP_CASES += reduced-corners write-hold
-TOP_CASES += timer-close-1024 abort-read-stall
+TOP_CASES += timer-close-1024 abort-read-stall same-cycle-headers
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
@@ -41,9 +41,10 @@ TOP_CPP += dv/model/hr_model_observe.cpp
 TOP_HEADERS += dv/model/hr_model_observe.h
 
 # The design comes from the file lists; TOP_DESIGN and TOP_DESIGN_DEPS can name other sources
-# The port probe hands the memory port's requester handshakes to the testbench through DPI.
-TOP_DESIGN ?= -f $(RTL_LIST) -f $(SVA_LIST) $(TOP_TB_DIR)/tb_port_probe.sv
-TOP_DESIGN_DEPS ?= $(RTL_SOURCES) $(TOP_TB_DIR)/tb_port_probe.sv
+# The port probe hands the memory port's requester handshakes to the testbench through DPI, and the
+# header probe the cycles in which the aligner takes several headers of one chirp.
+TOP_DESIGN ?= -f $(RTL_LIST) -f $(SVA_LIST) $(TOP_TB_DIR)/tb_port_probe.sv $(TOP_TB_DIR)/tb_header_probe.sv
+TOP_DESIGN_DEPS ?= $(RTL_SOURCES) $(TOP_TB_DIR)/tb_port_probe.sv $(TOP_TB_DIR)/tb_header_probe.sv
 
 PYTHON ?= python3
 

@@ -91,6 +91,14 @@ module hr_aligner_map_chk
     assign log2_samples[ctx] = ctx_info[ctx].desc.log2_samples;
   end
 
+  // Flag the headers taken in this cycle
+  logic [NUM_MMIC-1:0] header_fire;
+
+  for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_header
+    assign header_fire[mmic] = frag_valid[mmic] && frag_ready[mmic] &&
+        frag_beat[mmic].kind == BeatHeader;
+  end
+
   function automatic logic stamp_before(input logic [StampWidth-1:0] stamp,
                                         input logic [StampWidth-1:0] reference);
     logic [StampWidth-1:0] difference;
@@ -135,22 +143,33 @@ module hr_aligner_map_chk
 
       // Lower the first stamp of this chirp, the earlier ones and every chirp of an older frame
       // A frame opening in this cycle is newer than the header even though newest_q still names
-      // the header's own context, so its chirps are left alone.
-      for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
-        if (!discard && frag_valid[mmic] && frag_ready[mmic] && frag_beat[mmic].kind == BeatHeader &&
-            !ctx_open_pulse[frag_beat[mmic].ctx]) begin
-          for (int ctx = 0; ctx < NumContexts; ctx++) begin
-            for (int chirp = 0; chirp < ChirpsMax; chirp++) begin
-              if ((ctx == int'(frag_beat[mmic].ctx) && chirp <= int'(frag_beat[mmic].chirp)) ||
-                  (ctx != int'(frag_beat[mmic].ctx) && frag_beat[mmic].ctx == newest_q &&
-                   !ctx_open_pulse[ctx] && ctx_info[ctx].open)) begin
-                if (!first_valid_q[ctx][chirp] || stamp_before(
-                        frag_beat[mmic].stamp, first_stamp_q[ctx][chirp]
-                    )) begin
-                  first_valid_q[ctx][chirp] <= 1'b1;
-                  first_stamp_q[ctx][chirp] <= frag_beat[mmic].stamp;
-                end
+      // the header's own context, so its chirps are left alone. Headers taken in the same cycle
+      // are compared with each other as well, so that the earliest of them is kept.
+      if (!discard && header_fire != '0) begin
+        for (int ctx = 0; ctx < NumContexts; ctx++) begin
+          for (int chirp = 0; chirp < ChirpsMax; chirp++) begin
+            logic valid;
+            logic [StampWidth-1:0] stamp;
+            logic lower;
+            valid = first_valid_q[ctx][chirp];
+            stamp = first_stamp_q[ctx][chirp];
+            lower = 1'b0;
+            for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+              if (header_fire[mmic] && !ctx_open_pulse[frag_beat[mmic].ctx] &&
+                  ((ctx == int'(frag_beat[mmic].ctx) && chirp <= int'(frag_beat[mmic].chirp)) ||
+                   (ctx != int'(frag_beat[mmic].ctx) && frag_beat[mmic].ctx == newest_q &&
+                    !ctx_open_pulse[ctx] && ctx_info[ctx].open)) &&
+                  (!valid || stamp_before(
+                      frag_beat[mmic].stamp, stamp
+                  ))) begin
+                valid = 1'b1;
+                stamp = frag_beat[mmic].stamp;
+                lower = 1'b1;
               end
+            end
+            if (lower) begin
+              first_valid_q[ctx][chirp] <= 1'b1;
+              first_stamp_q[ctx][chirp] <= stamp;
             end
           end
         end
@@ -180,14 +199,6 @@ module hr_aligner_map_chk
         end
       end
     end
-  end
-
-  // Flag the headers taken in this cycle
-  logic [NUM_MMIC-1:0] header_fire;
-
-  for (genvar mmic = 0; mmic < NUM_MMIC; mmic++) begin : g_header
-    assign header_fire[mmic] = frag_valid[mmic] && frag_ready[mmic] &&
-        frag_beat[mmic].kind == BeatHeader;
   end
 
   // Lower the stamp of a chirp three or more places later, taking the earliest of same-cycle headers
