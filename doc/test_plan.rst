@@ -212,7 +212,7 @@ The cases of ``dv/top/README.rst`` (smoke, backpressure, review-1 to
 review-4, review-8, ingress-faults, mem-error, adc-interference,
 raw-capture, raw-full, raw-stress, raw-frames, skew, skid-full,
 range-saturation, raw-frame-order, raw-frame-order-full, late-faults,
-cutoff-example and latency)
+cutoff-example, timer-close-1024, same-cycle-headers and latency)
 compare the range cube, the Doppler output, the detection list and the
 statistics block with the model, read back the logs and histograms, and
 check ownership of every memory access, the raw capture region included.
@@ -282,6 +282,17 @@ check ownership of every memory access, the raw capture region included.
        later chirp, with the later header behind a full skid
      - The trailer after the cutoff missing and the header after it late,
        although both reach the aligner before the later header
+   * - ``timer-close-1024``: two frames of T D = 1,024 chirps (T = 4 and
+       D = 256, then T = 8 and D = 128) with three chirps sent, the rest
+       closed by the frame-end timer
+     - Both frames bit-exact, with the readout walking all 1,024 chirps and
+       its walk counter wrapping after the last one
+   * - ``same-cycle-headers``: port 3 on a slow link falls behind, so that
+       ports 0 to 2 back up behind the ring and their headers of one chirp
+       reach the aligner in the same cycle
+     - Fragment map, cube and statistics block as the stamps decide them.
+       The chirp deadline counts from the earliest of the headers taken
+       together
 
 The full-size cases run the same checks at the product's sizes. In
 ``make test`` they run in short forms: ``full-array-short`` (12 TX, 192
@@ -365,6 +376,12 @@ block of every frame and the counters:
        that every writer stands at a burst boundary when the abort ends
        (``a_abort_ends_whole``), and that no address is granted while another
        waits on its channel (``a_aw_alone``, ``a_ar_alone``)
+   * - ``abort-read-stall``
+     - An abort 50 cycles into a 600-cycle stall of AR, which meets a Doppler
+       read command that the memory port has not taken. The abort checked as
+       ``abort-ingest``, then a clean frame bit-exact. The read command
+       checker of the memory port excuses a command withdrawn in an abort,
+       as the write command and beat checkers do
    * - ``read-interleave-long``
      - A frame of T = 4 with detections in all eight range groups under a
        slow R channel, so that Doppler and angle reads wait together in the

@@ -109,6 +109,8 @@ struct CaseSpec {
   std::vector<FrameSpec> frames;
   MemoryConfig memory;
   LinkTiming link;
+  // Link timing of single ports in place of link
+  std::map<uint32_t, LinkTiming> port_links;
   std::array<uint32_t, 4> skew{};
   uint32_t jitter = 0;
   uint64_t cube_a = 0x1'0000'0000;
@@ -207,6 +209,10 @@ bool find_stress_case(const std::string &name, CaseSpec *spec);
 // Aborts that cut a writer's burst at the memory port
 bool find_abort_burst_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> abort_burst_case_names();
+
+// Legal input at the edges of the bound checkers
+bool find_legal_case(const std::string &name, CaseSpec *spec);
+std::vector<std::string> legal_case_names();
 
 // Load frame k of a case, give it its table bank, check the scene against the descriptor, and fill
 // the bank's tables when the bank is first used. Returns nothing after a failed check.
