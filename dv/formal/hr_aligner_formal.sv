@@ -1601,6 +1601,23 @@ module hr_aligner_formal
     end
   end
 
+  // Keep the earliest of the headers taken in one cycle
+  logic                     first_valid_d;
+  logic [DeadlineWidth-1:0] first_stamp_d;
+
+  always_comb begin
+    first_valid_d = first_valid_q;
+    first_stamp_d = first_stamp_q;
+    for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
+      if (counts[mmic] && (!first_valid_d || stamp_before(
+              DeadlineWidth'(frag_beat[mmic].stamp), first_stamp_d
+          ))) begin
+        first_valid_d = 1'b1;
+        first_stamp_d = DeadlineWidth'(frag_beat[mmic].stamp);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_valid_q <= 1'b0;
@@ -1608,14 +1625,8 @@ module hr_aligner_formal
     end else if (ctx_open_pulse_q[deadline_ctx_q]) begin
       first_valid_q <= 1'b0;
     end else begin
-      for (int mmic = 0; mmic < NUM_MMIC; mmic++) begin
-        if (counts[mmic] && (!first_valid_q || stamp_before(
-                DeadlineWidth'(frag_beat[mmic].stamp), first_stamp_q
-            ))) begin
-          first_valid_q <= 1'b1;
-          first_stamp_q <= DeadlineWidth'(frag_beat[mmic].stamp);
-        end
-      end
+      first_valid_q <= first_valid_d;
+      first_stamp_q <= first_stamp_d;
     end
   end
 
