@@ -478,7 +478,7 @@ void CaseRunner::check_counters() {
         const Fault fault = plan->fault_of(c, port);
         if (header_fault(fault)) ++bad_header;
         if (fault == Fault::kCrc) ++crc;
-        if (fault == Fault::kShort || fault == Fault::kLong) ++length;
+        if (length_fault(fault)) ++length;
         if (fault == Fault::kDuplicate) ++duplicate;
 
         // An accepted header moves the next expected index, whatever happens to the rest of its fragment

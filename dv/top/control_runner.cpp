@@ -572,7 +572,7 @@ std::array<uint32_t, 64> ControlRunner::expected_stats(uint32_t index,
       const Fault fault = plan.fault_of(c, port);
       if (bad_header(fault)) ++words[3 + port];
       if (fault == Fault::kCrc) ++words[7 + port];
-      if (fault == Fault::kShort || fault == Fault::kLong) ++words[11 + port];
+      if (length_fault(fault)) ++words[11 + port];
       if (fault == Fault::kDuplicate) ++words[19 + port];
       if (fault == Fault::kDrop || bad_header(fault)) continue;
       if (c > next) ++words[15 + port];

@@ -202,8 +202,7 @@ std::vector<hr::PortFragment> FrameTracker::port_fragments(std::vector<FragmentS
       if (record.chirp >= run.plan->desc.chirps()) continue;
 
       const bool bad_header = header_fault(record.fault);
-      const bool bad_payload = record.fault == Fault::kCrc || record.fault == Fault::kShort ||
-                               record.fault == Fault::kLong;
+      const bool bad_payload = record.fault == Fault::kCrc || length_fault(record.fault);
       hr::PortFragment fragment;
       fragment.sequence = run.sequence_base + record.chirp;
       fragment.mmic = port;

@@ -35,6 +35,7 @@ const char *fault_name(Fault fault) {
     case Fault::kUntriggered: return "chirp not yet triggered";
     case Fault::kBadFrame: return "bad frame number";
     case Fault::kMaskedStatus: return "masked status";
+    case Fault::kOneBeat: return "one-beat";
   }
   return "?";
 }
@@ -87,7 +88,9 @@ void MmicDriver::build(const FragmentOrder &order) {
     records_.push_back(record);
     header.header = true;
     header.record = records_.size() - 1;
+    header.last = order.fault == Fault::kOneBeat;
     beats_.push_back(header);
+    if (header.last) continue;
     for (uint32_t n = 0; n < payload_beats; ++n) {
       Beat beat;
       const uint8_t *bytes = scene.beat(order.chirp, port_, n % samples);

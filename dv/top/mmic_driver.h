@@ -36,6 +36,8 @@ enum class Fault {
   kBadFrame,
   // Status bit 2 set, which a STATUS_MASK without bit 2 lets pass
   kMaskedStatus,
+  // Header beat alone, carrying tlast
+  kOneBeat,
 };
 
 const char *fault_name(Fault fault);
@@ -45,6 +47,11 @@ inline bool header_fault(Fault fault) {
   return fault == Fault::kBadSync || fault == Fault::kBadMmic || fault == Fault::kBadStatus || fault == Fault::kBadTx ||
          fault == Fault::kBadSamples || fault == Fault::kBadChirp || fault == Fault::kUntriggered ||
          fault == Fault::kBadFrame;
+}
+
+// Faults that the port counts as a length error
+inline bool length_fault(Fault fault) {
+  return fault == Fault::kShort || fault == Fault::kLong || fault == Fault::kOneBeat;
 }
 
 struct StreamPins {

@@ -109,7 +109,7 @@ void check_observe(Bench &bench, const std::vector<std::unique_ptr<FramePlan>> &
         ++frame.crc[port];
         crc_events[port].push_back({record.frame_number, record.chirp, bench.stamp(record.trailer_cycle)});
       }
-      if (record.fault == Fault::kShort || record.fault == Fault::kLong) ++frame.length[port];
+      if (length_fault(record.fault)) ++frame.length[port];
     }
   }
   for (size_t k = 0; k < plans.size(); ++k) {
