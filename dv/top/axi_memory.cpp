@@ -71,6 +71,7 @@ void AxiMemory::reset() {
   r_presenting_ = false;
   stray_b_ = Stray{};
   stray_r_ = Stray{};
+  injected_read_ = false;
   r_last_id_ = -1;
   aw_held_ = Address{};
   ar_held_ = Address{};
@@ -106,6 +107,7 @@ void AxiMemory::drive(Vtb &top, uint64_t cycle) {
     top.m_axi_awready = random_.chance(config_.aw_ready);
   }
   top.m_axi_arready = random_.chance(config_.ar_ready);
+  if (injected_read_pending()) top.m_axi_arready = 0;
 
   // Grant a W beat
   double grant = config_.w_grant;
@@ -128,6 +130,9 @@ void AxiMemory::drive(Vtb &top, uint64_t cycle) {
     top.m_axi_bid = static_cast<CData>(random_.bits(4));
     top.m_axi_bresp = static_cast<CData>(random_.bits(2));
   }
+
+  // Offer the injected beat once no burst is on its way
+  if (injected_read_ && !r_presenting_ && r_id_ < 0) stray_r_.valid = true;
 
   // Offer a read beat, sending a burst whole before another ID's burst starts
   if (!r_presenting_ && !stray_r_.valid) {
@@ -155,14 +160,22 @@ void AxiMemory::drive(Vtb &top, uint64_t cycle) {
     top.m_axi_rresp = static_cast<CData>(random_.bits(2));
     top.m_axi_rlast = static_cast<CData>(random_.bits(1));
   }
-  if (config_.stray > 0.0 && top.rst_n) drive_stray(top);
+  if (top.rst_n && (config_.stray > 0.0 || injected_read_pending())) drive_stray(top);
+}
+
+void AxiMemory::inject_read_beat(uint32_t id, uint32_t response, bool last) {
+  stray_r_.id = id;
+  stray_r_.response = response;
+  stray_r_.last = last;
+  for (uint32_t &word : stray_r_.data) word = static_cast<uint32_t>(random_.bits(32));
+  injected_read_ = true;
 }
 
 void AxiMemory::drive_stray(Vtb &top) {
   // Writes never use ID 3 and reads never use IDs 0, 1 and 4, and IDs 5 to 15 are unused
   static constexpr uint32_t kWriteIds[] = {3, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
   static constexpr uint32_t kReadIds[] = {0, 1, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
-  if (!stray_b_.valid && b_id_ < 0 && random_.chance(config_.stray)) {
+  if (config_.stray > 0.0 && !stray_b_.valid && b_id_ < 0 && random_.chance(config_.stray)) {
     stray_b_.valid = true;
     stray_b_.id = kWriteIds[random_.below(sizeof kWriteIds / sizeof kWriteIds[0])];
     stray_b_.response = static_cast<uint32_t>(random_.bits(2));
@@ -174,7 +187,7 @@ void AxiMemory::drive_stray(Vtb &top) {
   }
 
   // A stray read beat only comes between bursts, so that it never splits a burst of a real ID
-  if (!stray_r_.valid && !r_presenting_ && r_id_ < 0 && random_.chance(config_.stray)) {
+  if (config_.stray > 0.0 && !stray_r_.valid && !r_presenting_ && r_id_ < 0 && random_.chance(config_.stray)) {
     stray_r_.valid = true;
     stray_r_.id = kReadIds[random_.below(sizeof kReadIds / sizeof kReadIds[0])];
     stray_r_.response = static_cast<uint32_t>(random_.bits(2));
@@ -197,6 +210,7 @@ void AxiMemory::sample_stray(const Vtb &top) {
   }
   if (stray_r_.valid && top.m_axi_rready) {
     stray_r_.valid = false;
+    injected_read_ = false;
     ++stray_taken_;
   }
 }

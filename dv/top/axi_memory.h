@@ -90,6 +90,10 @@ class AxiMemory {
   // Refuse every AW and W beat while on
   void hold_writes(bool on) { hold_writes_ = on; }
 
+  // Offer one R beat on an ID from the next cycle, between bursts, with ARREADY low until the block takes it
+  void inject_read_beat(uint32_t id, uint32_t response, bool last);
+  bool injected_read_pending() const { return injected_read_; }
+
   void drive(Vtb &top, uint64_t cycle);
   void sample(const Vtb &top, uint64_t cycle);
 
@@ -105,6 +109,10 @@ class AxiMemory {
   // Cycle from which the oldest queued write response of an ID is offered, 0 when none is queued
   uint64_t response_cycle(uint32_t id) const;
   uint32_t outstanding_reads() const { return outstanding_reads_; }
+  uint32_t outstanding_reads(uint32_t id) const {
+    const auto found = read_responses_.find(id);
+    return found == read_responses_.end() ? 0 : static_cast<uint32_t>(found->second.size());
+  }
   uint32_t outstanding_writes() const { return outstanding_writes_; }
   uint64_t error_responses() const { return error_responses_; }
   uint64_t write_beats() const { return write_beats_; }
@@ -171,6 +179,7 @@ class AxiMemory {
   void sample_stray(const Vtb &top);
   Stray stray_b_;
   Stray stray_r_;
+  bool injected_read_ = false;
   uint64_t stray_taken_ = 0;
   int r_last_id_ = -1;
   uint64_t interleaved_beats_ = 0;
