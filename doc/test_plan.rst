@@ -399,6 +399,20 @@ block of every frame and the counters:
        memory refused every AW and W for 20,000 cycles in mid-ingest, with a
        raw capture running, again for 20,000 cycles in the Doppler pass and
        for 5,000 cycles from the first report write
+   * - ``one-beat-fragment``
+     - A fragment of one beat (its header with ``tlast``) counted as a
+       length error at its port and missing from the fragment map, both
+       alone into an empty skid FIFO and among CRC, length, sequence-gap and
+       late faults, with both frames bit-exact
+   * - ``overflow-count``
+     - The list-overflow counter equal to the model's records dropped plus
+       detections not forwarded when CFAR leaves both cells of a cycle
+       unforwarded: an all-zero frame at C = 1, in which every cell is
+       detected, and clamped targets beyond a capacity of 3
+   * - ``stray-read-waiting``
+     - In the reduced build, an R beat on the Doppler engine's ID while
+       that ID's only read waits for ``arready`` dropped, and the frame
+       completed bit-exact
 
 Review findings and corner cases
 --------------------------------

@@ -272,6 +272,22 @@ CASES.update({
 })
 
 
+# One-beat fragments, the list-overflow counter and a stray read beat, at N = 16, T = 1, D = 16
+TINY = dict(log2_samples=4, tx_sequence=(0,), log2_doppler=4)
+# Strong targets half a cell off in range and Doppler, whose cells clamp and tie at MAP_SHIFT 0, two of them apart
+# in azimuth so that detections have second peaks
+CLAMPED = [Target(3.5, 2.5, 0.12, 0.0, 3000.0), Target(3.5, 2.5, -0.25, 0.0, 2400.0),
+           Target(9.5, -4.5, -0.18, 0.0, 3200.0)]
+
+CASES.update({
+    "one-beat-fragment": [Frame(**TINY, targets=[Target(5.3, 3.2, 0.17, 0.0, 2000.0)], seed=601),
+                          Frame(**TINY, targets=[Target(9.6, -5.4, -0.22, 0.0, 2000.0)], seed=602)],
+    "overflow-count": [Frame(**TINY, targets=[], noise=0.0, seed=603),
+                       Frame(**TINY, targets=CLAMPED, seed=604)],
+    "stray-read-waiting": [Frame(**TINY, targets=[Target(6.2, -3.7, 0.12, 0.0, 2000.0)], seed=605)],
+})
+
+
 def wide(seed, count):
     # Point targets in the kept bins of N = 128, K = 48 with three TX slots
     rng = np.random.default_rng(seed)

@@ -204,6 +204,10 @@ std::vector<std::string> reach_case_names();
 // Random stress case random-stress-<seed> of cases_stress.cpp
 bool find_stress_case(const std::string &name, CaseSpec *spec);
 
+// One-beat fragments, the list-overflow counter and a stray read beat on a waiting read's ID
+bool find_edge_case(const std::string &name, CaseSpec *spec);
+std::vector<std::string> edge_case_names();
+
 // Aborts that cut a writer's burst at the memory port
 bool find_abort_burst_case(const std::string &name, CaseSpec *spec);
 std::vector<std::string> abort_burst_case_names();

@@ -24,6 +24,7 @@ TOP_CASES += header-checks desc-limits stray-responses read-interleave
 TOP_CASES += abort-memory-post abort-memory-output abort-memory-ingest read-interleave-long
 TOP_CASES += abort-burst
 TOP_CASES += reduced-corners write-hold
+TOP_CASES += one-beat-fragment overflow-count stray-read-waiting
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
@@ -71,6 +72,7 @@ $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 TOP_REDUCED_BIN := $(TOP_BUILD_DIR)/obj_reduced/Vtb
 TOP_BIN_reduced := $(TOP_REDUCED_BIN)
 TOP_BIN_reduced-corners := $(TOP_REDUCED_BIN)
+TOP_BIN_stray-read-waiting := $(TOP_REDUCED_BIN)
 
 $(TOP_REDUCED_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 	@mkdir -p $(TOP_BUILD_DIR)

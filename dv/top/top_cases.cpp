@@ -358,6 +358,7 @@ std::vector<std::string> case_names() {
   for (const std::string &name : memory_case_names()) names.push_back(name);
   for (const std::string &name : abort_burst_case_names()) names.push_back(name);
   for (const std::string &name : reach_case_names()) names.push_back(name);
+  for (const std::string &name : edge_case_names()) names.push_back(name);
   names.push_back("random-stress-<seed>");
   return names;
 }
@@ -382,6 +383,7 @@ bool find_case(const std::string &name, CaseSpec *spec) {
   else if (find_reach_case(name, spec)) return true;
   else if (find_stress_case(name, spec)) return true;
   else if (find_abort_burst_case(name, spec)) return true;
+  else if (find_edge_case(name, spec)) return true;
   else return false;
   return true;
 }
