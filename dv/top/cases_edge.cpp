@@ -88,14 +88,13 @@ CaseSpec one_beat_fragment() {
     if (!runner.prepare(hr::Limits{})) return runner.finish();
     Bench &bench = runner.bench();
 
-    // Run both frames
+    // Run the first frame alone, so that the port counters hold its faults only
     runner.start(0x0A00, kIrqAll);
     runner.write_tables(0);
     runner.push(runner.plan(0).desc);
     runner.push(runner.plan(1).desc);
     runner.enable();
-    const uint64_t last = runner.send(0, runner.cycle() + 10, 0x0A00);
-    runner.send(1, last + 2000, 0x0A01);
+    runner.send(0, runner.cycle() + 10, 0x0A00);
     if (!runner.wait_done(0, kFrameLimit)) return runner.finish();
 
     // Check the first frame's fragment and its port
@@ -115,7 +114,8 @@ CaseSpec one_beat_fragment() {
     checker.progress("frame 0: length-error counter of port 1 reads %u, %u sent", length, sent);
     checker.check(length == sent, "frame 0: port 1 counted %u length errors, %u sent", length, sent);
 
-    // Check the mixed frame
+    // Run and check the mixed frame
+    runner.send(1, runner.cycle() + 10, 0x0A01);
     if (!runner.wait_done(1, kFrameLimit)) return runner.finish();
     const FramePlan &second = runner.plan(1);
     for (const FaultSpec &fault : second.faults) {
