@@ -167,6 +167,7 @@ CaseSpec overflow_count() {
     // Refuse scenes that leave fewer than two detections unforwarded or drop no record
     const FramePlan &zero = runner.plan(0);
     const FramePlan &clamped = runner.plan(1);
+    checker.progress("frame 1: model gives %llu map clamp events", static_cast<ull>(clamped.post_counts.map_clamp));
     checker.check(zero.report.not_forwarded >= 2, "frame 0: model leaves %u detections unforwarded, need 2 or more",
                   zero.report.not_forwarded);
     checker.check(clamped.post_counts.map_clamp > 0 && clamped.report.not_forwarded >= 2 &&
