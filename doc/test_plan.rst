@@ -406,9 +406,9 @@ block of every frame and the counters:
        late faults, with both frames bit-exact
    * - ``overflow-count``
      - The list-overflow counter equal to the model's records dropped plus
-       detections not forwarded when CFAR leaves both cells of a cycle
-       unforwarded: an all-zero frame at C = 1, in which every cell is
-       detected, and clamped targets beyond a capacity of 3
+       detections not forwarded when detections beyond the capacity lie in
+       neighbouring cells: an all-zero frame at C = 1, in which every cell
+       is detected, and clamped targets beyond a capacity of 3
    * - ``stray-read-waiting``
      - In the reduced build, an R beat on the Doppler engine's ID while
        that ID's only read waits for ``arready`` dropped, and the frame
