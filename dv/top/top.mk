@@ -25,6 +25,7 @@ TOP_CASES += abort-memory-post abort-memory-output abort-memory-ingest read-inte
 TOP_CASES += abort-burst
 TOP_CASES += reduced-corners write-hold
 TOP_CASES += timer-close-1024 abort-read-stall same-cycle-headers
+TOP_CASES += one-beat-fragment overflow-count stray-read-waiting
 TOP_SLOW_CASES += latency-rows full-array full-steady sustained full-cube
 
 # Accuracy runs at three input noise levels, 24 dB apart at the ends, each with one scene through the design
@@ -73,6 +74,7 @@ $(TOP_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 TOP_REDUCED_BIN := $(TOP_BUILD_DIR)/obj_reduced/Vtb
 TOP_BIN_reduced := $(TOP_REDUCED_BIN)
 TOP_BIN_reduced-corners := $(TOP_REDUCED_BIN)
+TOP_BIN_stray-read-waiting := $(TOP_REDUCED_BIN)
 
 $(TOP_REDUCED_BIN): $(TOP_DESIGN_DEPS) $(TOP_CPP) $(TOP_HEADERS) $(TOP_TB_DIR)/top.mk
 	@mkdir -p $(TOP_BUILD_DIR)
