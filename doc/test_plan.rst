@@ -627,8 +627,9 @@ coverage, runs them, merges their counts with ``verilator_coverage`` and
 prints the line and branch figures of every file and folder under ``rtl/``.
 It then prints every cover point and covergroup bin with its count.
 A branch is an ``if`` or ``else`` arm, an ``else if`` arm, a ``case`` item or
-an arm of a ``?:`` operator in a procedural block. Verilator counts no
-continuous assignment, so a file made only of instances and assignments has no
+an arm of a ``?:`` operator, in a procedural block or in a continuous
+assignment. Verilator counts no other continuous assignment and no port
+connection, so a file made only of instances and such assignments has no
 counts. Counts from every build and instance of a module add up, so a line
 counts as hit when any test reaches it. The target fails when either total is
 below 90 %, when a cover point or bin is missed and not listed under Cover
@@ -909,55 +910,11 @@ forbids the combination, or no top-level case produces it yet.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-``make coverage JOBS=4`` ran to the end on this build before its last
-top-level changes (the derived post saturation count, the frame of a
-raw-capture write error, and the idle last flag and closing context). It
-merged 83 runs, every one of which passed apart from ``raw-error``, which
-failed as the known issue it then was. ``make coverage`` itself failed that
-run on 39 points and bins: 33 missed and not listed, and 6 listed but hit by
-the DECERR and raw-error cases. The list above was then brought up to date,
-and ``scripts/coverage.py`` passes on the same 83 count files.
-
-The cases ``response-errors``, ``abort-phases``, ``abort-after-header`` and
-``mem-throttle`` were added later. Each was run alone in the coverage build
-of ``make coverage`` (its harness built in ``build/coverage/top``), and its
-counts were read from its own count file. Together they reach the 24 points
-and bins that were removed from the list above: the DECERR and SLVERR bins of
-the raw, Doppler and report writes, every ``abort_cg`` bin that was listed,
-the six descriptor crosses that the limits allow, ``mmic_0_x_late``,
-``mmic_2_x_late``, ``mmic_1_x_length`` and the Doppler window's table
-request. ``abort-after-header`` fails on the design, which drops a frame
-whose header write was answered up to four cycles before the abort began,
-and its counts include both ``wait_responses`` crosses. ``mem-throttle`` was
-measured before its table reads were timed, with the same accesses. The
-complete ``make coverage`` was not run with these cases, so the figures
-above and the check of the list by ``scripts/coverage.py`` do not include
-them.
-
-``post-stall`` was added after them and measured in the same way. It
-reaches ``c_stall_angle_report`` in 10,328 cycles,
-``stall_cg.write_beat.report`` in 10,393 and
-``stall_cg.read_command.angle`` in 83, and these three were removed from the
-list. It reaches none of the ten stall bins and points that stay listed,
-which no case can reach for the reasons given there. The complete
-``make coverage`` was not run with this case either.
-
-``reduced-corners`` was added next and measured in the same way, in the
-reduced build's coverage harness. The full build forbids the largest ``T``
-and the largest ``K`` with the largest ``D``, and the reduced build allows
-both. Its first frame (``K`` = 128, ``D`` = 64) reaches
-``descriptor_cg.kept_x_doppler.max_x_max`` and its second (``T`` = 4,
-``D`` = 64) reaches ``descriptor_cg.tx_x_doppler.max_x_max``, so both were
-removed from the list. Both frames are bit-exact against the model.
-
-``write-hold`` was measured in the same way. It holds every write three
-times, and reaches none of the listed points. Its counts are given in the
-reasons of ``stall_cg.write_beat.cube`` and ``stall_cg.write_beat.raw``. The
-Doppler output beats stalled for 21,197 cycles in the second and third
-holds. Its frame writes only three report bursts, so the third hold could
-not fill the report writer's command FIFO, and it is no test of
-``stall_cg.write_command.report``.
-Neither case was part of a complete ``make coverage`` run.
+``make coverage JOBS=3`` ran to the end on this build and passed, in 61
+minutes on three jobs of a machine that was also running two layouts (load
+average 11 to 21). All 116 tests of ``make test`` passed, none of them as a
+known issue, and each of the 113 Verilator runs (every test but the three
+model self-tests) wrote its counts.
 
 .. list-table::
    :header-rows: 1
@@ -966,27 +923,82 @@ Neither case was part of a complete ``make coverage`` run.
      - Lines
      - Branches
    * - ``rtl/common/``
-     - 896 of 914 (98.0 %)
-     - 554 of 557 (99.5 %)
+     - 1,199 of 1,201 (99.8 %)
+     - 837 of 839 (99.8 %)
    * - ``rtl/ingest/``
-     - 1,730 of 1,738 (99.5 %)
-     - 674 of 682 (98.8 %)
+     - 1,823 of 1,832 (99.5 %)
+     - 713 of 720 (99.0 %)
    * - ``rtl/post/``
-     - 2,186 of 2,191 (99.8 %)
-     - 896 of 904 (99.1 %)
+     - 2,253 of 2,258 (99.8 %)
+     - 937 of 945 (99.2 %)
    * - ``rtl/top/``
-     - 896 of 897 (99.9 %)
-     - 382 of 383 (99.7 %)
+     - 902 of 902 (100.0 %)
+     - 375 of 375 (100.0 %)
    * - Total
-     - 5,708 of 5,740 (99.4 %)
-     - 2,506 of 2,526 (99.2 %)
+     - 6,177 of 6,193 (99.7 %)
+     - 2,862 of 2,879 (99.4 %)
 
-Of the cover points, 27 of 30 were hit, and of the covergroup bins, 117 of
-156. The others are on the list above. ``hr_mul_tree.sv`` shows 0 of its 14
-lines, although every FFT and complex multiply uses it. From its source, the
-counted lines appear to be those of the constant functions that size its
-adder tree at elaboration, which never run in simulation. This was not
-checked line by line, and the file has no exclusion.
+Of the cover points, 29 of 31 were hit, and of the covergroup bins, 145 of
+156. The 13 not reached are exactly those listed under Cover points not
+reached.
+
+The 16 lines and 17 branches not reached are given below. A branch-only row
+is the implied ``else`` of a line that was reached. Ten of the lines and nine
+of the branches are in functions that leave through a ``return`` inside an
+``if``, and Verilator 5.052 does not count such an arm even when it is taken.
+A one-off probe (not part of any make target) of a function with one such arm
+showed it at zero after three calls that took it. Those rows are marked as
+early returns, and whether the tests reach them is not known. The reachability
+of the other rows was not analysed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Not reached
+   * - ``hr_fft_stage.sv``
+     - 56 to 57
+     - The clamp of ``scale_saturate`` (early return)
+   * - ``hr_fft_twiddle.sv``
+     - 93 to 94
+     - The clamp of ``round_saturate`` (early return)
+   * - ``hr_aligner_builder.sv``
+     - 177 to 180
+     - Both context arms of ``header_distance`` and the arm after them (early returns)
+   * - ``hr_aligner_builder.sv``
+     - 784 to 785
+     - A late context taken from ``owed_ctx_q``
+   * - ``hr_aligner_port.sv``
+     - 256 to 257
+     - Payload beyond the ring row, which sets ``excess_q``
+   * - ``hr_cube_writer_path.sv``
+     - 331
+     - The ``default`` item of the drain state
+   * - ``hr_cube_writer_raw.sv``
+     - 394 to 395
+     - A zero beat dropped by ``drop_zero_q``
+   * - ``hr_angle_azimuth.sv``
+     - 208 (branch only)
+     - A cycle with neither ``clear`` nor ``advance``
+   * - ``hr_angle_correct.sv``
+     - 107 to 108
+     - The right shift of ``scale_part`` for a negative exponent (early return)
+   * - ``hr_angle_elevation.sv``
+     - 148 (branch only)
+     - The feed phase without ``in_take``
+   * - ``hr_angle_grid.sv``
+     - 95 to 99
+     - Both clamps of ``add_saturate`` (early returns)
+   * - ``hr_angle_record.sv``
+     - 114 to 115
+     - A negative bin in ``signed_bin`` (early return)
+   * - ``hr_cfar_rank.sv``
+     - 36 to 37
+     - An odd level width in ``count_ones``
+   * - ``hr_report_source.sv``
+     - 189 (branch only)
+     - The header state without ``push_ready``
 
 The abort covergroup names the earliest busy post unit, so an abort during
 the Doppler pass counts as ``doppler`` although the report writer is busy for
@@ -995,12 +1007,6 @@ the whole post stage.
 The covergroups add little to the ``hr_top`` harness. Verilating it with the
 coverage flags gave 79,773,297 bytes of C++, against 79,726,599 for the build
 before without the covergroups (0.06 % more).
-
-The figures of the build before this one, measured by ``make coverage``
-(``JOBS=6``, 1,006 s on 8 cores) with every unit test, before ``hr_top_cover``
-and its covergroups existed, were 5,467 of 5,483 lines (99.7 %) and 2,413 of
-2,432 branches (99.2 %), with each of the eight cover points of the unit
-checkers hit.
 
 Formal proofs
 -------------

@@ -181,7 +181,7 @@ failing `make test` or `make mutants`. Other targets:
 | `make sustained` | The sustained-ingest target (about five minutes) |
 | `make accuracy` | The accuracy target at input noise of 4, 16 and 64 LSB: model against a float64 chain, one scene of each level through the design |
 | `make detection` | The detection target and false alarms on noise-only frames through the model, one scene through the design |
-| `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 17 minutes on 6 jobs |
+| `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about an hour on three jobs of a shared machine |
 | `make pnr SYN_TOP=<unit>` | Synthesis, floorplan, macro placement, placement, clock tree, routing and final reports of one unit or sub-unit with the same flow, at the parameters of `SYN_PARAMS` if given, then timing at both corners (see Place and route) |
 | `make pnr-floorplan SYN_TOP=<module>` | Synthesis and floorplan of one module with the layout settings (`SYN_PARAMS` as for `make pnr`), then the pins placed on the floorplan, and the cell, macro and pin counts and die size printed. Not run by CI |
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). `syn/timing.tcl` times the netlist as synthesized, buffers it and times it again, and writes for each stage the 50 worst endpoints with their start points (`hr_synth_paths_<stage>.json`), the 10 worst full paths and the 5 worst from a register with the fanout, load and slew of every net (`.txt`). `HR_BUFFERING` picks the buffering: `pre_placement` (default, `repair_design -pre_placement`), `design` (plain `repair_design`) or `none`, for example `SYN_SETTINGS="ABC_AREA=1 HR_BUFFERING=design"`. Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it. `SYN_TOP=hr_top SYN_BUILD=small` synthesizes `hr_top` at the sizes of the `smoke` case under `build/syn_small` |
@@ -243,7 +243,7 @@ also a line of the known issues.
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of the previous build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
 | The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not shown. Timed from buffered models of 17 of the 18 unit instances, built from the RTL of the previous build (before this build's changes to the memory port's address grant and the shared carry-save tree of the multipliers), with the glue synthesized and the angle engine left out because its model did not finish, `hr_top` meets by +1,033.7 ps with no failing endpoint, and the 3,381 bits that cross from one unit's logic into another's with no register between all fit. The previous run, with all 18 models from older RTL, also met by +1,033.7 ps. The flat full build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and its buffered slack is not known | `make hier-timing`, `make synth` |
-| 90 % of lines and branches, every cover point and bin hit or listed | Met for lines (99.4 %) and branches (99.2 %) in the last complete run, before this build. 27 of 30 cover points and 117 of 156 bins were hit, and four new cases reach 24 of the 37 that no test produced (measured case by case). The others are listed with their reasons, 13 of them stalls that were not shown to be reachable | `make coverage` |
+| 90 % of lines and branches, every cover point and bin hit or listed | Met on this build, with 99.7 % of lines and 99.4 % of branches. 29 of 31 cover points and 145 of 156 bins were hit, and the other 13 are listed with their reasons. Six of those are proved unreachable, one is ruled out by the design, two are forbidden by the descriptor limits, and four rest on an argument from the design and its buffer sizes (Known issues) | `make coverage` |
 | Aligner no loss and no duplication proved | Partly met. Proved unbounded at the formal sizes for record order, the received rule, ring slots, the lane readout and the chirp deadline (k-induction, depth 10 for the deadline). The deadline proof covers one frame of two chirps in context 0, and the formal sizes are below the specification's minimum (Known issues) | `make formal` |
 
 ## Measured results
@@ -284,7 +284,7 @@ their row or section names.
 | Abort inside a write burst at the memory port (`abort-burst`: AW and W held, W at a 5 % grant, memory running freely, AR held) | as above | 12 aborts, each followed by a bit-exact clean frame. 11 fell inside a Doppler output burst with the command and some of its beats in the port. `ABORT_DONE` came 7 to 202 cycles after the later event | `make test` (top-level cases) |
 | Writers cut mid-burst at the memory port (`mem_port` unit test) | every burst the port holds part of finished, none left when the abort ends | 6 aborts cut 129 bursts (27 cube, 29 raw, 28 Doppler, 45 report): 24 with only the command taken, 94 with beats ahead of the command and 11 with both, and took back 11 offers of bursts not begun | `make test` |
 | Read interleaving (`read-interleave-long`) | none | 290 of 16,952 read beats interleaved into another ID's burst, with Doppler and angle reads outstanding together for 6,777 cycles (longest stretch 1,607), frame bit-exact. Its 71 detections give 568 gather beats, which bound the beats that can interleave | `make test` (top-level cases) |
-| Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | 99.4 % of lines and 99.2 % of branches, 27 of 30 cover points and 117 of 156 covergroup bins hit, over the 83 runs of `make test`, before this build's last top-level changes. The run failed on 33 points and bins that were missed and not yet listed and on 6 listed ones that the new error cases hit. All 42 not reached are now listed in the test plan, and the coverage script passes on the same counts | `make coverage JOBS=4` (see `doc/test_plan.rst`) |
+| Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | Passed on this build. 6,177 of 6,193 lines (99.7 %) and 2,862 of 2,879 branches (99.4 %), 29 of 31 cover points and 145 of 156 covergroup bins hit over the 113 Verilator runs of `make test`, with all 116 tests passing. The 13 points and bins not reached are those listed in the test plan. The run took 61 minutes on three jobs of a machine that was also running two layouts | `make coverage JOBS=3` (see `doc/test_plan.rst`) |
 | Mutant table, 85 rows | every row killed or proved equivalent, at most two waived | 74 killed, 11 proved equivalent by SymbiYosys miters or k-induction, none waived. M20 is proved by a miter of the ingress checker and M30 by a miter of the Doppler engine that keeps its output writer (21 s and 35 s, `python3 scripts/mutants.py run M20 M30`). M75 is now proved on the aligner's event builder with `discard` and reset free in every cycle (75 s). All 11 proofs passed again on this build (`python3 scripts/mutants.py run` of the 11 rows). M59, which had left the table with M42 and M47 although its line is still in the rewritten round robin, is back unchanged and killed. No row was redrawn and no fault was rewritten (`doc/mutants.rst`, Rows that left the table) | `make mutants` |
 | Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | Not shown in full, because the angle engine's model was not finished. With the other 17 instances modelled from the RTL of the previous build before the angle area cuts (which touch only the angle engine) and the angle engine left as a black box, `hr_top` meets by +1,033.7 ps with no failing endpoint of 20,351. The worst endpoints are the inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input), and `u_frame_seq/ctx_info` into the range FFT (+1,141.2 ps). The 3,381 bits that cross from one unit's logic into another's with no register between all fit. The worst of them are `ctx_info` into the range FFT (+1,141.2 ps), the range FFT's `sat_event_count` into the events unit (+1,278.0 ps), `ctx_info` into the cube writer (+1,377.2 ps) and the range FFT's `lane_in_ready` into the conditioner (+1,380.3 ps). The `abort_next` net reaches each of the 12 modelled unit flops with +2,374.1 ps. Each unit alone after buffering: ingress +1,031.6 ps, aligner +686.7, CFAR +1,132.5 (-63.2 as synthesized), conditioner +1,061.5, cube writer +899.6, Doppler +802.1, events +472.2, fragment map +1,403.5, frame sequencer +858.4, memory port +700.8, range FFT +259.1, registers +856.8, report writer +776.8, reset synchronizer +1,735.6. The 16 finished units took 22,310 s of run time at a machine load of 20 to 49 on 8 cores. The previous run, with all 18 instances modelled from older RTL, met by +1,033.7 ps and gave the angle engine +756.6 ps alone | `make hier-timing` (`make hier-top HIER_ABSENT=u_angle`) |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -531.9 ps as synthesized, before buffering (total -2,178,367 ps), against -2,452 ps in the previous build. The worst endpoints are the abort broadcast `u_frame_seq/abort_active` into the flop FIFOs of the CFAR verdict lanes (`u_cfar/u_emit`), a net of many loads that only buffering can judge. The buffering step was stopped unfinished for time, so the buffered figure is not known | `make synth` |
@@ -621,7 +621,8 @@ fast corner with the fast-corner delay of the arc.
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
 | Ingest share measured over windows | The write arbiter keeps a balance in weighted beats, so over every window in which ingest has a whole burst ready at each post grant it gets its weighted share less fewer than 64 beats. A post burst granted while the next ingest burst is still filling is not charged, as the specification says, so a share taken over a whole run can read below the weights (59.94 % at the lowest of 50 seeds of `share_full_long_ingest`, printed and not checked). Under contention ingest now runs up to about 96 beats at the default weights before post is granted, where the previous round robin alternated in steps of about one weight. A write to `MEM_WRITE_WEIGHTS` clears the balance, and the testbench judges windows only with `awready` held high |
-| Coverage points and bins not reached | The last complete `make coverage` ran before the last top-level changes of the previous build. Of the 13 stalls that were not shown reachable there, `post-stall` reaches three (angle to report, report write beats, the angle read command). The test plan gives each of the other ten its reason: `rready` and the angle read beats are proved high, the four table requests are proved taken at once, and the Doppler read beats, the cube and raw write beats and the report write command are bounded by buffer sizes. `write-hold` refuses every write for 20,000 cycles in ingest and in the Doppler pass and reaches none of them, but it did not press the raw and report streams. `reduced-corners` reaches the crosses of the largest `T` and `K` with the largest `D` in the reduced build, measured alone in the coverage build. A `make coverage` of the build at the start of this one was stopped after the unit tests and 22 of its 62 top-level cases, for machine time. Its counts so far gave 98.9 % of lines and 99.1 % of branches and showed that the multiplier files count only constant functions run at elaboration, so `hr_mul_tree`, `hr_csa_tree`, `hr_mul_csa`, `hr_square_csa` and `hr_prefix_adder` are now in the exclusion list with that reason. `make coverage` was not run to the end on this build, so the new exclusions and the list of points not reached are not shown to pass, and it is not run by `.ci/run` |
+| Coverage points and bins not reached | `make coverage` passes on this build with 13 cover points and bins not reached, each listed in the test plan with its reason. Six are proved unreachable (`rready` held high, the angle read beats always taken and the four table requests taken at once), `bready` is held high by the design, and two descriptor crosses are forbidden by the limits. The other four (the Doppler read beats, the cube and raw write beats and the report write command) rest on an argument from the design and its buffer sizes that no proof checks. `write-hold` refuses every write for 20,000 cycles in ingest and in the Doppler pass and reaches none of them, but it did not press the raw and report streams. `make coverage` is not run by `.ci/run` |
+| Early returns not counted by line coverage | Verilator 5.052 does not count the arm of an `if` whose body returns from a function, even when the arm is taken. A one-off probe (not part of any make target) of a function with one such arm showed it at zero after three calls that took it. Ten of the 16 lines and nine of the 17 branches that `make coverage` shows as not reached are such arms (the clamps of the FFT, twiddle and angle grid rounding, `header_distance` in the aligner's event builder, `scale_part` and `signed_bin`), so whether the tests reach them is not known. The test plan lists every line and branch not reached |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
 | CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. This build's eight-core `.ci/run` used 8,070 s of CPU time, so two cores need at least 4,035 s even with neither ever idle, and the requirement is not met. The last complete two-core run, on cores 0 and 1 with every other process held on the other six, took 4,363 s (7,260 s of CPU time), three builds ago. Compiling each generated file of a unit test on its own took about 230 s of CPU time off the mutant rows, and this build's new cases, checkers and proofs added more than that. The mutant rows M46 and M55 are killed only by the angle test's watchdog at 3,000,000 cycles and M01 and M05 only by the Doppler test's at 6,000,000 cycles, about 320 s of CPU time. `abc pdr` gave no verdict on the aligner lane proof within 900 s. No test, proof or mutant row was dropped and no stimulus was changed to shorten the run |
 | Mutant M75 proved on the event builder alone | M75 is proved equivalent by k-induction on the aligner's event builder at four ports, with reset and `discard` free in every cycle (`python3 scripts/mutants.py run M75`). The ports are modelled by their one-cycle request, and the ingress rule (a header names an open context and a chirp below its trigger count) is assumed where a header enters its port, not proved |
