@@ -666,6 +666,9 @@ and build. The unit checkers carry these points.
    * - ``c_frame_end_close``
      - ``hr_aligner_builder_cover``
      - A chirp closed by the frame-end timer
+   * - ``c_later_chirp_close``
+     - ``hr_aligner_builder_cover``
+     - An opened chirp closed by a later chirp that needs its slot
    * - ``c_tag_readable_at_close``
      - ``hr_mem_port_cover``
      - A tag whose write responses all returned before its close, so that it
