@@ -315,8 +315,8 @@ Checks and outcomes
 -------------------
 
 The ingress checker of each port applies the checks in this order. The first
-failing check decides the port's outcome, and every outcome is counted in the
-port's counters.
+failing check decides the port's outcome, except that a sequence gap does not
+end the checks. Every outcome is counted in the port's counters.
 
 .. list-table::
    :header-rows: 1
@@ -427,10 +427,10 @@ Chirp deadline
 
 The chirp timeout is measured on the cycle stamps of the ingress beats (see
 Logs and histograms under Registers). Each beat carries the stamp of the
-cycle in which it was accepted on its port, so the outcome of a fragment
-depends only on when its beats crossed the AXI4-Stream handshake, and not on
-skid FIFO occupancy, on the delay of the ingress pipeline or on the order in
-which the aligner sees the ports.
+cycle in which it was accepted on its port, so the deadline outcome of a
+fragment depends only on when its beats crossed the AXI4-Stream handshake,
+and not on skid FIFO occupancy, on the delay of the ingress pipeline or on
+the order in which the aligner sees the ports.
 
 The first stamp ``F(c)`` of chirp ``c`` is the earliest stamp among the
 header beats of chirp ``c`` and of every later chirp in the sequence, over
@@ -847,27 +847,25 @@ are counted as CFAR overflow and not forwarded.
 
 Target SNR
   Accuracy and detection are stated against the SNR of a target, in two
-  measures. Both start from ``S``, the target's power in its own
-  range-Doppler cell after the range and Doppler transforms, and ``N``, the
-  mean noise power of a cell, each per virtual channel and averaged over the
-  ``V`` channels. Both are taken from the chain without rounding or
+  measures. Both start from ``P_s``, the target's power in its own
+  range-Doppler cell after the range and Doppler transforms, and ``P_n``,
+  the mean noise power of a cell, each per virtual channel and averaged over
+  the ``V`` channels. Both are taken from the chain without rounding or
   saturation (DC removal, RX calibration, range window and FFT, Doppler
   window and FFT) with the frame's tables, and the noise includes the
   rounding of the input samples. The cell of a target is the one nearest to
   its range and Doppler frequency, so a target between cells has a lower SNR
   than one of the same amplitude on a cell.
 
-  * The per-channel SNR is ``S / N``. The accuracy figures use it.
+  * The per-channel SNR is ``P_s / P_n``. The accuracy figures use it.
   * The integrated SNR is taken at the detector, after the map has summed the
-    powers of the ``V`` channels. It is ``sqrt(V) S / N``, or
-    ``10 log10(S / N) + 5 log10(V)`` in dB, which is 9.03 dB above the
+    powers of the ``V`` channels. It is ``sqrt(V) P_s / P_n``, or
+    ``10 log10(P_s / P_n) + 5 log10(V)`` in dB, which is 9.03 dB above the
     per-channel SNR at ``V = 64``. The detection figures use it.
 
-  For complex Gaussian noise the power of a cell in one channel has a
-  standard deviation equal to its mean, so the sum over ``V`` independent
-  channels has mean ``V N`` and standard deviation ``sqrt(V) N``. A target raises the expected sum of its
-  cell by ``V S``. The integrated SNR is that rise divided by the standard
-  deviation of a noise cell's sum, and it counts no integration gain beyond
+  For complex Gaussian noise the sum of a noise cell over ``V`` independent
+  channels has mean ``V P_n`` and standard deviation ``sqrt(V) P_n``, and a
+  target adds ``V P_s``, so the integrated SNR counts no gain beyond
   ``sqrt(V)``.
 
 Angle engine
@@ -1419,7 +1417,8 @@ frame in post. The frame runs to completion with its data as returned,
 its header status bit 0 is set, and ``IRQ_STATUS.MEM_ERROR`` is set. The next
 frame starts clean. Responses are never retried. A response whose ID has
 nothing outstanding is dropped. A read is outstanding from its AR handshake
-until its last beat. The memory may interleave the read beats of different
+until its last beat, and a write from its AW handshake until its write
+response. The memory may interleave the read beats of different
 IDs, and the beats of one ID arrive in order.
 
 A bad frame is not stopped or shortened. A Doppler tile read or an angle

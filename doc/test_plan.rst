@@ -999,7 +999,7 @@ of the branches are in functions that leave through a ``return`` inside an
 A one-off probe (not part of any make target) of a function with one such arm
 showed it at zero after three calls that took it. Those rows are marked as
 early returns, and whether the tests reach them is not known. The reachability
-of the other rows was not analysed.
+of the other rows, apart from ``hr_cfar_rank.sv``, was not analysed.
 
 .. list-table::
    :header-rows: 1
@@ -1045,7 +1045,8 @@ of the other rows was not analysed.
      - A negative bin in ``signed_bin`` (early return)
    * - ``hr_cfar_rank.sv``
      - 36 to 37
-     - An odd level width in ``count_ones``
+     - An odd level width in ``count_ones``, which never occurs at ``COUNT`` 64,
+       the window of both CFAR instances (mutant M65 is proved equivalent there)
    * - ``hr_report_source.sv``
      - 189 (branch only)
      - The header state without ``push_ready``

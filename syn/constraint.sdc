@@ -6,7 +6,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Clock margins
 # Setup: period jitter of the SoC clock source and on-chip variation of the tree, 3.6 % of the period
 set_clock_uncertainty -setup 100 [get_clocks clk]
-# Hold: skew between this tree and the neighbouring block's tree that launches the inputs
+# Hold: skew and on-chip variation of the tree on every path, and skew against the neighbour on inputs
 set_clock_uncertainty -hold 20 [get_clocks clk]
 # Ideal-clock slew before the tree is built, that of a buffered ASAP7 net of moderate fanout
 set_clock_transition 30 [get_clocks clk]
