@@ -960,11 +960,10 @@ forbids the combination, or no top-level case produces it yet.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-``make coverage JOBS=3`` ran to the end on this build and passed, in 61
-minutes on three jobs of a machine that was also running two layouts (load
-average 11 to 21). All 116 tests of ``make test`` passed, none of them as a
-known issue, and each of the 113 Verilator runs (every test but the three
-model self-tests) wrote its counts.
+``make coverage JOBS=3`` ran to the end on this build's RTL and passed, with
+the testbench before its reset and header probe changes. All 123 tests of
+``make test`` passed, none of them as a known issue, and each of the 120
+Verilator runs (every test but the three model self-tests) wrote its counts.
 
 .. list-table::
    :header-rows: 1
@@ -976,17 +975,17 @@ model self-tests) wrote its counts.
      - 1,199 of 1,201 (99.8 %)
      - 837 of 839 (99.8 %)
    * - ``rtl/ingest/``
-     - 1,823 of 1,832 (99.5 %)
-     - 713 of 720 (99.0 %)
+     - 1,829 of 1,838 (99.5 %)
+     - 716 of 723 (99.0 %)
    * - ``rtl/post/``
      - 2,253 of 2,258 (99.8 %)
      - 937 of 945 (99.2 %)
    * - ``rtl/top/``
-     - 902 of 902 (100.0 %)
-     - 375 of 375 (100.0 %)
+     - 920 of 920 (100.0 %)
+     - 388 of 388 (100.0 %)
    * - Total
-     - 6,177 of 6,193 (99.7 %)
-     - 2,862 of 2,879 (99.4 %)
+     - 6,201 of 6,217 (99.7 %)
+     - 2,878 of 2,895 (99.4 %)
 
 Of the cover points, 29 of 31 were hit, and of the covergroup bins, 145 of
 156. The 13 not reached are exactly those listed under Cover points not

@@ -177,15 +177,15 @@ failing `make test` or `make mutants`. Other targets:
 | --- | --- |
 | `make random SEEDS=N` | The random top-level case on seeds 1 to N, or from `FIRST_SEED` on if given (`make test` runs seeds 1, 2, 3 and 31 beside the original `random`) |
 | `make latency` | The frame-latency cases of the top-level testbench (about four minutes each on a busy machine) |
-| `make full` | The full-size runs: 12 TX at N = K = 512, four frames of 1,024 chirps at D = 256 back to back, and two frames of a 32 MB cube with adjacent buffers (`full-cube`, about 47 minutes) |
+| `make full` | The full-size runs: 12 TX at N = K = 512, four frames of 1,024 chirps at D = 256 back to back, and two frames of a 32 MB cube with adjacent buffers (10, 27 and 20 minutes on three jobs) |
 | `make sustained` | The sustained-ingest target (about five minutes) |
 | `make accuracy` | The accuracy target at input noise of 4, 16 and 64 LSB: model against a float64 chain, one scene of each level through the design |
 | `make detection` | The detection target and false alarms on noise-only frames through the model, one scene through the design |
-| `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about an hour on three jobs of a shared machine |
+| `make coverage` | Line, branch and cover-point coverage of the unit tests and top-level cases of `make test` (`doc/test_plan.rst`), about 45 minutes on three jobs |
 | `make pnr SYN_TOP=<unit>` | Synthesis, floorplan, macro placement, placement, clock tree, routing and final reports of one unit or sub-unit with the same flow, at the parameters of `SYN_PARAMS` if given, then timing at both corners (see Place and route) |
 | `make pnr-floorplan SYN_TOP=<module>` | Synthesis and floorplan of one module with the layout settings (`SYN_PARAMS` as for `make pnr`), then the pins placed on the floorplan, and the cell, macro and pin counts and die size printed. Not run by CI |
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, hierarchical with the area script, timed at the slow corner before placement (`SYN_TOP=<unit>` for one unit). `syn/timing.tcl` times the netlist as synthesized, buffers it and times it again, and writes for each stage the 50 worst endpoints with their start points (`hr_synth_paths_<stage>.json`), the 10 worst full paths and the 5 worst from a register with the fanout, load and slew of every net (`.txt`). `HR_BUFFERING` picks the buffering: `pre_placement` (default, `repair_design -pre_placement`), `design` (plain `repair_design`) or `none`, for example `SYN_SETTINGS="ABC_AREA=1 HR_BUFFERING=design"`. Yosys took 1 h 48 min and 6.2 GB on the full build, and OpenROAD needs about 10 GB to load and time it. `SYN_TOP=hr_top SYN_BUILD=small` synthesizes `hr_top` at the sizes of the `smoke` case under `build/syn_small` |
-| `make hier-timing` | Hierarchical timing of `hr_top`: the glue is synthesized with every unit as a black box, each unit instance is synthesized alone with the parameters `hr_top` gives it, its ports buffered, `repair_design` run and a timing model written (`syn/timing.tcl`), and OpenSTA then times the glue at the slow corner with the models in place of the units (`syn/hier_timing.tcl`), so that every path between units is timed. A model is rebuilt only when its unit's sources change, and each model records the commit it was synthesized from. Every logic output that reaches a logic input of another unit with no register between is timed and listed (`hier_crossings.txt`). It fails when a unit has no model. `make hier-top` times the glue with the models as they stand. `HIER_KEEP_GLUE=1` reuses an earlier glue so that several runs can build models side by side. `HIER_TRACE` names glue pins whose paths to every endpoint are listed (`hier_trace.txt`), by default `u_frame_seq/abort_next`. About 2 hours with three units at a time on two cores each. Not run by CI |
+| `make hier-timing` | Hierarchical timing of `hr_top`: the glue is synthesized with every unit as a black box, each unit instance is synthesized alone with the parameters `hr_top` gives it, its ports buffered, `repair_design` run and a timing model written (`syn/timing.tcl`), and OpenSTA then times the glue at the slow corner with the models in place of the units (`syn/hier_timing.tcl`), so that every path between units is timed. A model is rebuilt only when its unit's sources change, and each model records the commit it was synthesized from. Every logic output that reaches a logic input of another unit with no register between is timed and listed (`hier_crossings.txt`). It fails when a unit has no model. `make hier-top` times the glue with the models as they stand. `HIER_KEEP_GLUE=1` reuses an earlier glue so that several runs can build models side by side. `HIER_TRACE` names glue pins whose paths to every endpoint are listed (`hier_trace.txt`), by default `u_frame_seq/abort_next`. About 35 minutes in five runs side by side on an otherwise quiet machine, the angle engine's model the longest. Not run by CI |
 | `make gate SYN_TOP=<unit>` | The unit test of the range FFT, cube writer, angle engine or either twiddle ROM on that unit's netlist from `make synth`, flattened by Yosys onto the cell functions of the ASAP7 Liberty files, with the project's macro models (`GATE_FROM=hr_top` takes the unit from the full-build netlist). `SYN_TOP=hr_top SYN_BUILD=small` runs the top-level case `GATE_CASE` (`smoke`) on the small `hr_top` netlist, `GATE_TOP_UNITS` takes only the named kept units from the netlist with the rest of `hr_top` as RTL, and `GATE_FROM=rtl` builds the same harness from the RTL. The checkers of `rtl/sva` are not built. Not run by CI |
 | `make reset-x SYN_TOP=<unit>` | Icarus Verilog on that unit's netlist from `make synth` with the ASAP7 cell models, every flop starting unknown: after 16 cycles of reset every control output must be known for 32 cycles (Test plan, Netlist checks). The outputs `irq_set` and `counter_step` count as control outputs, and `RESET_X_NETLIST` can name a unit cut from the `hr_top` netlist. Not run by CI |
 | `make format-check` | Verible formatting of `rtl/` |
@@ -239,22 +239,23 @@ also a line of the known issues.
 | --- | --- | --- |
 | Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met on this build, in 2,083 s (8,070 s of CPU time) on eight cores of a machine that also ran layouts and the random seeds (load average about 12 to 17): lint 32, elaboration 32, tests 116, proofs 19 and mutant rows 85 passed, none listed as a known issue | `.ci/run` |
 | `.ci/run` within 60 minutes on two cores | Not met by estimate. No two-core run was made on this build. Its eight-core run used 8,070 s of CPU time, so two cores need at least 4,035 s even with neither ever idle. The last complete two-core run, three builds ago, took 4,363 s | `.ci/run` |
-| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. The ingress checker and the frame sequencer are routed with no violation and meet setup and hold at both corners, and so are five sub-units laid out in this build (`hr_doppler_window`, `hr_aligner_readout`, `hr_angle_tables`, `hr_cfar_reader`, `hr_doppler_reader`). The aligner bank failed in clock tree synthesis on its first attempt, and no other unit or sub-unit has been laid out | `make pnr SYN_TOP=<unit>` |
+| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. On this build, with the clock uncertainty, clock transition, driving cells and output loads of the SDC, the ingress checker, the frame sequencer and five sub-units (`hr_doppler_window`, `hr_aligner_readout`, `hr_angle_tables`, `hr_cfar_reader`, `hr_doppler_reader`) are routed with no violation and meet setup and hold at both corners. The aligner bank failed in clock tree synthesis on its one attempt in an earlier build, and no other unit or sub-unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
-| The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of the previous build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
-| The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Not shown. Timed from buffered models of 17 of the 18 unit instances, built from the RTL of the previous build (before this build's changes to the memory port's address grant and the shared carry-save tree of the multipliers), with the glue synthesized and the angle engine left out because its model did not finish, `hr_top` meets by +1,033.7 ps with no failing endpoint, and the 3,381 bits that cross from one unit's logic into another's with no register between all fit. The previous run, with all 18 models from older RTL, also met by +1,033.7 ps. The flat full build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and its buffered slack is not known | `make hier-timing`, `make synth` |
+| The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of an earlier build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
+| The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Met from buffered unit models. With the SDC margins and models of all 18 unit instances built from this build's RTL, `hr_top` meets by +940.1 ps with no failing endpoint, and the 3,927 bits that cross from one unit's logic into another's with no register between all fit. The full build was not synthesized flat on this build. Its flat run on an earlier build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and could not be buffered here | `make hier-timing`, `make synth` |
 | 90 % of lines and branches, every cover point and bin hit or listed | Met on this build, with 99.7 % of lines and 99.4 % of branches. 29 of 31 cover points and 145 of 156 bins were hit, and the other 13 are listed with their reasons. Six of those are proved unreachable, one is ruled out by the design, two are forbidden by the descriptor limits, and four rest on an argument from the design and its buffer sizes (Known issues) | `make coverage` |
 | Aligner no loss and no duplication proved | Partly met. Proved unbounded at the formal sizes for record order, the received rule, ring slots, the lane readout and the chirp deadline (k-induction, depth 10 for the deadline). The deadline proof covers one frame of two chirps in context 0, and the formal sizes are below the specification's minimum (Known issues) | `make formal` |
 
 ## Measured results
 
 The figures of `make latency`, `make sustained` and `make full` come from runs
-of the build named in each row. This build changes the design RTL in two
-places only: the memory port grants an address only while none waits on its
-channel, and the Booth multiplier and the sum of squares share one carry-save
-tree module, bit-exact with the copied tree before it. Where a row says "the
-previous build" or "before this build", its target was not run again after
-these changes. Synthesis, timing and layout figures come from the build that
+of the build named in each row. This build changes the design RTL in three
+places: the trailer that the ingress checker inserts takes the stamp of the
+fragment's last beat sent, the list-overflow counter steps by the rise of
+both of its counts in a cycle, and the memory port counts a read or write as
+outstanding from its address handshake. Where a row says "the previous
+build" or "before this build", its target was not run again after these
+changes. Synthesis, timing and layout figures come from the build that
 their row or section names.
 
 | Target | Required | Measured | Make target |
@@ -265,40 +266,40 @@ their row or section names.
 | Angle engine with a 4-row antenna table, empty grid halves skipped | no requirement (the unit test bounds it at 160) | 154.6 (155.0 in steady state) | `make test` (`angle` unit test) |
 | Ingest share of W beats when both classes contend, 25 % grant | at least 60 % | 60.03 % with two-beat rows (60.02 % to 60.14 % over stimulus seeds 1 to 50). With 1 to 64-beat ingest bursts every window in which ingest has a burst ready at each post grant falls short of the weights by fewer than 64 beats, as the specification states (worst 63.80 beats over seeds 1 to 50) | `make test` (`mem_port` unit test) |
 | Doppler rate at D = 256, V = 64, 50 % grant | compute rate | 98.9 % | `make test` (`doppler` unit test) |
-| Doppler reads per range group at full size, V = 192, D = 64, 50 % grant, 144-cycle latency | compute rate | 97.0 %, before this build | `make full` (`full-array`) |
+| Doppler reads per range group at full size, V = 192, D = 64, 50 % grant, 144-cycle latency | compute rate | 97.0 % | `make full` (`full-array`) |
 | Sustained ingest (16 RX at 25 Msample/s, 64 chirps of 512 samples at full duty, K = 512, 25 % grant, 144-cycle latency, previous frame's post running) | no dropped chirp, no backpressure beyond the 64-beat skid | no chirp missing, `tready` never low, worst skid occupancy 1 of 64 beats (`SKID_HIGH_WATER`); the cube writer took 56.0 % of the W beats, measured again with the balance counter of the write arbiter | `make sustained` |
-| Steady-state frames, 1,024 chirps of 256 samples at D = 256, back to back at full duty | no frame skipped | four frames, none skipped, all bit-exact; each post stage 2.66 M cycles of the 3.81 M-cycle frame, before this build | `make full` (`full-steady`) |
+| Steady-state frames, 1,024 chirps of 256 samples at D = 256, back to back at full duty | no frame skipped | four frames, none skipped, all bit-exact; each post stage 2.66 M cycles of the 3.81 M-cycle frame | `make full` (`full-steady`) |
 | Range-Doppler SNR loss against float64, 48 targets from 10 to 60 dB per-channel SNR at input noise of 4, 16 and 64 LSB (noise floor moved by 24.06 dB), one descriptor (model) | 0.5 dB or less | worst 0.319 dB, mean 0.286 dB at 4 LSB; 0.021 dB and 0.019 dB at 16 LSB; 0.001 dB at 64 LSB | `make accuracy` |
-| Angle against the float model, same targets and descriptor (model) | within 0.05 bin | worst 0.031 bin at 4 LSB (elevation, at 12.1 dB), 0.011 bin at 16 LSB, 0.004 bin at 64 LSB; no angle saturation event | `make accuracy` |
+| Angle against the float model, same targets and descriptor (model) | within 0.05 bin | worst 0.031 bin at 4 LSB (elevation, at 12.1 dB per-channel SNR), 0.011 bin at 16 LSB, 0.004 bin at 64 LSB; no angle saturation event | `make accuracy` |
 | First accuracy scene of each noise level through the design | bit-exact with the model | `accuracy-rtl`, `accuracy-rtl-noise16` and `accuracy-rtl-noise64` pass, the last with 6 detections for 6 targets (6 to 14 before the floating accumulator) | `make accuracy` |
-| Strong targets at 64 LSB of input noise, six targets of 35 to 60 dB, `MAP_SHIFT` 6 and then 0 | bit-exact with the model, no detection beside a strong target that the model does not give | `accuracy-rtl-strong` passes: 6 detections and no clamp at shift 6, 7 clamped cells counted in header word 11 and statistics word 60 at shift 0 | `make accuracy` |
+| Strong targets at 64 LSB of input noise, six targets of 35 to 60 dB per-channel SNR, `MAP_SHIFT` 6 and then 0 | bit-exact with the model, no detection beside a strong target that the model does not give | `accuracy-rtl-strong` passes: 6 detections and no clamp at shift 6, 7 clamped cells counted in header word 11 and statistics word 60 at shift 0 | `make accuracy` |
 | Map range over the accuracy scenes, `MAP_SHIFT` 6 (model) | no clamp | no cell clamped at either end at 4, 16 or 64 LSB; noise cells map to 1,632 to about 3,500 at 4 LSB and the strongest target to 60,501 at 64 LSB | `make accuracy` |
-| Largest cube, two frames of a 32 MB cube (T = 8, D = 128, K = 512), buffer B right after A, spare region 1 GB above | bit-exact, no ownership error | both frames bit-exact, Doppler at 96.4 % and 97.0 % of compute rate, 13.0 M cycles | `make full` (`full-cube`) |
-| Detection, 750 targets at 15 dB integrated SNR at the detector (interface specification, CFAR, `sqrt(V) S / N`, 5.97 dB per channel at V = 64) at 4 LSB of input noise, detection descriptor (model) | at least 98 % | 100 % (one-sided 95 % lower bound 99.60 %), no miss, no detection away from a target. The weakest target clears the CFAR offsets by 0.43 octaves (1.29 dB) | `make detection` |
-| False alarms with the detection descriptor (the accuracy descriptor with both CFAR offsets at 1.25 octaves), 25 noise-only frames of 8,192 cells (model) | none | 0 per frame, 0 per cell (one-sided 95 % upper bound 1.5e-5 per cell). The highest noise peak lies 0.48 octaves (1.43 dB) below the offsets | `make detection` |
+| Largest cube, two frames of a 32 MB cube (T = 8, D = 128, K = 512), buffer B right after A, spare region 1 GB above | bit-exact, no ownership error | both frames bit-exact, Doppler at 96.3 % and 97.0 % of compute rate, 13.0 M cycles | `make full` (`full-cube`) |
+| Detection, 750 targets at 15 dB integrated SNR at the detector (interface specification, CFAR, `sqrt(V) P_s / P_n`, 5.97 dB per channel at V = 64) at 4 LSB of input noise, detection descriptor (model) | at least 98 % | 100 % (one-sided 95 % lower bound 99.60 %), no miss, no detection away from a target. The weakest target clears the CFAR offsets by 0.43 octaves (1.29 dB) | `make detection` |
+| False alarms with the detection descriptor (the accuracy descriptor with both CFAR offsets at 1.25 octaves, chosen on these frames and targets, see Known issues), 25 noise-only frames of 8,192 cells (model) | none | 0 per frame, 0 per cell (one-sided 95 % upper bound 1.5e-5 per cell). The highest noise peak lies 0.48 octaves (1.43 dB) below the offsets | `make detection` |
 | First detection scene through the design, detection descriptor | bit-exact with the model | `detection-rtl` passes with 786,640 checks | `make detection` |
 | CFAR cells tested per cycle, K of 16 to 512 and D of 16 to 256 | at least one on average | 1.38 to 1.75 | `make test` (`cfar` unit test) |
-| Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build's design RTL, before its last checker and testbench changes (the aligner deadline checkers, the cube writer's abort excuses and the runner's abort address rule), in 37 minutes on two jobs of a shared machine | `make random SEEDS=100` |
+| Random top-level case, seeds 1 to 100 | every seed passes | 100 of 100 on this build, in 9 min 56 s on three jobs | `make random SEEDS=100` |
 | Random stress case, seeds 1 to 49 (seed 41 not run), each with five frames of drawn shapes, port faults, chirp gaps, stalled MMICs, interference, descriptor changes during post, refused descriptors, error responses, throttling, APB reads and one abort or reset | every seed passes | 48 of 48 pass. Seeds 24 and 42 first stopped on the write beat checker of the memory port in an abort, which now excuses the writers' beat streams during an abort as the Doppler engine's own checks do, and both then passed with every later frame bit-exact (Known issues). Over seeds 1 to 40, 42 and 43 the draws gave 17 aborts, 13 resets, 45 refused descriptors, 53 error responses and 34 frames at a corner of the limits. 35 s to 10 minutes per seed on two jobs of a shared machine Seeds 50 to 60 pass too (11 of 11, with 5 aborts and 3 resets drawn, 17 to 251 s per seed on one job of a loaded machine, `make random-stress FIRST_SEED=50 SEEDS=60`), and seeds 24 and 42 pass again after the memory port's one-address change | `make random-stress SEEDS=49` |
 | Aborts against a throttled memory (`abort-memory-post`, `abort-memory-output`, `abort-memory-ingest`) | `ABORT_DONE` at most 2,048 cycles after the later of the abort write and the last response, no new transaction during the abort, every AW given AWLEN + 1 W beats, the next frame bit-exact | 15, 16 and 13 aborts over the Doppler output, the report writes and ingest, under a W grant of 8 %, AW or AR ready at 2 %, responses 1,200 cycles late, interleaved R beats or AW and W held. Each was done at most 53, 53 and 47 cycles after the later event (at most 1,723, 1,735 and 2,693 cycles after the abort write) and followed by a bit-exact frame. 27 aborts fell inside a W burst | `make test` (top-level cases) |
 | Abort inside a write burst at the memory port (`abort-burst`: AW and W held, W at a 5 % grant, memory running freely, AR held) | as above | 12 aborts, each followed by a bit-exact clean frame. 11 fell inside a Doppler output burst with the command and some of its beats in the port. `ABORT_DONE` came 7 to 202 cycles after the later event | `make test` (top-level cases) |
 | Writers cut mid-burst at the memory port (`mem_port` unit test) | every burst the port holds part of finished, none left when the abort ends | 6 aborts cut 129 bursts (27 cube, 29 raw, 28 Doppler, 45 report): 24 with only the command taken, 94 with beats ahead of the command and 11 with both, and took back 11 offers of bursts not begun | `make test` |
 | Read interleaving (`read-interleave-long`) | none | 290 of 16,952 read beats interleaved into another ID's burst, with Doppler and angle reads outstanding together for 6,777 cycles (longest stretch 1,607), frame bit-exact. Its 71 detections give 568 gather beats, which bound the beats that can interleave | `make test` (top-level cases) |
-| Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | Passed on this build. 6,177 of 6,193 lines (99.7 %) and 2,862 of 2,879 branches (99.4 %), 29 of 31 cover points and 145 of 156 covergroup bins hit over the 113 Verilator runs of `make test`, with all 116 tests passing. The 13 points and bins not reached are those listed in the test plan. The run took 61 minutes on three jobs of a machine that was also running two layouts | `make coverage JOBS=3` (see `doc/test_plan.rst`) |
+| Line and branch coverage of the RTL, cover points and covergroup bins | 90 % of lines and branches, every cover point and bin hit or listed with its reason | Passed on this build's RTL, with the testbench before its reset and header probe changes. 6,201 of 6,217 lines (99.7 %) and 2,878 of 2,895 branches (99.4 %), 29 of 31 cover points and 145 of 156 covergroup bins hit over the 120 Verilator runs of `make test`, with all 123 tests passing. The 13 points and bins not reached are those listed in the test plan. The run took 43 minutes on three jobs | `make coverage JOBS=3` (test plan, Measured coverage) |
 | Mutant table, 85 rows | every row killed or proved equivalent, at most two waived | 74 killed, 11 proved equivalent by SymbiYosys miters or k-induction, none waived. M20 is proved by a miter of the ingress checker and M30 by a miter of the Doppler engine that keeps its output writer (21 s and 35 s, `python3 scripts/mutants.py run M20 M30`). M75 is now proved on the aligner's event builder with `discard` and reset free in every cycle (75 s). All 11 proofs passed again on this build (`python3 scripts/mutants.py run` of the 11 rows). M59, which had left the table with M42 and M47 although its line is still in the rewritten round robin, is back unchanged and killed. No row was redrawn and no fault was rewritten (`doc/mutants.rst`, Rows that left the table) | `make mutants` |
-| Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins) | 2,778 ps | Not shown in full, because the angle engine's model was not finished. With the other 17 instances modelled from the RTL of the previous build before the angle area cuts (which touch only the angle engine) and the angle engine left as a black box, `hr_top` meets by +1,033.7 ps with no failing endpoint of 20,351. The worst endpoints are the inputs `paddr`, `pstrb` and `pwdata` into the registers (+1,033.7 to +1,203.2 ps, each with the third of the period that the SDC gives an input), and `u_frame_seq/ctx_info` into the range FFT (+1,141.2 ps). The 3,381 bits that cross from one unit's logic into another's with no register between all fit. The worst of them are `ctx_info` into the range FFT (+1,141.2 ps), the range FFT's `sat_event_count` into the events unit (+1,278.0 ps), `ctx_info` into the cube writer (+1,377.2 ps) and the range FFT's `lane_in_ready` into the conditioner (+1,380.3 ps). The `abort_next` net reaches each of the 12 modelled unit flops with +2,374.1 ps. Each unit alone after buffering: ingress +1,031.6 ps, aligner +686.7, CFAR +1,132.5 (-63.2 as synthesized), conditioner +1,061.5, cube writer +899.6, Doppler +802.1, events +472.2, fragment map +1,403.5, frame sequencer +858.4, memory port +700.8, range FFT +259.1, registers +856.8, report writer +776.8, reset synchronizer +1,735.6. The 16 finished units took 22,310 s of run time at a machine load of 20 to 49 on 8 cores. The previous run, with all 18 instances modelled from older RTL, met by +1,033.7 ps and gave the angle engine +756.6 ps alone | `make hier-timing` (`make hier-top HIER_ABSENT=u_angle`) |
-| Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -531.9 ps as synthesized, before buffering (total -2,178,367 ps), against -2,452 ps in the previous build. The worst endpoints are the abort broadcast `u_frame_seq/abort_active` into the flop FIFOs of the CFAR verdict lanes (`u_cfar/u_emit`), a net of many loads that only buffering can judge. The buffering step was stopped unfinished for time, so the buffered figure is not known | `make synth` |
-| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering) | 2,778 ps | slack in this build: range FFT +343 ps, cube writer +613 ps, CFAR +737 ps (+11 ps before buffering), report writer +710 ps, registers +923 ps, frame sequencer +1,337 ps, ingress +898 ps, memory port +843 ps, conditioner +756 ps, Doppler +609 ps, aligner +791 ps (hierarchical, the same before buffering, its worst path a port's `frag_beat` input to its `frag_ready` output and +1,574 ps from register to register). Before it: angle engine +843 ps (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1` (flat), the angle engine with the default hierarchical settings |
+| Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins, with the SDC margins) | 2,778 ps | +940.1 ps on this build, with all 18 unit instances modelled from its RTL and no failing endpoint of 20,559. The worst endpoints are the inputs `paddr` and `pstrb` into the registers (+940.1 to +1,041.0 ps, each with the third of the period that the SDC gives an input), then `u_frame_seq/ctx_info` into the range FFT (+1,050.6 ps). The 3,927 bits that cross from one unit's logic into another's with no register between all fit. The worst of them are `ctx_info` into the range FFT (+1,050.6 ps), the range FFT's `sat_event_count` into the events unit (+1,139.7 ps), its `lane_in_ready` into the conditioner (+1,259.7 ps) and `ctx_info` into the cube writer (+1,273.5 ps). The `abort_next` net reaches each of the 13 unit flops with +2,269.1 ps. Each unit alone after buffering, with the parameters that `hr_top` gives it: range FFT +133.1 ps, events +187.0, aligner +571.2, memory port +587.4, report writer +662.0, Doppler +687.4, registers +742.1, frame sequencer +743.6, cube writer +806.8, ingress +838.4 to +900.5, conditioner +879.6, angle engine +1,028.8, CFAR +1,030.3, fragment map +1,293.9, reset synchronizer +1,613.8. The 18 models took 3,926 s of run time in five runs side by side at a machine load of about 5 to 9 on 8 cores, the angle engine 1,377 s of it with a peak of 3.4 GB | `make hier-timing` (models built with `HIER_KEEP_GLUE=1 HIER_ONLY=...`) |
+| Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -531.9 ps as synthesized, before buffering (total -2,178,367 ps) on an earlier build, against -2,452 ps in the build before it. The worst endpoints are the abort broadcast `u_frame_seq/abort_active` into the flop FIFOs of the CFAR verdict lanes (`u_cfar/u_emit`), a net of many loads that only buffering can judge. The buffering step was stopped unfinished for time, so the buffered figure is not known | `make synth` |
+| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering, with the SDC margins) | 2,778 ps | slack on this build with the default hierarchical settings, cells in parentheses: range FFT +186.1 ps (208,118), top-level events +220.6 ps (30,350), memory port +613.8 ps (72,671), aligner +627.1 ps (155,885), report writer +715.0 ps (17,452), Doppler +740.0 ps (215,964, +176.2 ps before buffering), registers +794.2 ps (27,135), frame sequencer +797.8 ps (14,288), cube writer +833.3 ps (60,122), conditioner +902.7 ps (75,368), ingress +925.5 ps (16,876), CFAR +1,030.3 ps (184,772, -174.1 ps before buffering). The angle engine was not synthesized on this build | `make synth SYN_TOP=<unit>` |
 | Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
-| Cells and macros, units synthesized alone (flat, area script) | none | in this build: range FFT 184,061 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 56,378, 8 fakeregfile_128x64 and 8 fakeregfile_64x64; CFAR 149,494, 256 fakeram_512x8 and 48 fakeregfile_128x64; conditioner 71,240 and 16 fakeram_512x8; memory port 64,784 and 16 fakeregfile_128x64; ingress 15,014 and 3 fakeregfile_64x64; report writer 15,728 and 4 fakeregfile_64x64; registers 23,463; frame sequencer 12,266; Doppler 243,786 with 64 fakeram7_2048x39, 51 fakeregfile_128x64 and 4 fakeregfile_64x64 (677.9 KB, where the accumulator alone had 32 register files before). Before it: angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
-| RAM of the memories changed in this build, each synthesized alone (flat, area script) | none | Doppler window table (`hr_doppler_window`) 1 fakeregfile_128x64 and 655 cells, where two banks of 4,096 bits were flops; accumulator (`hr_doppler_accumulate`) 16 fakeregfile_128x64 (32 before), 19,725 cells, slack +975 ps; CFAR verdict slots (`hr_cfar_emit`) 48 fakeregfile_128x64 (96 before), 12,258 cells, slack +755 ps; angle tables (`hr_angle_tables`) 3 fakeregfile_128x64, where the calibration table had 4 and the antenna table 4,608 bits of flops; fragment maps (`hr_frag_map`) 3 fakeregfile_128x64 and 853 cells, where 16,384 bits of flops took 93,111 cells in the last full build | `make synth SYN_TOP=<module> SYN_SETTINGS=ABC_AREA=1` |
-| Cells, flops, area and macros, full build | none | 1,930,865 cells, 180,171 flops, 636,347 um^2 and 633 macros on this build, synthesized before its last aligner, report-writer and sequencer changes (the stamp close, the arrival-offset reset and the abort window), and before the angle profile, search and elevation cuts (2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros in the previous one). Per unit, cells, flops, area in um^2 and macros: angle engine 794,813, 46,249, 111,732, 90 (1,210,840 cells before, its azimuth bank 527,337 against 886,759); Doppler 224,326, 14,220, 258,808, 126 (348,519 cells before); range FFT 216,844, 11,984, 30,657, 22 (306,669); CFAR 183,175, 32,950, 84,004, 304; aligner 148,858, 22,748, 86,992, 24; conditioner 74,853, 7,521, 12,316, 16 (87,125); memory port 69,312, 12,250, 14,004, 16; ingress (four) 66,681, 10,944, 12,173, 12; cube writer 60,284, 10,325, 12,287, 16; top-level events 30,396, 3,682, 3,814, 0; registers 26,827, 3,471, 3,626, 0; report writer 17,552, 2,437, 3,195, 4; frame sequencer 14,278, 1,254, 1,617, 0; fragment map 1,030, 133, 982, 3 (93,093 cells before); glue 1,634. Yosys took 86 minutes and 4.0 GB on a shared machine | `make synth` |
-| On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories) | 1,183.8 KB on this build: 9,625,344 bits of macro capacity (64 fakeram7_2048x39, 24 fakeram7_256x256, 272 fakeram_512x8, 196 fakeregfile_128x64, 41 fakeregfile_64x64, 36 fakeregfile_32x46) and 72,668 bits of flop arrays of 4,096 bits or less, against 1,247 KB in the previous build. The Doppler engine holds 5,551,040 bits of it, the aligner 1,572,864 and CFAR 1,441,792 | `make synth` |
+| Cells and macros, units synthesized alone (flat, area script) | none | in an earlier build, before the SDC margins: range FFT 184,061 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 56,378, 8 fakeregfile_128x64 and 8 fakeregfile_64x64; CFAR 149,494, 256 fakeram_512x8 and 48 fakeregfile_128x64; conditioner 71,240 and 16 fakeram_512x8; memory port 64,784 and 16 fakeregfile_128x64; ingress 15,014 and 3 fakeregfile_64x64; report writer 15,728 and 4 fakeregfile_64x64; registers 23,463; frame sequencer 12,266; Doppler 243,786 with 64 fakeram7_2048x39, 51 fakeregfile_128x64 and 4 fakeregfile_64x64 (677.9 KB, where the accumulator alone had 32 register files before). In the build before that: angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
+| RAM of the memories changed in an earlier build, each synthesized alone (flat, area script) | none | Doppler window table (`hr_doppler_window`) 1 fakeregfile_128x64 and 655 cells, where two banks of 4,096 bits were flops; accumulator (`hr_doppler_accumulate`) 16 fakeregfile_128x64 (32 before), 19,725 cells, slack +975 ps; CFAR verdict slots (`hr_cfar_emit`) 48 fakeregfile_128x64 (96 before), 12,258 cells, slack +755 ps; angle tables (`hr_angle_tables`) 3 fakeregfile_128x64, where the calibration table had 4 and the antenna table 4,608 bits of flops; fragment maps (`hr_frag_map`) 3 fakeregfile_128x64 and 853 cells, where 16,384 bits of flops took 93,111 cells in the last full build | `make synth SYN_TOP=<module> SYN_SETTINGS=ABC_AREA=1` |
+| Cells, flops, area and macros, full build | none | 1,930,865 cells, 180,171 flops, 636,347 um^2 and 633 macros on an earlier build, before the aligner's stamp close, the report writer's arrival-offset reset, the sequencer's abort window and the angle profile, search and elevation cuts (2,662,431 cells, 227,812 flops, 736,467 um^2 and 665 macros in the build before it). Per unit, cells, flops, area in um^2 and macros: angle engine 794,813, 46,249, 111,732, 90 (1,210,840 cells before, its azimuth bank 527,337 against 886,759); Doppler 224,326, 14,220, 258,808, 126 (348,519 cells before); range FFT 216,844, 11,984, 30,657, 22 (306,669); CFAR 183,175, 32,950, 84,004, 304; aligner 148,858, 22,748, 86,992, 24; conditioner 74,853, 7,521, 12,316, 16 (87,125); memory port 69,312, 12,250, 14,004, 16; ingress (four) 66,681, 10,944, 12,173, 12; cube writer 60,284, 10,325, 12,287, 16; top-level events 30,396, 3,682, 3,814, 0; registers 26,827, 3,471, 3,626, 0; report writer 17,552, 2,437, 3,195, 4; frame sequencer 14,278, 1,254, 1,617, 0; fragment map 1,030, 133, 982, 3 (93,093 cells before); glue 1,634. Yosys took 86 minutes and 4.0 GB on a shared machine | `make synth` |
+| On-chip RAM, full build | budget about 1,004 KB (Microarchitecture, Memories) | 1,183.8 KB on the same earlier build: 9,625,344 bits of macro capacity (64 fakeram7_2048x39, 24 fakeram7_256x256, 272 fakeram_512x8, 196 fakeregfile_128x64, 41 fakeregfile_64x64, 36 fakeregfile_32x46) and 72,668 bits of flop arrays of 4,096 bits or less, against 1,247 KB in the build before it. The Doppler engine holds 5,551,040 bits of it, the aligner 1,572,864 and CFAR 1,441,792 | `make synth` |
 | Unit test on the unit's own netlist (flat, area script), cell functions from the ASAP7 Liberty files, project macro models | same results as the RTL test | cube writer (56,378 cells): passes with 1,093,880 checks against the RTL run's 1,093,883 (the three internal cover checks are skipped on a netlist), 4 min 36 s in all. Range FFT (184,061 cells): passes with 2,806,863 checks against the RTL run's 2,806,866, 39 min 37 s in all (23 min of it the run) and 4.0 GB. | `make gate SYN_TOP=hr_cube_writer`, `make gate SYN_TOP=hr_range_fft` |
 | Cells, flops, area and macros, small build of `hr_top` (`RANGE_LEN_MAX=64 KEPT_BINS_MAX=32 DOPPLER_LEN_MAX=32 TX_MAX=2 AZIMUTH_LEN_MAX=16 MAP_CELLS_MAX=512 LIST_RECORDS_MAX=256`) | none | 1,590,884 cells, 189,816 flops, 249,714 um^2 and 163 macros. Cells per unit: angle engine 532,041, CFAR 215,564, Doppler 164,633, aligner 143,399, range FFT 117,943, conditioner 96,878, cube writer 85,530, memory port 71,654, ingress (four) 66,681, events 30,396, registers 26,961, report writer 17,517, frame sequencer 14,276, fragment map 5,564, glue 1,847. Yosys took 44 min 35 s and 3.3 GB on two jobs of a shared machine. The timing step was stopped, because OpenROAD needs about 10 GB for a netlist of this size | `make synth SYN_TOP=hr_top SYN_BUILD=small` |
 | `smoke` with units of the small `hr_top` netlist, flattened onto the Liberty cell functions, in the RTL of the rest | bit-exact with the model, as on the RTL | every run passes with 20,907 checks. The seven runs took from the netlist: the registers, report writer, sequencer, events and fragment map (94,714 cells, 10 min 10 s, 2.6 GB); the Doppler engine (164,633 cells, 14 min 41 s, 5.2 GB); the angle search, record, gather and correction with the CFAR map, sum and reader (133,791 cells); the aligner builder, readout and skew with five memory-port parts (91,774 cells); the cube writer (85,530 cells); the range FFT (117,943 cells, 3.9 GB); and none (`GATE_FROM=rtl`) | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
-| Netlist reset check of units cut from the small `hr_top` netlist | every control output known | Pass: `hr_top_events` (2 control outputs), `hr_angle_search` (2), `hr_angle_record` (4), `hr_angle_gather` (5), `hr_angle_correct` (9), `hr_angle_grid` (1), `hr_cfar_engine` (6), `hr_cfar_emit` (3). Fail before the framing resets of the previous build: `hr_angle_profile` (3 of 5 unknown), `hr_angle_elevation` (1 of 5), `hr_angle_azimuth` (5 of 10). After the resets each of the three passes on its own netlist of the previous build, synthesized alone at `AZIMUTH_LEN_MAX=16` with the default settings: `hr_angle_profile` (59,623 cells, 5 control outputs), `hr_angle_elevation` (53,585 cells, 5) and `hr_angle_azimuth` (228,731 cells, 10, 44 s), with `make synth SYN_TOP=<stage> SYN_PARAMS=AZIMUTH_LEN_MAX=16` and `make reset-x` on the same settings. `hr_frag_map` has no control output, so the check fails it by its rule. The largest run (azimuth, 230,000 cells) took 64 s and 2.5 GB | `make reset-x SYN_TOP=<module> RESET_X_NETLIST=<cut unit>` |
-| Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10). The last two failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. The aligner (14 control outputs, hierarchical netlist with the area script) failed first on `offset_ctx`, a one-bit output without reset, and passes since that register is reset. Not run on the whole angle engine, whose stages are checked one by one in the row above, or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
+| Netlist reset check of units cut from the small `hr_top` netlist | every control output known | Pass: `hr_top_events` (2 control outputs), `hr_angle_search` (2), `hr_angle_record` (4), `hr_angle_gather` (5), `hr_angle_correct` (9), `hr_angle_grid` (1), `hr_cfar_engine` (6), `hr_cfar_emit` (3). Fail before the framing resets of an earlier build: `hr_angle_profile` (3 of 5 unknown), `hr_angle_elevation` (1 of 5), `hr_angle_azimuth` (5 of 10). After the resets each of the three passes on its own netlist of an earlier build, synthesized alone at `AZIMUTH_LEN_MAX=16` with the default settings: `hr_angle_profile` (59,623 cells, 5 control outputs), `hr_angle_elevation` (53,585 cells, 5) and `hr_angle_azimuth` (228,731 cells, 10, 44 s), with `make synth SYN_TOP=<stage> SYN_PARAMS=AZIMUTH_LEN_MAX=16` and `make reset-x` on the same settings. `hr_frag_map` has no control output, so the check fails it by its rule. The largest run (azimuth, 230,000 cells) took 64 s and 2.5 GB | `make reset-x SYN_TOP=<module> RESET_X_NETLIST=<cut unit>` |
+| Netlist started from unknown state in Icarus Verilog 13 with the ASAP7 cell models: every control output known in the 32 cycles after 16 cycles of reset | every control output known | pass: `hr_frame_seq` (10 control outputs), `hr_regs` (7), `hr_report` (7, with 4 fakeregfile_64x64), `hr_ingress` (9, with 3 fakeregfile_64x64), `hr_conditioner` (4, with 16 fakeram_512x8), `hr_range_fft` (3, with 18 register files), `hr_cfar` (3, with 304 macros), `hr_doppler` (12, with 119 macros), `hr_mem_port` (13) and `hr_cube_writer` (10) on earlier builds, and on this build `hr_ingress` (9), `hr_mem_port` (14) and `hr_top_events` (2), the three units whose RTL it changes. The memory port and cube writer failed first on `m_axi_wlast` and `tag_close_ctx`, which came straight from skid data registers without reset, and pass since both are held low while their handshake is idle. The aligner (14 control outputs, hierarchical netlist with the area script) failed first on `offset_ctx`, a one-bit output without reset, and passes since that register is reset. Not run on the whole angle engine, whose stages are checked one by one in the row above, or on a build of `hr_top` | `make reset-x SYN_TOP=<unit>` |
 
 ## Datapath area
 
@@ -430,70 +431,71 @@ fit. Use it to check a run before the full layout. The flow does not redo a
 floorplan when `syn/config.mk` changes, so delete the variant's `2_*` results
 before you run it again with new settings.
 
-Every input port has a minimum delay of 20 ps against the ideal clock edge,
-while the routed clock tree reaches the flops of the ingress checker about
-110 ps and its macros about 153 ps later at the fast corner. Hold repair therefore pads the input bits
-with chains of buffers. The resizer stops at 20 % added buffers by default,
-which the ingress checker exceeded, so `syn/pnr_hold.tcl` raises the limit to
-100 % of the instances at clock tree and global routing.
+### Constraints
+
+`syn/constraint.sdc` serves synthesis, `make hier-timing` and every layout.
+Its margins are those usual for a block at this clock on ASAP7, because the
+requirements give no figure. Slack figures in this README that name this
+build include them.
+
+| Constraint | Value | What it covers |
+| --- | --- | --- |
+| Clock period | 2,778 ps | 360 MHz |
+| Setup uncertainty | 100 ps | Period jitter of the SoC clock source and on-chip variation of the clock tree, 3.6 % of the period |
+| Hold uncertainty | 20 ps | Skew and on-chip variation of the clock tree on every hold path, and skew against the tree of the neighbouring block that launches the inputs |
+| Clock transition | 30 ps | Slew of the ideal clock before the tree is built (routed layouts use the propagated clock) |
+| Input delay | 917 ps maximum, 20 ps minimum | A third of the period outside the block |
+| Output delay | 917 ps maximum, -20 ps minimum | A third of the period outside the block |
+| Input driving cell | `BUFx2_ASAP7_75t_R` | A neighbour's flop or small buffer drives every input |
+| Output load | 3 fF | About four gate inputs of 0.5 fF and a short wire in the neighbour |
+
+Every input's minimum delay is against the ideal clock edge, while the
+routed clock tree reaches a unit's flops and macros 100 to 200 ps later at
+the fast corner. Hold repair therefore pads the input bits with chains of
+buffers. The resizer stops at 20 % added buffers by default, so
+`syn/pnr_hold.tcl` raises the limit to 100 % of the instances at clock tree
+and global routing. The ingress checker also asks the resizer for a hold
+margin of 25 ps (`HOLD_SLACK_MARGIN` in the unit block of `syn/config.mk`),
+because the routed clock reaches its register-file macros later than global
+routing estimates.
 
 ### Unit results
 
-Two whole units are routed to the end. The figures are those that
-`scripts/pnr_report.py` printed for `make pnr SYN_TOP=<unit>`. The ingress
-checker ran with a hold margin of 25 ps for the resizer (`HOLD_SLACK_MARGIN`
-in the unit block of `syn/config.mk`). The run before it, without the margin,
-missed hold at the fast corner by 1.6 ps on one endpoint (the skid read
-pointer into a register-file read address), with setup at +595.1 ps and
-+781.2 ps. The frame sequencer ran at 15 % core utilization for its 3,757
-pins and met on its first run.
+The frame sequencer, the ingress checker and five sub-units are routed to
+the end on this build with the constraints above, each with no router DRC or
+antenna violation and no negative setup or hold slack at either corner. Each
+ran with `make pnr SYN_TOP=<module>` and the unit block of `syn/config.mk`,
+two or three at a time with two or three threads each, at a machine load of
+about 6 to 16 on 8 cores. The figures are those that `scripts/pnr_report.py`
+printed, with the net count that the detailed router logged and the hold
+buffers inserted at clock tree synthesis and global routing. Hold slack is reported after the
+20 ps hold uncertainty, and setup slack after the 100 ps setup uncertainty.
 
-| Check | `hr_ingress` | `hr_frame_seq` |
-| --- | --- | --- |
-| Setup, slow corner | +503.6 ps | +572.1 ps |
-| Hold, fast corner | +21.9 ps | +32.0 ps |
-| Hold, slow corner | +80.7 ps | +70.2 ps |
-| Setup, fast corner | +740.3 ps | +1,211.3 ps |
-| Cells, without taps and fillers | 19,694, with 3 fakeregfile_64x64 | 23,195, no macro |
-| Core area and utilization | 7,160.2 um^2, 45.6 % | 9,722.7 um^2, 23.6 % |
-| Router DRC and antenna violations | none, every net routed | none, every net routed |
-| Run time and peak memory | 157.3 minutes, 6.5 GB | 154.2 minutes, 8.0 GB |
+| Module | Setup, slow corner | Hold, fast corner | Hold, slow corner | Setup, fast corner | Cells, without taps and fillers | Macros | Core area and utilization | Nets in detailed routing | Hold buffers | Run time and peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `hr_ingress` | +368.3 ps | +20.0 ps | +76.5 ps | +1,102.6 ps | 20,137 | 3 | 7,210.5 um^2, 46.0 % | 21,329 | 3,957 at 1,175 endpoints | 64.7 min, 6.5 GB |
+| `hr_frame_seq` | +345.2 ps | +12.2 ps | +50.2 ps | +674.1 ps | 24,331 | 0 | 9,680.2 um^2, 24.6 % | 26,464 | 8,996 | 74.0 min, 7.9 GB |
+| `hr_doppler_window` | +581.2 ps | +6.7 ps | +37.9 ps | +722.1 ps | 1,044 | 1 | 2,422.7 um^2, 16.3 % | 1,162 | 295 | 8.9 min, 1.3 GB |
+| `hr_aligner_readout` | +190.6 ps | +4.5 ps | +11.8 ps | +536.2 ps | 1,471 | 0 | 382.1 um^2, 45.1 % | 1,540 | 88 | 12.4 min, 2.5 GB |
+| `hr_angle_tables` | +1,372.6 ps | +10.1 ps | +80.4 ps | +1,558.7 ps | 2,087 | 3 | 2,560.1 um^2, 42.8 % | 2,326 | 585 | 14.7 min, 1.8 GB |
+| `hr_cfar_reader` | +515.6 ps | +3.7 ps | +20.3 ps | +690.2 ps | 3,473 | 0 | 659.3 um^2, 58.8 % | 3,744 | 1,076 | 12.2 min, 1.7 GB |
+| `hr_doppler_reader` | +588.1 ps | +6.7 ps | +20.2 ps | +703.8 ps | 5,320 | 0 | 1,159.2 um^2, 54.8 % | 5,615 | 1,579 | 18.6 min, 1.9 GB |
 
-Both ran at a machine load of about 10 to 40 on 8 cores. The frame
-sequencer's detailed routing took most of its run, with about 2,500
-violations left after the second pass that the later passes cleared.
-
-In the run without the margin, the detailed router left 3,737 violations
-after its first pass, about 70 %
-of them end-of-line keep-out and recheck markers on M2, and then 391, 170, 5,
-4, 4 and none. Global routing had used 13.7 % of the routing resources with
-no overflow, so these point to pin access next to the cells rather than to
-congestion, and no placement setting was changed for them.
-
-Sub-units of this build were laid out one at a time, smallest first, in the
-order of the layout plan below, with the unit block of `syn/config.mk` and
-no other setting (`make pnr SYN_TOP=<module>`, three threads, at a machine
-load of about 12 to 17). Six were started, and the five below are routed to
-the end, each meeting setup and hold at both corners with no router DRC or antenna
-violation. The figures are those that `scripts/pnr_report.py` printed, with
-the net counts that the flow's global and detailed routers logged.
-
-| Module | Setup, slow corner | Hold, fast corner | Hold, slow corner | Setup, fast corner | Cells, without taps and fillers | Macros | Core area and utilization | Router DRC and antenna violations, nets routed | Run time and peak memory |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `hr_doppler_window` | +720.5 ps | +4.9 ps | +10.6 ps | +840.1 ps | 952 | 1 | 2,422.7 um^2, 16.1 % | 0 and 0, 1,070 nets in detailed routing (1,070 in global routing) | 8.6 min, 1.6 GB |
-| `hr_aligner_readout` | +256.3 ps | +10.3 ps | +6.0 ps | +599.7 ps | 1,438 | 0 | 382.1 um^2, 44.6 % | 0 and 0, 1,506 nets in detailed routing (1,506 in global routing) | 7.0 min, 1.5 GB |
-| `hr_angle_tables` | +1,483.6 ps | +10.8 ps | +55.9 ps | +1,664.2 ps | 1,880 | 3 | 2,560.1 um^2, 42.2 % | 0 and 0, 2,118 nets in detailed routing (2,118 in global routing) | 12.0 min, 2.1 GB |
-| `hr_cfar_reader` | +654.3 ps | +4.2 ps | +3.2 ps | +807.1 ps | 3,152 | 0 | 659.3 um^2, 55.1 % | 0 and 0, 3,421 nets in detailed routing (3,419 in global routing) | 14.0 min, 1.9 GB |
-| `hr_doppler_reader` | +709.1 ps | +6.8 ps | +9.6 ps | +797.7 ps | 4,931 | 0 | 1,159.2 um^2, 52.4 % | 0 and 0, 5,226 nets in detailed routing (5,224 in global routing) | 15.6 min, 2.3 GB |
-
-The aligner bank (`hr_aligner_bank`, plan row 7) failed in clock tree
-synthesis on its first attempt: hold repair found 1,534 endpoints with hold
-violations, inserted 4,532 hold buffers and detailed placement could not
-place 314 of them (DPL-0036). The run was not repeated in this build.
+The frame sequencer runs at 15 % core utilization for its 3,757 pins, and
+the Doppler window table at 15 % for its register file, which is taller than
+the core of its few cells at 40 %. No ECO or metal change was made to any of
+these layouts.
 
 ### Layout plan
 
-The plan's rows for `hr_doppler_window`, `hr_aligner_readout`, `hr_angle_tables`, `hr_cfar_reader` and `hr_doppler_reader` were laid out in this build (see Unit results above), and the run of `hr_aligner_bank` failed. The CFAR map was skipped because its floorplan fails, and the other rows have been run only to their floorplan. Every sub-unit row
+The plan's rows for `hr_doppler_window`, `hr_aligner_readout`,
+`hr_angle_tables`, `hr_cfar_reader` and `hr_doppler_reader` are laid out on
+this build (see Unit results above). The aligner bank (row 7) has no layout.
+Its one attempt, in an earlier build and with the SDC before its margins,
+failed in clock tree synthesis: hold repair found 1,534 endpoints with hold
+violations, inserted 4,532 hold buffers and detailed placement could not
+place 314 of them (DPL-0036). The CFAR map was skipped because its floorplan
+fails, and the other rows have been run only to their floorplan. Every sub-unit row
 was synthesized and floorplanned with `make pnr-floorplan` on this build, one
 run at a time, before the angle profile, search and elevation cuts. The cell
 counts are those of its synthesis step, which is the netlist that `make pnr`
@@ -575,9 +577,9 @@ part of its unit out of any layout:
 
 The synthesis step of `make pnr` and `make synth SYN_TOP=hr_ingress
 SYN_SETTINGS=ABC_AREA=1` write the same Yosys statistics for the ingress
-checker on this build, 15,014 cells and 1,402 port bits, because both run the
-flat flow with the area script. The default `make synth` settings, with kept
-hierarchy, give 16,783. The earlier unit figure of 10,386 cells came from the
+checker on an earlier build, 15,014 cells and 1,402 port bits, because both
+run the flat flow with the area script. The default `make synth` settings,
+with kept hierarchy, gave 16,783 on that build and give 16,876 on this one. The earlier unit figure of 10,386 cells came from the
 ingress RTL before its cycle stamp, CRC log read port, skid high-water mark
 and event outputs were added. That RTL, synthesized again with the same
 settings, gives 10,386 cells and 1,283 port bits. The difference is in the
@@ -603,21 +605,21 @@ fast corner with the fast-corner delay of the arc.
 
 | Item | Reason |
 | --- | --- |
-| Full-build timing not shown flat | The full build synthesized flat in one run (1,930,865 cells, before this build's abort change) missed 2,778 ps by 531.9 ps before buffering, on `u_frame_seq/abort_active` into the CFAR verdict FIFOs. Every unit now registers the abort from the sequencer's `abort_next`, so the broadcast starts each unit's fan-out at a flop. Hierarchical synthesis keeps these 13 flops apart, and a flat synthesis would merge them into one. The full build was not synthesized again, and buffering the flat netlist in one OpenROAD run did not finish here |
+| Full-build timing not shown flat | The full build synthesized flat in one run on an earlier build (1,930,865 cells, before the abort left the sequencer through a flop in every unit) missed 2,778 ps by 531.9 ps before buffering, on `u_frame_seq/abort_active` into the CFAR verdict FIFOs. Every unit now registers the abort from the sequencer's `abort_next`, so the broadcast starts each unit's fan-out at a flop. Hierarchical synthesis keeps these 13 flops apart, and a flat synthesis would merge them into one. The full build was not synthesized flat again, and buffering the flat netlist in one OpenROAD run did not finish here. The hierarchical timing of this build meets (Measured results) |
 | Buffering before placement too slow for the full build | The cause of the full-build stall was not found, because the full build could not be timed again here. On units both repairs finish. On CFAR (148,890 cells) plain `repair_design` took 88 s and 180 s in two runs, resized 201 cells and inserted no buffer (it does not buffer an unplaced design), and reached +731 ps. `repair_design -pre_placement` took 235 s and 551 s, inserted 11,785 buffers and reached +724 ps. On the Doppler engine (347,514 cells) the pre-placement repair took 1,504 s, which does not extrapolate to a usable run time on 3.3 M cells, and a plain `repair_design` of the Doppler engine was stopped unfinished after 8 minutes to leave memory for the full build. The run times were measured while the machine ran at a load of about 25 on 8 cores. Marking the tie-cell and reset nets dont_touch changed neither the buffers nor the slack on CFAR and was left out. The ABC scripts of the flow already run `buffer` during mapping, but hierarchical synthesis maps each kept module alone, so ABC never sees whole a net that fans out across several kept modules |
 | Top-level netlist test in parts only | Even at the sizes of `smoke`, `hr_top` synthesizes to 1,590,884 cells. Most of the logic does not shrink with the build maxima, and memories below the macro sizes become flops (189,816 flops against 180,171 in the full build). A Verilator model took 5.2 GB for 165,000 netlist cells, and Icarus passed 10 GB compiling the whole small netlist, so neither runs whole within the 6 GB allowed a run here. `smoke` passed in seven runs that take 43.3 % of the cells from the netlist. These did not run in a top-level case: the CFAR top, engine and emitter; the azimuth, grid, profile and elevation stages of the angle engine, whose unpacked array ports Verilator cannot connect to a netlist; the conditioner lanes, ingress checkers, aligner ports and lanes and memory-port writers, which share a module across instances; and the `hr_top` glue. The reduced build was not synthesized. The checkers of `rtl/sva` are not part of any netlist run. `make gate` flattens each netlist with Yosys onto the cell functions of the ASAP7 Liberty files, because Verilator's build time on the platform's Verilog cell models grows much faster than the cell count, so those models run only in `make reset-x` |
 | Twiddle ROM warnings settled on the ROMs alone | Every sum of the octant lies between 2^16 and 92,682, so bits 16 and 15 of the old sum table were the same in every entry, as bit 16 of the old sine table was. Yosys then built a narrower ROM, merged the output register into its read port and left a dead slice of the register reading the table net with no driver until it was trimmed. `scripts/gen_twiddle_rom.py` now stores each table without its shared top bits. `make synth` of each ROM alone gives the same netlist before and after (817 and 823 cells) without the warning, and `make gate SYN_TOP=hr_twiddle_terms_rom` and `SYN_TOP=hr_twiddle_rom` pass every address against the model on both netlists. `hr_top` and the angle engine were not synthesized again, so their 8 and 60 warnings are expected to be gone but have not been shown gone |
 | Multipliers still a large share of the area | One `hr_cmul3` went from 22,861 to 13,691 cells with the default settings, and the FFT twiddle stages use three multipliers (see Datapath area). The area script of the default settings maps the same multiplier to about twice the cells of the flow's speed script, and the full build was not synthesized with the speed script in this build (a run was started and stopped for time). The angle engine's azimuth bank (525,379 cells, 231,864 of them in its 72 multipliers) was not cut (see Datapath area) |
 | Sum of squares maps larger with the shared carry-save tree | `hr_square_csa` at 16 terms maps to 19,983 cells against 19,701 with its own copy of the tree, and `hr_angle_profile` to 22,602 against 22,324 (`make synth SYN_TOP=hr_angle_profile`). The logic before mapping has the same gate count, so the difference comes from ABC's mapping. At 2 terms the shared tree maps to 118 fewer cells |
 | On-chip RAM above the plan's budget | The full build holds 1,183.8 KB against the plan's budget of about 1,004 KB in the Memories table, which already adds the buffers the plan left out. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files, and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The FFT delay lines of 8 and 16 words moved from flops into register files in this build |
-| Unit timing is a first estimate only | Wires are not estimated before placement, each unit's ports carry a third of the period as external delay, and the angle engine has not been synthesized again in this build. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized with it |
+| Unit timing is a first estimate only | Wires are not estimated before placement, and each unit's ports carry a third of the period as external delay. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized flat with it |
 | Units not laid out | The ingress checker and the frame sequencer are laid out and meet, and five sub-units of the plan (the Doppler window table and reader, the aligner readout, the angle tables and the CFAR reader, 952 to 4,931 cells) were laid out in this build and meet with no router violation. The aligner bank failed in clock tree synthesis on its first attempt, when detailed placement could not place the 4,532 hold buffers that hold repair inserted for 1,534 endpoints. `hr_report` was started in the previous build and resumed in this one from its global route, and its detailed routing was stopped with 8,216 violations after the first pass, to run the small sub-units in the time left. The layout plan (Place and route) has 29 sub-unit runs for the range FFT, Doppler engine, CFAR, aligner and angle engine, and four full-size units. The plan leaves the top-level logic of the Doppler engine, CFAR, aligner and angle engine, the CFAR engine outside its rank selects and most of the azimuth stage in no run. The cube writer (56,378 cells), memory port (64,784) and conditioner (71,240) are planned at full size, although they are past the 40,000 cells after which the requirements allow a reduced size or sub-units, and their parts were not measured (one conditioner lane has 28,223 cells, the cube writer's path 12,038). The CFAR rank select (53,052) and the Doppler transform at 16 points (50,672) are above 50,000 cells and cannot be cut further into modules or sizes of the RTL |
 | CFAR map floorplan fails in the power grid | fakeram_512x8 is 4.18 um wide, narrower than the 5.4 um pitch of the platform's M5 power stripes, so a macro placed between two stripes gets no power connection. `make pnr-floorplan SYN_TOP=hr_cfar_map SYN_PARAMS=MAP_CELLS_MAX=8192` stopped in the power grid (PDN-0233) with 10 of its 32 macros unconnected. At 40 % core utilization the macro placer had found no tiling (MPL-0003), so the unit block of `syn/config.mk` sets 25 % for this module. The conditioner has 16 of these macros and can fail the same way. No fix was tried |
-| Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree of the ingress checker reaches its flops about 110 ps and its macros about 153 ps after the clock port at the fast corner. The clock-tree step added 2,964 hold buffers at 1,136 endpoints of the ingress checker (10.6 % more cell area). The SDC is kept as it is |
+| Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree reaches the flops and macros of a unit 100 to 200 ps after the clock port at the fast corner, and the SDC adds 20 ps of hold uncertainty. Hold repair therefore inserted 3,957 hold buffers at 1,175 endpoints of the ingress checker and 8,996 in the frame sequencer, 20 % and 37 % of their cells. An integration that gives the real clock latency of the neighbouring blocks would need far fewer. The requirements give no input delay, so the SDC keeps a third of the period as the maximum and 20 ps as the minimum |
 | Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
 | Aligner deadline proof for one frame | `make formal` proves the chirp deadline by k-induction at depth 10, unbounded, for one frame of two chirps in context 0 with N of 2 and two MMICs. A close by a later chirp and frames in both contexts are outside the proof. The harness compares 8-bit stamps, which is exact because its invariants keep every live stamp within 51 cycles of its wrapping cycle counter, and those invariants hold only for this stimulus. The invariants that read the harness's cycle counter, first stamp, checked fragment or context model have no simulation twin. The readout and port checkers that mirror the lane invariants in simulation were only shown to pass, and no fault was planted to show that they catch one. Formal sizes (N of 2 and 8, frames of 2 to 6 chirps) are below the specification's minimum of 16 (see Formal proofs in the test plan) |
 | Later-chirp close proved only in simulation | The aligner decides a close by a later chirp by the ingress stamps, and the top-level tracker predicts every fragment from the port stamps. The aligner's deadline proof runs one frame of two chirps, so it never reaches such a close, and the cutoff is checked in simulation only. A close by the frame-end timer is still decided by arrival, as the specification says, and the tracker does not predict it. The late pulse that the builder carries to the next cycle relies on a port's header decisions being at least three cycles apart, which `a_late_owed` checks in simulation only. The top-level case `cutoff-example` runs the specification's worked example, with the later header behind at least 63 beats of its port's skid, a bound inferred from the skid rules of the specification rather than observed |
-| SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a 36.6 dB target 5 range bins from a 60 dB one in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
+| SNR loss larger beside a strong target | The rounding of the range window near its ends leaves an error that follows a strong target along its Doppler bin. A one-off probe with the model and the accuracy descriptor (not part of any make target) put a target of 36.6 dB per-channel SNR 5 range bins from one of 60 dB in the same Doppler bin, and it lost 0.43 dB against 0.26 dB elsewhere. The accuracy scenes keep their targets at least five Doppler bins apart |
 | Accuracy and detection measured on the model | The fixed-point side of both runs is the bit-exact model. The design runs one accuracy scene of each noise level and one detection scene and matches the model. None of these scenes raises an angle saturation event, so the angle counts are checked at the top level only by the testbench's comparison with the model |
 | Detection offsets chosen on the measured frames | The CFAR offsets of the detection descriptor (1.25 octaves) were chosen from the model's maps of the same 25 noise-only frames and 750 targets that `make detection` measures, about halfway between the highest noise peak and the weakest target. A one-off probe (not part of any make target) ran 200 other noise-only frames and 50 other scenes of 30 targets at 15 dB through the model and applied the specification's CFAR to their maps. It gave no false alarm in 1,638,400 cells and detected all 1,500 targets, with the highest noise peak 0.35 octaves below the offsets and the weakest target 0.44 octaves above them. The accuracy descriptor and the ordinary cases keep offsets of 2 octaves. At those offsets the probe's CFAR detected 688 of the 750 targets of `make detection` (91.7 %) |
 | CFAR readout of the last group after its last test | CFAR tests 1.38 to 1.75 cells per cycle from the first map read to the last verdict, and 1.25 to 1.72 from the first group done to the done pulse. With one range group (K = 16) and a detection in most 16-bin segments the second figure falls below one. No rate case runs such a map |
@@ -630,8 +632,10 @@ fast corner with the fast-corner delay of the arc.
 | Mutants M36 and M40 rest on traffic rules checked in simulation only | The proofs of M36 and M40 assume the Doppler feeder's read order and the raw capture lane's row order. `hr_doppler_accumulate_chk` and `hr_cube_writer_raw_lane_chk` assert these rules in every RTL simulation, so they hold for the traffic of the unit tests and top-level cases, but no proof covers them |
 | Mutant M30 proved under a corner-turn assumption | The M30 miter assumes that the output corner turn holds both halves empty from reset until the first `run_start`. `hr_doppler_quiet_chk` asserts this in simulation, and `dv/mutants/proofs/M30/engine.sby`, run by hand and not in CI, proves it for the whole engine at `DOPPLER_LEN_MAX` 16 for read beats that come only after a read command. `pdr` on the whole engine took from seconds to more than ten minutes from run to run, so it is not part of `make mutants` |
 | Abort window checked with modelled neighbours | Every unit registers the abort at its input from the sequencer's `abort_next`, and the report writer decides a frame done in an abort from the memory port's `report_answered` mark, so the response delay does not matter and an abort no longer clears the record counts. The top-level case `abort-window` completes the abort write 0 to 3 cycles after the header response, with dropped records, and the `report`, `frame_seq` and `mem_port` unit tests run the window's edges at several response delays. `a_abort_frame_done` and `a_abort_frame_kept` restate the writer's RTL closely. `a_header_counted_first` and `a_header_count_shown` report a header counted and answered before the writer looks, and the `report` cases `header-unseen-gap0` and `header-unseen-gap1` pass only when they do (each run's log therefore shows the checker's two expected failure lines). `a_header_count_shown` relies on the port's count reaching the readable bit two cycles after the command, which the microarchitecture states and the interface specification does not, and it is not checked within three cycles of an abort. The new `abort_next` net is a few gates of sequencer logic into 13 unit flops and is timed only by `make hier-timing`. A flat synthesis would merge those flops into one |
-| Angle engine missing from the hierarchical timing | Every model except the angle engine's was built again from the RTL of the previous build, and none from this build's RTL. The angle engine's synthesis took 7,814 s at a machine load of about 30, and its model was not finished in time, so its paths are not timed on this RTL, including `abort_next` into its flop and its crossings into the report writer. That synthesis also predates the angle profile, search and elevation cuts. `make hier-timing` fails until the model exists |
 | Top-level rules not checked at the ports | Read from the specification against the testbench: pulses before the synchronized reset is released, CFAR idle within 8 cycles of an abort, the arbitration share bound (checked in the `mem_port` unit test), counter saturation at 2^32 - 1, the arrival-offset clamp at 65,535 and the time at which `INGRESS_ERROR` is set have no top-level check, because they are internal, out of reach in simulation time or not bounded by the specification |
 | Abort cuts shown at the top level for the Doppler output only | The memory port's write buffers have no abort clear, and they need none: the Doppler engine and the report writer reach the port through a write fence that drops a burst in an abort only when the port holds nothing of it and finishes every other burst with zero beats, the raw writer finishes every started burst with zero beats, and the cube writer drops a row's command and beats together. `a_abort_ends_whole` and the new withdraw rules of `hr_mem_port_chk` check this in every simulation. `abort-burst` caught only the Doppler writer inside a burst, always with its command and some beats in the port. The report, cube and raw writers were between bursts at every abort, and a command alone or beats ahead of their command were never seen at the top level. Those cuts are shown only by the `mem_port` unit test's modelled writers. The case's abort with `arready` held did not queue a second read address, so the read side of the one-address rule is shown only in the `mem_port` unit test |
-| One address at a time on AW and AR | The memory port grants an address only while none waits on its channel, so that no address granted behind a stalled one reaches the bus after an abort began. Consecutive addresses are therefore at least two cycles apart, and a run of one-beat bursts can use at most half of a data channel. Which requesters issue such runs was not measured. `latency`, `latency-rows`, `mem-throttle`, `sustained-short`, `review-8` and the share phases of the `mem_port` unit test pass with the change. `make sustained`, `make full` and `make random` were not run on it |
+| One address at a time on AW and AR | The memory port grants an address only while none waits on its channel, so that no address granted behind a stalled one reaches the bus after an abort began. Consecutive addresses are therefore at least two cycles apart, and a run of one-beat bursts can use at most half of a data channel. Which requesters issue such runs was not measured. `latency`, `latency-rows`, `mem-throttle`, `sustained-short`, `review-8` and the share phases of the `mem_port` unit test pass with the change. `make sustained`, `make full` and `make random SEEDS=100` pass on this build |
 | Abort sweeps weak against a port that takes the abort late | A deliberate test bug on a copy of `hr_mem_port_warb` that took the abort four cycles late passed `abort-memory-output`, because no burst was granted in those cycles. A copy that issued every buffered burst during the abort failed `abort-memory-output` on 15 checks and `abort-memory-ingest` on 198, all from the abort check of AWs. Neither test bug is in the mutant table |
+| Table banks of a repeated descriptor locked from the third cycle | A descriptor used again from an empty ring locks its table banks from the third cycle after its `frame_start` pulse, as the interface specification states (Tables), because the pulse is registered, the load then sets the buffer owner and the lock follows it. A table write whose access phase begins before then is not refused and changes a bank that the frame reads. No project test writes a table in that window |
+| Memory network that does not reset with the block not run | The interface specification (Reset) states what an integration must provide where the memory network does not reset with `rst_n`. Every top-level reset also resets the memory model, so no test lets a beat or response from before a reset reach the block after it |
+| Register timings of the specification not checked at their cycle | The interface specification gives the cycle at which a port counter and `IRQ_STATUS.INGRESS_ERROR` follow the deciding beat, at which `IRQ_STATUS.FRAME_DONE`, the frames-done counter and `irq_frame_done` follow the header's write response, from which a `frame_start` sees a new `RING_PRODUCER` entry, the outcome of a W1C write that meets a setting event, and when the banks of a done frame unlock. The top-level cases check the values and their order, but no case checks these at the stated cycle |
