@@ -1,6 +1,8 @@
 // Legal input at the edges of the bound checkers
+#include <algorithm>
 #include <array>
 #include <cstdint>
+#include <map>
 #include <memory>
 #include <set>
 #include <string>
@@ -29,13 +31,84 @@ struct ReadProbe {
 
 ReadProbe read_probe;
 
-// Cycles in which the aligner took headers of one chirp with different stamps, fed by the probe bound into it
+// First stamps of every chirp, rebuilt from the header handshakes that the probe bound into the aligner reports
 struct HeaderProbe {
+  struct Take {
+    uint32_t port;
+    uint32_t ctx;
+    uint32_t chirp;
+    uint32_t stamp;
+  };
+  struct Context {
+    uint64_t opened = 0;
+    std::vector<bool> valid;
+    std::vector<uint32_t> first;
+    std::vector<bool> written;
+  };
+  std::vector<Take> takes;
+  std::vector<std::pair<uint32_t, uint32_t>> opens;
+  std::map<uint32_t, Context> contexts;
+  uint64_t opened = 0;
   uint64_t cycles = 0;
+  uint64_t entries = 0;
   std::set<uint32_t> chirps;
 };
 
 HeaderProbe header_probe;
+
+bool stamp_before(uint32_t stamp, uint32_t reference) { return static_cast<int32_t>(stamp - reference) < 0; }
+
+void grow(HeaderProbe::Context &context, uint32_t chirps) {
+  if (context.valid.size() >= chirps) return;
+  context.valid.resize(chirps, false);
+  context.first.resize(chirps, 0);
+  context.written.resize(chirps, false);
+}
+
+// Lower the first stamps by the headers of one cycle, and count the entries where the last port would have won
+void take_headers(HeaderProbe &probe) {
+  std::stable_sort(probe.takes.begin(), probe.takes.end(),
+                   [](const HeaderProbe::Take &a, const HeaderProbe::Take &b) { return a.port < b.port; });
+  for (const HeaderProbe::Take &take : probe.takes) grow(probe.contexts[take.ctx], take.chirp + 1);
+  bool differs = false;
+  for (auto &[ctx, context] : probe.contexts) {
+    const bool opening = std::any_of(probe.opens.begin(), probe.opens.end(),
+                                     [ctx = ctx](const std::pair<uint32_t, uint32_t> &open) { return open.first == ctx; });
+    if (opening) continue;
+    for (uint32_t chirp = 0; chirp < context.valid.size(); ++chirp) {
+      bool valid = context.valid[chirp];
+      uint32_t earliest = context.first[chirp];
+      bool replaced = false;
+      uint32_t last = 0;
+      for (const HeaderProbe::Take &take : probe.takes) {
+        // Cover the header's own chirp, the earlier ones and every chirp of an older frame
+        const HeaderProbe::Context &own = probe.contexts.at(take.ctx);
+        const bool covers = take.ctx == ctx ? chirp <= take.chirp : context.opened != 0 && context.opened < own.opened;
+        if (!covers) continue;
+
+        // Apply the last-port rule, which compares each header with the stamp held before this cycle
+        if (!context.valid[chirp] || stamp_before(take.stamp, context.first[chirp])) {
+          replaced = true;
+          last = take.stamp;
+        }
+        if (!valid || stamp_before(take.stamp, earliest)) {
+          valid = true;
+          earliest = take.stamp;
+        }
+      }
+
+      // Count only chirps whose map write is still to come
+      if (replaced && last != earliest && !context.written[chirp]) {
+        differs = true;
+        probe.entries++;
+        probe.chirps.insert(chirp);
+      }
+      context.valid[chirp] = valid;
+      context.first[chirp] = earliest;
+    }
+  }
+  if (differs) probe.cycles++;
+}
 
 }  // namespace
 
@@ -54,11 +127,55 @@ extern "C" void tb_port_read_cycle(int abort_active, int cmd_valid, int cmd_read
   }
 }
 
-// Count each cycle in which the aligner took several headers of one chirp with different stamps
-extern "C" void tb_header_cycle(int chirp, int ports) {
-  (void)ports;
-  top_tb::header_probe.cycles++;
-  top_tb::header_probe.chirps.insert(static_cast<uint32_t>(chirp));
+// Collect the headers that the aligner takes in a cycle, in port order
+extern "C" void tb_header_take(int port, int ctx, int chirp, unsigned int stamp) {
+  top_tb::header_probe.takes.push_back(
+      {static_cast<uint32_t>(port), static_cast<uint32_t>(ctx), static_cast<uint32_t>(chirp), stamp});
+}
+
+// Collect the contexts that open in a cycle, with their chirp counts
+extern "C" void tb_header_open(int ctx, int chirps) {
+  top_tb::header_probe.opens.push_back({static_cast<uint32_t>(ctx), static_cast<uint32_t>(chirps)});
+}
+
+// Settle one cycle of the aligner: a discard, the map write, the headers taken and the contexts opened
+extern "C" void tb_header_cycle(int discard, int write_valid, int write_ctx, int write_chirp) {
+  using top_tb::header_probe;
+  if (discard) {
+    for (auto &entry : header_probe.contexts) {
+      top_tb::HeaderProbe::Context &context = entry.second;
+      std::fill(context.valid.begin(), context.valid.end(), false);
+      std::fill(context.written.begin(), context.written.end(), false);
+    }
+    header_probe.takes.clear();
+  }
+
+  // Mark the chirp recorded in this cycle, whose decision used the stamps held before it
+  if (write_valid && !discard) {
+    top_tb::HeaderProbe::Context &context = header_probe.contexts[static_cast<uint32_t>(write_ctx)];
+    top_tb::grow(context, static_cast<uint32_t>(write_chirp) + 1);
+    context.written[static_cast<uint32_t>(write_chirp)] = true;
+  }
+
+  // Drop the headers of a context that opens in this cycle, and leave its chirps alone
+  auto &takes = header_probe.takes;
+  for (const auto &open : header_probe.opens) {
+    takes.erase(std::remove_if(takes.begin(), takes.end(),
+                               [&open](const top_tb::HeaderProbe::Take &take) { return take.ctx == open.first; }),
+                takes.end());
+  }
+  if (!header_probe.takes.empty()) top_tb::take_headers(header_probe);
+  header_probe.takes.clear();
+
+  // Start each opened context empty, newer than every other
+  for (const auto &[ctx, chirps] : header_probe.opens) {
+    top_tb::HeaderProbe::Context &context = header_probe.contexts[ctx];
+    context.opened = ++header_probe.opened;
+    context.valid.assign(chirps, false);
+    context.first.assign(chirps, 0);
+    context.written.assign(chirps, false);
+  }
+  header_probe.opens.clear();
 }
 
 namespace top_tb {
@@ -185,16 +302,19 @@ CaseSpec abort_read_stall() {
   return spec;
 }
 
-// The case must reach the aligner with headers of one chirp taken together
+// The case must take headers in one cycle whose stamps the last-port rule would have kept wrongly
 class SharedHeaderProbe : public Probe {
  public:
   void finish(Bench &bench, hr_unit::Checker &checker) override {
     (void)bench;
     std::string chirps;
     for (uint32_t chirp : header_probe.chirps) chirps += (chirps.empty() ? "" : ", ") + std::to_string(chirp);
-    checker.progress("the aligner took headers of one chirp with different stamps together in %llu cycles (chirps %s)",
-                     static_cast<ull>(header_probe.cycles), chirps.empty() ? "none" : chirps.c_str());
-    checker.check(header_probe.cycles > 0, "the aligner never took two headers of one chirp in the same cycle");
+    checker.progress("the last-port rule and the earliest stamp differ in %llu cycles, for %llu first stamps of "
+                     "chirps not yet recorded (chirps %s)",
+                     static_cast<ull>(header_probe.cycles), static_cast<ull>(header_probe.entries),
+                     chirps.empty() ? "none" : chirps.c_str());
+    checker.check(header_probe.cycles > 0,
+                  "no cycle took headers where the last port's stamp differs from the earliest for a chirp to record");
   }
 };
 

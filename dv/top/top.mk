@@ -43,7 +43,7 @@ TOP_HEADERS += dv/model/hr_model_observe.h
 
 # The design comes from the file lists; TOP_DESIGN and TOP_DESIGN_DEPS can name other sources
 # The port probe hands the memory port's requester handshakes to the testbench through DPI, and the
-# header probe the cycles in which the aligner takes several headers of one chirp.
+# header probe the headers that the aligner takes, its context opens and its map writes.
 TOP_DESIGN ?= -f $(RTL_LIST) -f $(SVA_LIST) $(TOP_TB_DIR)/tb_port_probe.sv $(TOP_TB_DIR)/tb_header_probe.sv
 TOP_DESIGN_DEPS ?= $(RTL_SOURCES) $(TOP_TB_DIR)/tb_port_probe.sv $(TOP_TB_DIR)/tb_header_probe.sv
 
