@@ -64,3 +64,9 @@ endif
 ifeq ($(DESIGN_NAME),hr_ingress)
 export HOLD_SLACK_MARGIN = 25
 endif
+
+# Keep 20 um between the bank's RAMs so every pin edge faces rows for hold buffers, with hold margin
+ifeq ($(DESIGN_NAME),hr_aligner_bank)
+export MACRO_PLACE_HALO = 10 2
+export HOLD_SLACK_MARGIN = 25
+endif
