@@ -239,7 +239,7 @@ also a line of the known issues.
 | --- | --- | --- |
 | Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met on this build, in 2,083 s (8,070 s of CPU time) on eight cores of a machine that also ran layouts and the random seeds (load average about 12 to 17): lint 32, elaboration 32, tests 116, proofs 19 and mutant rows 85 passed, none listed as a known issue | `.ci/run` |
 | `.ci/run` within 60 minutes on two cores | Not met by estimate. No two-core run was made on this build. Its eight-core run used 8,070 s of CPU time, so two cores need at least 4,035 s even with neither ever idle. The last complete two-core run, three builds ago, took 4,363 s | `.ci/run` |
-| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. On this build, with the clock uncertainty, clock transition, driving cells and output loads of the SDC, the ingress checker, the frame sequencer and five sub-units (`hr_doppler_window`, `hr_aligner_readout`, `hr_angle_tables`, `hr_cfar_reader`, `hr_doppler_reader`) are routed with no violation and meet setup and hold at both corners. The aligner bank failed in clock tree synthesis on its one attempt in an earlier build, and no other unit or sub-unit has been laid out | `make pnr SYN_TOP=<unit>` |
+| Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. On this build, with the clock uncertainty, clock transition, driving cells and output loads of the SDC, the ingress checker, the frame sequencer and five sub-units (`hr_doppler_window`, `hr_aligner_readout`, `hr_angle_tables`, `hr_cfar_reader`, `hr_doppler_reader`) are routed with no violation and meet setup and hold at both corners. The aligner bank is routed with no violation but misses hold at two macro pins by 171.7 ps (fast corner) after its second attempt, and no other unit or sub-unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of an earlier build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
 | The full-size design synthesized and timed at 2,778 ps, failing paths fixed in the RTL | Met from buffered unit models. With the SDC margins and models of all 18 unit instances built from this build's RTL, `hr_top` meets by +940.1 ps with no failing endpoint, and the 3,927 bits that cross from one unit's logic into another's with no register between all fit. The full build was not synthesized flat on this build. Its flat run on an earlier build missed by 531.9 ps before buffering, on the abort broadcast into CFAR, which now leaves the sequencer through a flop in every unit, and could not be buffered here | `make hier-timing`, `make synth` |
@@ -490,11 +490,24 @@ these layouts.
 
 The plan's rows for `hr_doppler_window`, `hr_aligner_readout`,
 `hr_angle_tables`, `hr_cfar_reader` and `hr_doppler_reader` are laid out on
-this build (see Unit results above). The aligner bank (row 7) has no layout.
-Its one attempt, in an earlier build and with the SDC before its margins,
-failed in clock tree synthesis: hold repair found 1,534 endpoints with hold
-violations, inserted 4,532 hold buffers and detailed placement could not
-place 314 of them (DPL-0036). The CFAR map was skipped because its floorplan
+this build (see Unit results above). The aligner bank (row 7) misses hold
+after its two attempts. The first, in an earlier build and with the SDC
+before its margins, failed in clock tree synthesis: hold repair found 1,534
+endpoints with hold violations, inserted 4,532 hold buffers and detailed
+placement could not place 314 of them (DPL-0036). Every input of the bank
+goes straight to macro pins, and the macro placer had set five of the six
+RAMs 4 um apart, so the pin edges of four faced gaps with no cell rows. The
+second, on this build, keeps 20 um between the RAMs (`MACRO_PLACE_HALO` in
+its block of `syn/config.mk`) and asks for a hold margin of 25 ps. Every
+cell was placed and every net routed with no router or antenna violation
+(15,780 cells, 6 macros, 43,031.8 um^2 at 42.4 %, 17,587 nets, 42.0 min,
+12.7 GB), and setup is met at +62.5 ps (slow) and +477.3 ps (fast). Hold
+misses at two endpoints, the `we_in` pins of the macros `g_row[4]` and
+`g_row[5]`, by 171.7 ps at the fast corner and 77.0 ps at the slow one. The
+routed clock reaches those macros at 276 to 281 ps at the fast corner,
+against about 181 ps at the flops, and hold repair, which had inserted about
+9,500 buffers at clock tree synthesis, could not add delay on that net
+without breaking setup. The CFAR map was skipped because its floorplan
 fails, and the other rows have been run only to their floorplan. Every sub-unit row
 was synthesized and floorplanned with `make pnr-floorplan` on this build, one
 run at a time, before the angle profile, search and elevation cuts. The cell
@@ -613,7 +626,7 @@ fast corner with the fast-corner delay of the arc.
 | Sum of squares maps larger with the shared carry-save tree | `hr_square_csa` at 16 terms maps to 19,983 cells against 19,701 with its own copy of the tree, and `hr_angle_profile` to 22,602 against 22,324 (`make synth SYN_TOP=hr_angle_profile`). The logic before mapping has the same gate count, so the difference comes from ABC's mapping. At 2 terms the shared tree maps to 118 fewer cells |
 | On-chip RAM above the plan's budget | The full build holds 1,183.8 KB against the plan's budget of about 1,004 KB in the Memories table, which already adds the buffers the plan left out. Macro capacity stays above the data in three places: the Doppler corner turn keeps 32-bit lanes on 39-bit macros (624 KB for 512 KB), the angle grid keeps 32-bit entries in 64-bit register files, and the CFAR verdict slots need 48 KB for 25.5 KB of 17-bit verdicts. The CFAR bundle lanes (5,120 bits) stay in flops because the engine reads all five heads in one cycle. The FFT delay lines of 8 and 16 words moved from flops into register files in this build |
 | Unit timing is a first estimate only | Wires are not estimated before placement, and each unit's ports carry a third of the period as external delay. The pre-placement repair inserted no buffer in `hr_cfar_emit`, so a register file write mask that reached 24 rows of macros gave -4,744 ps there until the wrapper gated it per row. A flat synthesis of the range FFT with the new timing script was stopped in ABC after 22 minutes, and the cube writer, memory port, conditioner and angle engine were not synthesized flat with it |
-| Units not laid out | The ingress checker and the frame sequencer are laid out and meet, and five sub-units of the plan (the Doppler window table and reader, the aligner readout, the angle tables and the CFAR reader, 952 to 4,931 cells) were laid out in this build and meet with no router violation. The aligner bank failed in clock tree synthesis on its first attempt, when detailed placement could not place the 4,532 hold buffers that hold repair inserted for 1,534 endpoints. `hr_report` was started in the previous build and resumed in this one from its global route, and its detailed routing was stopped with 8,216 violations after the first pass, to run the small sub-units in the time left. The layout plan (Place and route) has 29 sub-unit runs for the range FFT, Doppler engine, CFAR, aligner and angle engine, and four full-size units. The plan leaves the top-level logic of the Doppler engine, CFAR, aligner and angle engine, the CFAR engine outside its rank selects and most of the azimuth stage in no run. The cube writer (56,378 cells), memory port (64,784) and conditioner (71,240) are planned at full size, although they are past the 40,000 cells after which the requirements allow a reduced size or sub-units, and their parts were not measured (one conditioner lane has 28,223 cells, the cube writer's path 12,038). The CFAR rank select (53,052) and the Doppler transform at 16 points (50,672) are above 50,000 cells and cannot be cut further into modules or sizes of the RTL |
+| Units not laid out | The ingress checker, the frame sequencer and five sub-units of the plan (the Doppler window table and reader, the aligner readout, the angle tables and the CFAR reader, 1,044 to 5,320 cells) are laid out on this build with the SDC margins and meet with no router violation. The aligner bank misses hold after two attempts (Layout plan). Its best run, on this build, is routed with no router or antenna violation and meets setup (+62.5 ps slow, +477.3 ps fast), but the write enables of two of its six RAM macros miss hold by 171.7 ps at the fast corner and 77.0 ps at the slow one. The clock reaches those macros about 100 ps after the flops, and the chain of nine hold buffers on `port_bank_write` also feeds the address select of the worst setup path, so the resizer stopped there. `hr_report` was started in an earlier build, and its detailed routing was stopped with 8,216 violations after the first pass. The layout plan (Place and route) has 29 sub-unit runs for the range FFT, Doppler engine, CFAR, aligner and angle engine, and four full-size units. The plan leaves the top-level logic of the Doppler engine, CFAR, aligner and angle engine, the CFAR engine outside its rank selects and most of the azimuth stage in no run. The cube writer (56,378 cells), memory port (64,784) and conditioner (71,240) are planned at full size, although they are past the 40,000 cells after which the requirements allow a reduced size or sub-units, and their parts were not measured (one conditioner lane has 28,223 cells, the cube writer's path 12,038). The CFAR rank select (53,052) and the Doppler transform at 16 points (50,672) are above 50,000 cells and cannot be cut further into modules or sizes of the RTL |
 | CFAR map floorplan fails in the power grid | fakeram_512x8 is 4.18 um wide, narrower than the 5.4 um pitch of the platform's M5 power stripes, so a macro placed between two stripes gets no power connection. `make pnr-floorplan SYN_TOP=hr_cfar_map SYN_PARAMS=MAP_CELLS_MAX=8192` stopped in the power grid (PDN-0233) with 10 of its 32 macros unconnected. At 40 % core utilization the macro placer had found no tiling (MPL-0003), so the unit block of `syn/config.mk` sets 25 % for this module. The conditioner has 16 of these macros and can fail the same way. No fix was tried |
 | Input hold repair adds a buffer chain per input bit | The minimum input delay of 20 ps is against the ideal clock, but the routed clock tree reaches the flops and macros of a unit 100 to 200 ps after the clock port at the fast corner, and the SDC adds 20 ps of hold uncertainty. Hold repair therefore inserted 3,957 hold buffers at 1,175 endpoints of the ingress checker and 8,996 in the frame sequencer, 20 % and 37 % of their cells. An integration that gives the real clock latency of the neighbouring blocks would need far fewer. The requirements give no input delay, so the SDC keeps a third of the period as the maximum and 20 ps as the minimum |
 | Router violation count not run on a failing route | `scripts/pnr_report.py` parsed every report of the finished ingress layout. Its count of router violations by type and layer has run only on a made-up report, because the real route ended with no violation |
