@@ -42,10 +42,12 @@ TOP_CPP += dv/model/hr_model_observe.cpp
 TOP_HEADERS += dv/model/hr_model_observe.h
 
 # The design comes from the file lists; TOP_DESIGN and TOP_DESIGN_DEPS can name other sources
-# The port probe hands the memory port's requester handshakes to the testbench through DPI, and the
-# header probe the cycles in which the aligner takes several headers of one chirp.
-TOP_DESIGN ?= -f $(RTL_LIST) -f $(SVA_LIST) $(TOP_TB_DIR)/tb_port_probe.sv $(TOP_TB_DIR)/tb_header_probe.sv
-TOP_DESIGN_DEPS ?= $(RTL_SOURCES) $(TOP_TB_DIR)/tb_port_probe.sv $(TOP_TB_DIR)/tb_header_probe.sv
+# The port probe hands the memory port's requester handshakes to the testbench through DPI, the
+# header probe the cycles in which the aligner takes several headers of one chirp, and the reset probe
+# the edge from which the flops of the units hold their reset.
+TOP_PROBES := $(TOP_TB_DIR)/tb_port_probe.sv $(TOP_TB_DIR)/tb_header_probe.sv $(TOP_TB_DIR)/tb_reset_probe.sv
+TOP_DESIGN ?= -f $(RTL_LIST) -f $(SVA_LIST) $(TOP_PROBES)
+TOP_DESIGN_DEPS ?= $(RTL_SOURCES) $(TOP_PROBES)
 
 PYTHON ?= python3
 

@@ -5,6 +5,22 @@
 
 namespace top_tb {
 
+namespace {
+
+// Whether the flops of the units hold their reset, which the reset probe bound into hr_top reports
+// In a two-state simulation the synchronized reset can start low, and lowering rst_n then gives it no
+// negedge, so the flops keep random values until the first clock edge runs their reset branch.
+bool reset_reached = false;
+
+}  // namespace
+
+}  // namespace top_tb
+
+// Note that the flops of the units took the reset, from the probe in tb_reset_probe.sv
+extern "C" void tb_reset_reached() { top_tb::reset_reached = true; }
+
+namespace top_tb {
+
 Bench::Bench(hr_unit::Checker &checker, hr_unit::Random &random, VerilatedContext *context)
     : checker_(checker),
       top_(new Vtb(context)),
@@ -22,6 +38,7 @@ Bench::Bench(hr_unit::Checker &checker, hr_unit::Random &random, VerilatedContex
   memory_.add_watcher(&write_rules_);
   top_->clk = 0;
   top_->rst_n = 0;
+  reset_reached = false;
 }
 
 Bench::~Bench() { top_->final(); }
@@ -46,7 +63,19 @@ void Bench::tick() {
   top_->clk = 0;
   top_->eval();
 
-  // Take the handshakes of the coming edge
+  // Take the handshakes of the coming edge once the flops of the units hold their reset
+  if (reset_reached) sample();
+
+  top_->clk = 1;
+  top_->eval();
+  ++cycle_;
+  checker_.count_cycle();
+
+  // An edge with rst_n low resets the flops in any case, also in a build without the reset probe
+  if (!top_->rst_n) reset_reached = true;
+}
+
+void Bench::sample() {
   if (!top_->rst_n) check_reset_outputs();
   if (top_->rst_n && !ready_seen_ && top_->s0_axis_tready && top_->s1_axis_tready && top_->s2_axis_tready &&
       top_->s3_axis_tready) {
@@ -61,11 +90,6 @@ void Bench::tick() {
   memory_.sample(*top_, cycle_);
   write_rules_.sample(*top_);
   if (cycle_handler_) cycle_handler_(cycle_);
-
-  top_->clk = 1;
-  top_->eval();
-  ++cycle_;
-  checker_.count_cycle();
 }
 
 void Bench::reset(uint32_t cycles) {

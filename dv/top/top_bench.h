@@ -58,6 +58,7 @@ class Bench {
 
  private:
 
+  void sample();
   void check_reset_outputs();
   void apb_wait(const char *kind, uint16_t address);
 
