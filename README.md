@@ -652,3 +652,4 @@ fast corner with the fast-corner delay of the arc.
 | Table banks of a repeated descriptor locked from the third cycle | A descriptor used again from an empty ring locks its table banks from the third cycle after its `frame_start` pulse, as the interface specification states (Tables), because the pulse is registered, the load then sets the buffer owner and the lock follows it. A table write whose access phase begins before then is not refused and changes a bank that the frame reads. No project test writes a table in that window |
 | Memory network that does not reset with the block not run | The interface specification (Reset) states what an integration must provide where the memory network does not reset with `rst_n`. Every top-level reset also resets the memory model, so no test lets a beat or response from before a reset reach the block after it |
 | Register timings of the specification not checked at their cycle | The interface specification gives the cycle at which a port counter and `IRQ_STATUS.INGRESS_ERROR` follow the deciding beat, at which `IRQ_STATUS.FRAME_DONE`, the frames-done counter and `irq_frame_done` follow the header's write response, from which a `frame_start` sees a new `RING_PRODUCER` entry, the outcome of a W1C write that meets a setting event, and when the banks of a done frame unlock. The top-level cases check the values and their order, but no case checks these at the stated cycle |
+| Top-level checks start at the first reset edge | In two-state simulation the synchronized reset can start low and then has no negedge, so the flops of the units hold random values until the first clock edge runs their reset branch. The top-level bench therefore judges its outputs, and `dv/top/tb_reset_probe.sv` turns the bound checkers on, only from that edge on, and the checkers of the first one or two of the ten reset cycles do not run. All 71 top-level cases of `make test` pass on Verilator seeds 2, 5 and 7, and `make test` runs seed 7 only. The `make gate` harness has no such probe and skips the first reset cycle on every seed |
