@@ -69,106 +69,46 @@ time and CPU time (user and system), so the log shows where the CPU time
 goes.
 
 Each generated C++ file of a unit test is compiled on its own
-(`--output-groups 0`) rather than in two groups, so that a mutant row
-compiles only the file that holds its changed line and takes the others
-from the cache. With `python3 scripts/mutants.py run`, 29 of the 73 test rows
-took 1,140 s of CPU time instead of the 1,435 s of the last eight-core
-`make check`, and sixteen unit test builds from an empty cache took 656 s
-instead of 626 s.
+(`--output-groups 0`), so that a mutant row compiles only the file that
+holds its changed line and takes the others from the `ccache` folder of
+`make test`, whose paths are hashed relative to each copy of the tree. The
+two `hr_top` harness builds split the model's functions at 2,000 statements
+(`--output-split-cfuncs`), because gcc's alias analysis at `-O1` grows
+faster than the size of a function. The test builds compile the evaluation
+code, the Verilator runtime and the testbenches at `-O1`, and the
+constructors and initial code (the `__Slow` files, about 40 % of the
+generated C++) at `-O0`.
 
 The scenes of the top-level cases are written first, then the full `hr_top`
 elaboration, its harness build and the proofs start, then the tests run
 longest first, with the short lint and elaboration runs last, so that no
-step waits for the slowest run of the step before it. The test builds
-compile the evaluation code, the Verilator runtime and the testbenches at
-`-O1`, and the constructors and initial code (the `__Slow` files, about 40 %
-of the generated C++) at `-O0`. The mutant rows compile into the same
-`ccache` folder as `make test`, and the equivalence proofs run ABC's signal
-correspondence before `abc pdr` (`doc/mutants.rst`). Paths are hashed
-relative to each copy, so an aligner row (`python3 scripts/mutants.py run
-M04`) compiled 1 of its 18 C++ files and took the other 17 from the cache.
+step waits for the slowest run of the step before it. The equivalence proofs
+of the mutant rows run ABC's signal correspondence before `abc pdr`
+(`doc/mutants.rst`). `make formal` allows 3,000 s per proof
+(`FORMAL_TIMEOUT`), because the run time of the aligner's proofs grows
+steeply with the load of the machine.
 
-The aligner's fragment map checker (`rtl/sva/hr_aligner_map_chk.sv`) used to
-loop over every chirp of both contexts in every cycle and write every entry
-back unchanged. A `perf` profile, run by hand, put 94 % of the aligner unit
-test and about 40 % of the first 90 s of the `full-doppler` case in that
-loop. The loop now runs only in a cycle with a header, a frame open or a
-discard, the only cycles in which an entry can change. On the same two
-loaded cores the run of `make build/test/aligner/default/status` took 7 s
-instead of 220 s, with the same 611,089 checks, and every top-level case that
-ran both in the two-core run below and in a `make check` of the tree before
-the change reports the same check count.
-
-On a clean clone with an empty home folder, on all eight cores of a machine
-that also ran a full-build synthesis, the top-level random seeds on four jobs
-and, for its first ten minutes, a layout (load average 10 to 17), `.ci/run`
-passed in 1,997 s. The proofs had all passed by 1,310 s, lint (31 runs),
-elaboration (31) and the tests (94) were counted at 1,364 s, and the 81
-mutant rows took the remaining 633 s. That run had M73 and M75 among the
-known issues, and both were proved equivalent after it (`doc/mutants.rst`).
-
-The two `hr_top` harness builds split the model's functions at 2,000
-statements (`--output-split-cfuncs`), because gcc's alias analysis at `-O1`
-grows faster than the size of a function. Without ccache on a loaded
-machine, the reduced build then took 214 s of CPU time instead of 266 s and
-the full build 313 s instead of 331 s.
-
-On this build, on a clean clone with an empty home folder and all eight
-cores of a machine that also ran layouts and the random seeds on two jobs
-(load average about 12 to 17), `.ci/run` passed in 2,083 s, and
-`make check` used 8,070 s of CPU time (7,630 s user, 440 s system). The
-19 proofs had passed by 1,732 s (the aligner's lane proof took 737 s and its
-deadline proof, now by induction, 208 s), lint (32), elaboration (32) and the
-tests (116) were counted at 1,734 s, and the 85 mutant rows ended at
-2,082 s. The CPU time by step was:
+On this build, on a clean clone with an empty home folder and two cores
+(`taskset -c 0,1`, with no other run on the machine), `.ci/run` passed in
+1,902 s. The 19 proofs had passed by 545 s (the aligner's lane proof took
+148 s and its deadline proof 93 s), lint (32), elaboration (32) and the
+tests (123) were counted at 1,410 s, and the 85 mutant rows ended at
+1,902 s. `make check` used 3,781 s of CPU time (3,465 s user, 316 s
+system), which the log gives by step as:
 
 | Step | Runs | CPU time |
 | --- | --- | --- |
-| `hr_top` harness builds, full and reduced | 2 | 713 s |
-| Unit test builds | 48 | 1,456 s |
-| Top-level case runs | 65 | 1,826 s |
-| Unit test and model self-test runs | 51 | 172 s |
-| Proofs, lint, elaboration, scenes and model self-test builds | | 1,830 s |
-| Mutant rows run as tests | 74 | 1,784 s |
-| Mutant rows run as equivalence proofs | 11 | 289 s |
+| `hr_top` harness builds, full and reduced | 2 | 356 s |
+| Unit test builds | 49 | 687 s |
+| Top-level case runs | 71 | 901 s |
+| Unit test and model self-test runs | 52 | 82 s |
+| Proofs, lint, elaboration, scenes and model self-test builds | | 791 s |
+| Mutant rows run as tests | 74 | 858 s |
+| Mutant rows run as equivalence proofs | 11 | 106 s |
 
-The last complete two-core run (`taskset -c 0,1`, empty home folder, every
-other process of the machine held on cores 2 to 7) passed in 4,363 s of wall
-time and 7,260 s of CPU time, on the tree before the abort, share, stall and
-review changes of this build and before the checker change above. Its 48
-top-level case runs took 2,076 s and its 81 mutant rows 2,347 s.
-
-On this build `.ci/run` was run again on cores 0 and 1 with an empty home
-folder, but every other process of the machine could also run on those two
-cores, at a load average of 16 to 45. A top-level case there took 1.8 to 2.9 s
-of wall time for each second of CPU time. Lint (31), elaboration (31), the
-tests (100) and the proofs (19) passed and were counted at 5,689 s, and the
-mutant rows ended at 6,811 s with 82 of 84 rows passed. Two rows (M06, M15)
-did not apply, because a one-line change had moved their lines and their old
-text appears more than once in `rtl/post/hr_doppler_reader.sv`, so the run
-failed. Every row of the table now names the current line of its text. `make check` used 6,955 s
-of CPU time (6,588 s user, 368 s system). The wall time says little about a
-free two-core machine, and whether the 60-minute requirement is met is not
-shown. The CPU time (user and system) that the log gives for each step is:
-
-| Step | Runs | CPU time |
-| --- | --- | --- |
-| `hr_top` harness builds, full and reduced | 2 | 602 s |
-| Unit test builds | 43 | 1,335 s |
-| Top-level case runs | 54 | 1,410 s |
-| Unit test and model self-test runs | 46 | 168 s |
-| Proofs, lint, elaboration, scenes and model self-test builds | | 1,447 s |
-| Mutant rows, each a test or an equivalence proof | 84 | 1,982 s |
-
-The proofs ran one at a time beside the tests and had all passed by 2,345 s.
-Their run time depends strongly on the load. The aligner's deadline bound
-took 599 s in this run, and in a `make check` of the tree before these
-changes on all eight cores at a load average of about 45 it stopped at the
-1,200 s limit with no verdict, while the lane bound took 1,146 s. `make formal` therefore allows
-3,000 s per proof (`FORMAL_TIMEOUT`). Measured alone on the reduced build,
-the `hr_top` elaborations take about 69 s and 55 s of CPU time, with
-`read_slang` about a sixth of it, so they were left as they are. The 60-minute
-requirement on two cores is not shown to be met (see Known issues).
+On all eight cores of the same machine, the tree before the reset and
+header probe changes of the testbench passed `.ci/run` in 713 s, with
+3,741 s of CPU time.
 
 Tests and mutant rows listed in `dv/known_issues.txt` run and report without
 failing `make test` or `make mutants`. Other targets:
@@ -237,8 +177,8 @@ also a line of the known issues.
 
 | Condition | State | Make target |
 | --- | --- | --- |
-| Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met on this build, in 2,083 s (8,070 s of CPU time) on eight cores of a machine that also ran layouts and the random seeds (load average about 12 to 17): lint 32, elaboration 32, tests 116, proofs 19 and mutant rows 85 passed, none listed as a known issue | `.ci/run` |
-| `.ci/run` within 60 minutes on two cores | Not met by estimate. No two-core run was made on this build. Its eight-core run used 8,070 s of CPU time, so two cores need at least 4,035 s even with neither ever idle. The last complete two-core run, three builds ago, took 4,363 s | `.ci/run` |
+| Lint, elaboration, unit and top-level tests, proofs and mutants pass on a clean clone | Met on this build: lint 32, elaboration 32, tests 123, proofs 19 and mutant rows 85 passed, none listed as a known issue | `.ci/run` |
+| `.ci/run` within 60 minutes on two cores | Met on this build: 1,902 s on two cores of an otherwise idle machine, with an empty home folder (Building and testing) | `.ci/run` |
 | Every unit laid out with every net routed, no router DRC violation and no negative setup or hold slack at both corners | Not met. On this build, with the clock uncertainty, clock transition, driving cells and output loads of the SDC, the ingress checker, the frame sequencer and five sub-units (`hr_doppler_window`, `hr_aligner_readout`, `hr_angle_tables`, `hr_cfar_reader`, `hr_doppler_reader`) are routed with no violation and meet setup and hold at both corners. The aligner bank is routed with no violation but misses hold at two macro pins by 171.7 ps (fast corner) after its second attempt, and no other unit or sub-unit has been laid out | `make pnr SYN_TOP=<unit>` |
 | The synthesized netlist passes one top-level test | Not met. The small build of `hr_top` (sizes of `smoke`) has 1,590,884 cells and is too large to build whole here. `smoke` passes with 20,907 checks, as on the RTL, in seven runs that take 688,385 of those cells (43.3 %) from the netlist and the rest of `hr_top` from the RTL. The range FFT and cube writer unit tests pass on their own netlists | `make gate SYN_TOP=hr_top SYN_BUILD=small GATE_TOP_UNITS=...` |
 | The netlist, started from unknown state, leaves reset with every control output known | Partly met. It passes on eleven units, and on `hr_top_events` and eight further sub-units cut from the small `hr_top` netlist. The profile, elevation and azimuth stages of the angle engine failed on the small `hr_top` netlist until their framing flags were given a reset, and each passes on its own netlist of an earlier build at an azimuth of 16. It was not run on a build of `hr_top` or on the whole angle engine, because Icarus passed 10 GB compiling the small `hr_top` and 5.5 GB elaborating the angle engine | `make reset-x SYN_TOP=<unit>` |
@@ -289,7 +229,7 @@ their row or section names.
 | Mutant table, 85 rows | every row killed or proved equivalent, at most two waived | 74 killed, 11 proved equivalent by SymbiYosys miters or k-induction, none waived. M20 is proved by a miter of the ingress checker and M30 by a miter of the Doppler engine that keeps its output writer (21 s and 35 s, `python3 scripts/mutants.py run M20 M30`). M75 is now proved on the aligner's event builder with `discard` and reset free in every cycle (75 s). All 11 proofs passed again on this build (`python3 scripts/mutants.py run` of the 11 rows). M59, which had left the table with M42 and M47 although its line is still in the rewritten round robin, is back unchanged and killed. No row was redrawn and no fault was rewritten (`doc/mutants.rst`, Rows that left the table) | `make mutants` |
 | Clock on ASAP7, `hr_top` timed with buffered unit models (slow corner, before placement, data pins, with the SDC margins) | 2,778 ps | +940.1 ps on this build, with all 18 unit instances modelled from its RTL and no failing endpoint of 20,559. The worst endpoints are the inputs `paddr` and `pstrb` into the registers (+940.1 to +1,041.0 ps, each with the third of the period that the SDC gives an input), then `u_frame_seq/ctx_info` into the range FFT (+1,050.6 ps). The 3,927 bits that cross from one unit's logic into another's with no register between all fit. The worst of them are `ctx_info` into the range FFT (+1,050.6 ps), the range FFT's `sat_event_count` into the events unit (+1,139.7 ps), its `lane_in_ready` into the conditioner (+1,259.7 ps) and `ctx_info` into the cube writer (+1,273.5 ps). The `abort_next` net reaches each of the 13 unit flops with +2,269.1 ps. Each unit alone after buffering, with the parameters that `hr_top` gives it: range FFT +133.1 ps, events +187.0, aligner +571.2, memory port +587.4, report writer +662.0, Doppler +687.4, registers +742.1, frame sequencer +743.6, cube writer +806.8, ingress +838.4 to +900.5, conditioner +879.6, angle engine +1,028.8, CFAR +1,030.3, fragment map +1,293.9, reset synchronizer +1,613.8. The 18 models took 3,926 s of run time in five runs side by side at a machine load of about 5 to 9 on 8 cores, the angle engine 1,377 s of it with a peak of 3.4 GB | `make hier-timing` (models built with `HIER_KEEP_GLUE=1 HIER_ONLY=...`) |
 | Clock on ASAP7, full build (slow corner, before placement, data pins) | 2,778 ps | not met: worst slack -531.9 ps as synthesized, before buffering (total -2,178,367 ps) on an earlier build, against -2,452 ps in the build before it. The worst endpoints are the abort broadcast `u_frame_seq/abort_active` into the flop FIFOs of the CFAR verdict lanes (`u_cfar/u_emit`), a net of many loads that only buffering can judge. The buffering step was stopped unfinished for time, so the buffered figure is not known | `make synth` |
-| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering, with the SDC margins) | 2,778 ps | slack on this build with the default hierarchical settings, cells in parentheses: range FFT +186.1 ps (208,118), top-level events +220.6 ps (30,350), memory port +613.8 ps (72,671), aligner +627.1 ps (155,885), report writer +715.0 ps (17,452), Doppler +740.0 ps (215,964, +176.2 ps before buffering), registers +794.2 ps (27,135), frame sequencer +797.8 ps (14,288), cube writer +833.3 ps (60,122), conditioner +902.7 ps (75,368), ingress +925.5 ps (16,876), CFAR +1,030.3 ps (184,772, -174.1 ps before buffering). The angle engine was not synthesized on this build | `make synth SYN_TOP=<unit>` |
+| Clock on ASAP7, units synthesized alone (slow corner, before placement, data pins, after buffering, with the SDC margins) | 2,778 ps | slack on this build with the default hierarchical settings, cells in parentheses: range FFT +186.1 ps (208,118), top-level events +220.6 ps (30,350), memory port +613.8 ps (72,671), aligner +627.1 ps (155,885), report writer +715.0 ps (17,452), Doppler +740.0 ps (215,964, +176.2 ps before buffering), registers +794.2 ps (27,135), frame sequencer +797.8 ps (14,288), cube writer +833.3 ps (60,122), conditioner +902.7 ps (75,368), ingress +925.5 ps (16,876), CFAR +1,030.3 ps (184,772, -174.1 ps before buffering). The angle engine was synthesized on this build only as a model of `make hier-timing`. The models of `make hier-timing`, from the same RTL, give the same slack for CFAR and 23 to 87 ps less for every other unit. The cause of the difference was not traced | `make synth SYN_TOP=<unit>` |
 | Clock on ASAP7, units synthesized again with the path reports (slow corner, before placement, data pins) | 2,778 ps | CFAR (flat, 148,890 cells, before its verdict slots moved to packed register files): -2,186 ps as synthesized, from `u_emit.doppler_q[5]` to the `u_emit.flag_q` segment flags, where one INVx1 drives the 105 select loads of the flag read for 3,121 ps. After `repair_design -pre_placement` +724 ps (input `abort` to `det_valid`) and +1,202 ps from a register (`u_engine.u_rank_first` stage 8 to stage 9), with 11,785 buffers added. Plain `repair_design` gave +731 ps by resizing 201 cells and adding no buffer. Doppler (hierarchical, 347,514 cells): +761 ps as synthesized (input `abort_active` to `tag_close_valid`) and +1,123 ps from a register (`cfg_log2_doppler_q` to the input-buffer macro). After `repair_design -pre_placement` +758 ps on the same port path and +1,363 ps from a register (writer beat FIFO to `wr_beat`), with 13,275 buffers added | `make synth SYN_TOP=hr_cfar SYN_SETTINGS=ABC_AREA=1`, `make synth SYN_TOP=hr_doppler` (default settings), plain repair with `HR_BUFFERING=design` |
 | Cells and macros, units synthesized alone (flat, area script) | none | in an earlier build, before the SDC margins: range FFT 184,061 cells, 14 fakeregfile_128x64 and 4 fakeregfile_64x64; cube writer 56,378, 8 fakeregfile_128x64 and 8 fakeregfile_64x64; CFAR 149,494, 256 fakeram_512x8 and 48 fakeregfile_128x64; conditioner 71,240 and 16 fakeram_512x8; memory port 64,784 and 16 fakeregfile_128x64; ingress 15,014 and 3 fakeregfile_64x64; report writer 15,728 and 4 fakeregfile_64x64; registers 23,463; frame sequencer 12,266; Doppler 243,786 with 64 fakeram7_2048x39, 51 fakeregfile_128x64 and 4 fakeregfile_64x64 (677.9 KB, where the accumulator alone had 32 register files before). In the build before that: angle engine 1,432,361 and 57 fakeregfile_128x64 (hierarchical) | `make synth SYN_TOP=<unit> SYN_SETTINGS=ABC_AREA=1`, the angle engine with the default settings |
 | RAM of the memories changed in an earlier build, each synthesized alone (flat, area script) | none | Doppler window table (`hr_doppler_window`) 1 fakeregfile_128x64 and 655 cells, where two banks of 4,096 bits were flops; accumulator (`hr_doppler_accumulate`) 16 fakeregfile_128x64 (32 before), 19,725 cells, slack +975 ps; CFAR verdict slots (`hr_cfar_emit`) 48 fakeregfile_128x64 (96 before), 12,258 cells, slack +755 ps; angle tables (`hr_angle_tables`) 3 fakeregfile_128x64, where the calibration table had 4 and the antenna table 4,608 bits of flops; fragment maps (`hr_frag_map`) 3 fakeregfile_128x64 and 853 cells, where 16,384 bits of flops took 93,111 cells in the last full build | `make synth SYN_TOP=<module> SYN_SETTINGS=ABC_AREA=1` |
@@ -640,7 +580,6 @@ fast corner with the fast-corner delay of the arc.
 | Coverage points and bins not reached | `make coverage` passes on this build with 13 cover points and bins not reached, each listed in the test plan with its reason. Six are proved unreachable (`rready` held high, the angle read beats always taken and the four table requests taken at once), `bready` is held high by the design, and two descriptor crosses are forbidden by the limits. The other four (the Doppler read beats, the cube and raw write beats and the report write command) rest on an argument from the design and its buffer sizes that no proof checks. `write-hold` refuses every write for 20,000 cycles in ingest and in the Doppler pass and reaches none of them, but it did not press the raw and report streams. `make coverage` is not run by `.ci/run` |
 | Early returns not counted by line coverage | Verilator 5.052 does not count the arm of an `if` whose body returns from a function, even when the arm is taken. A one-off probe (not part of any make target) of a function with one such arm showed it at zero after three calls that took it. Ten of the 16 lines and nine of the 17 branches that `make coverage` shows as not reached are such arms (the clamps of the FFT, twiddle and angle grid rounding, `header_distance` in the aligner's event builder, `scale_part` and `signed_bin`), so whether the tests reach them is not known. The test plan lists every line and branch not reached |
 | Abort needs three cycles in the sequencer | The post units clear synchronously in one cycle, but the sequencer keeps each abort at least three cycles because its idle flags arrive two cycles late. The reset checks of the skid, FIFO and FFT checkers start from the second cycle of a reset or clear |
-| CI run time on two cores above 60 minutes | The requirement is 60 minutes for `.ci/run` on a 2-core machine. This build's eight-core `.ci/run` used 8,070 s of CPU time, so two cores need at least 4,035 s even with neither ever idle, and the requirement is not met. The last complete two-core run, on cores 0 and 1 with every other process held on the other six, took 4,363 s (7,260 s of CPU time), three builds ago. Compiling each generated file of a unit test on its own took about 230 s of CPU time off the mutant rows, and this build's new cases, checkers and proofs added more than that. The mutant rows M46 and M55 are killed only by the angle test's watchdog at 3,000,000 cycles and M01 and M05 only by the Doppler test's at 6,000,000 cycles, about 320 s of CPU time. `abc pdr` gave no verdict on the aligner lane proof within 900 s. No test, proof or mutant row was dropped and no stimulus was changed to shorten the run |
 | Mutant M75 proved on the event builder alone | M75 is proved equivalent by k-induction on the aligner's event builder at four ports, with reset and `discard` free in every cycle (`python3 scripts/mutants.py run M75`). The ports are modelled by their one-cycle request, and the ingress rule (a header names an open context and a chirp below its trigger count) is assumed where a header enters its port, not proved |
 | Mutants M36 and M40 rest on traffic rules checked in simulation only | The proofs of M36 and M40 assume the Doppler feeder's read order and the raw capture lane's row order. `hr_doppler_accumulate_chk` and `hr_cube_writer_raw_lane_chk` assert these rules in every RTL simulation, so they hold for the traffic of the unit tests and top-level cases, but no proof covers them |
 | Mutant M30 proved under a corner-turn assumption | The M30 miter assumes that the output corner turn holds both halves empty from reset until the first `run_start`. `hr_doppler_quiet_chk` asserts this in simulation, and `dv/mutants/proofs/M30/engine.sby`, run by hand and not in CI, proves it for the whole engine at `DOPPLER_LEN_MAX` 16 for read beats that come only after a read command. `pdr` on the whole engine took from seconds to more than ten minutes from run to run, so it is not part of `make mutants` |
